@@ -1,0 +1,196 @@
+=====================================
+Penzance-TPC interface
+=====================================
+
+1 Ports of pz_link_top
+======================
+
+The link build's ports are listed below. Every input is sampled and every
+output is driven on the rising edge of ``clk``.
+
+==========================  ===  =====  ===============================================
+Port                        Dir  Width  Meaning
+==========================  ===  =====  ===============================================
+clk                         in   1      clock, 480 MHz
+rst_n                       in   1      asynchronous reset, active low, release synchronized by the integrator
+s_axis_tvalid               in   1      soft input valid
+s_axis_tready               out  1      soft input ready, high outside reset
+s_axis_tdata                in   160    32 lanes of R, lane i in bits 5i+4 to 5i
+s_axis_tuser                in   65     bit 0 start-of-block, bits 64 to 1 tag (read on the start beat)
+m_axis_tvalid               out  1      hard output valid
+m_axis_tready               in   1      hard output ready
+m_axis_tdata                out  32     32 information bits, first bit in bit 0
+m_axis_tlast                out  1      last beat of a frame
+m_axis_tuser                out  97     bits 31 to 0 status, 95 to 32 tag (first beat only, zero elsewhere), 96 truncated (last beat of a cut frame)
+psel                        in   1      APB4 select
+penable                     in   1      APB4 enable
+pwrite                      in   1      APB4 write
+paddr                       in   12     APB4 byte address
+pwdata                      in   32     APB4 write data
+pstrb                       in   4      APB4 byte strobes
+pprot                       in   3      APB4 protection, ignored
+pready                      out  1      APB4 ready
+prdata                      out  32     APB4 read data
+pslverr                     out  1      APB4 error
+irq                         out  1      interrupt, level, active high
+==========================  ===  =====  ===============================================
+
+The encoder streams join these ports when the encoder is built.
+
+2 Streams
+=========
+
+2.1 Soft input
+--------------
+
+A block is T consecutive beats, the first with ``s_axis_tuser[0]`` set, in
+the grid order of the Penzance-TPC specification, section 3. The tag is
+taken from the first beat. Lanes on shortened rows and positions are empty
+and their content is ignored. ``s_axis_tready`` is high in every cycle
+outside reset, so a beat is accepted whenever ``s_axis_tvalid`` is high.
+
+The cases in which the input meets itself are settled as follows.
+
+=========================================  ======================================
+Case                                       Outcome
+=========================================  ======================================
+tvalid low in a cycle inside a block       block aborted in that cycle
+start-of-block inside a block              old block aborted, new block starts
+beat with no start-of-block outside block  discarded, discard counter increments
+start-of-block on the last beat of a       the completed block is kept, new block
+block's T                                  is not possible (T beats end it)
+=========================================  ======================================
+
+A block ends after its T-th beat, so a start-of-block that arrives right
+after it starts a new block with no abort.
+
+2.2 Hard output
+---------------
+
+A frame is ceil((k1-s1)*(k2-s2)/32) beats, the last with ``tlast``. The
+first beat carries the status word below and the tag. With the sink ready,
+the first beat is valid exactly L_LINK (or L_TOTAL) cycles after the first
+input beat, and the following beats on consecutive cycles.
+
+The status word fields are given below.
+
+========  ==========  ===================================================
+Bits      Field       Meaning
+========  ==========  ===================================================
+0         pass        every row and column of the decisions is a codeword
+17:1      corrected   decisions that differ from the sign of R
+23:18     reserved    zero
+31:24     cfg_index   configuration index the block ran with
+========  ==========  ===================================================
+
+``m_axis_tuser[96]`` (truncated) is set only on the ``tlast`` beat of a frame
+that was cut by an overrun.
+
+3 Reset
+=======
+
+While ``rst_n`` is low, ``s_axis_tready``, ``pready``, ``pslverr``,
+``m_axis_tvalid`` and ``irq`` are low. At the first rising edge with
+``rst_n`` high the block leaves reset. An APB access or a stream beat
+presented in the cycle after that edge completes at the next edge.
+
+4 Registers
+===========
+
+The registers sit on the APB4 port. Accesses complete with no wait state.
+An access to an address not listed returns ``pslverr`` and reads zero. A
+write to a read-only register is ignored without error. Byte strobes apply
+to read-write registers, and a W1 bit acts only when its byte strobe is set.
+
+4.1 Map
+-------
+
+The register map is given below.
+
+=======  ==============  ====  ======================================================
+Offset   Name            Type  Contents
+=======  ==============  ====  ======================================================
+0x000    ID              RO    [31:16] build (1 link, 2 terminal), [15:0] version
+0x004    CTRL            W1    [0] COMMIT, [1] ENC_COMMIT, read as zero
+0x008    STATUS          RO    [0] commit pending, [1] encoder commit pending,
+                               [2] constant-delay active, [15:8] active cfg_index
+0x00C    IRQ_STATUS      W1C   [0] abort, [1] overrun, [2] configuration error,
+                               [3] discard, [4] block failed, [5] commit applied
+0x010    IRQ_ENABLE      RW    same bits as IRQ_STATUS
+0x014    CODE            RW    [1:0] row code, [15:8] s2, [17:16] column code, [31:24] s1
+0x018    DECODE          RW    [1:0] patterns, [4] rule, [11:8] iterations, [16] constant delay
+0x01C    TOTAL           RW    [19:0] programmed total, cycles
+0x020    ENC_CODE        RW    encoder codes, same layout as CODE
+0x040    HI0 to HI15     RW    at 0x040 + 4i: [4:0] alpha, [13:8] beta, [21:16] gamma
+0x080    BLOCKS          RO    blocks whose input completed
+0x084    ABORTS          RO    aborted blocks
+0x088    OVERRUNS        RO    cut or dropped frames
+0x08C    DISCARDS        RO    beats outside a block
+0x090    FAILS           RO    frames released with pass = 0
+0x0A0    ABORT_TAG_LO    RO    last aborted tag [31:0]
+0x0A4    ABORT_TAG_HI    RO    last aborted tag [63:32]
+0x0B0    LATENCY         RO    [19:0] natural latency of the build (L_LINK)
+0x0B4    ACTIVE_TOTAL    RO    [19:0] total in force, L_LINK when constant delay is off
+=======  ==============  ====  ======================================================
+
+Code values are those of the specification's code table (0 for (32,26) to 3
+for (256,247)). Patterns are 0 for 4, 1 for 8 and 2 for 16. Rule 0 is the
+competitor rule and 1 the simplified rule. The link build reads HI0 to HI7 and
+ignores the iteration field.
+
+4.2 Reset values
+----------------
+
+The configuration resets to the (32,26) product code without shortening,
+16 patterns, the competitor rule, 4 iterations, constant delay off, total
+L_LINK and encoder (32,26) without shortening. The half-iteration parameters
+reset to the values below.
+
+=====  =====  =====  =====
+HI     alpha  beta   gamma
+=====  =====  =====  =====
+0      0      4      12
+1      4      6      16
+2      6      9      20
+3      8      12     24
+4      11     15     28
+5      14     18     32
+6      16     21     36
+7-15   16     24     40
+=====  =====  =====  =====
+
+4.3 Counters
+------------
+
+Counters are 32 bits and saturate. A write of any value clears a counter.
+When a clear and an increment fall in the same cycle, the counter reads 1
+afterwards. A read in the cycle of an increment returns the value before it.
+
+4.4 Interrupts
+--------------
+
+``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE, registered. A W1C write that
+meets a new event of the same bit in the same cycle leaves the bit set.
+
+4.5 Meeting requests
+--------------------
+
+The outcome where two requests meet on one register or resource is given
+below.
+
+=========================================================  =====================================================
+Case                                                       Outcome
+=========================================================  =====================================================
+COMMIT write and start-of-block in the same cycle          block runs with the old active configuration, the
+                                                           commit applies at the next start-of-block
+COMMIT while a commit is pending                           a valid one replaces the pending one, an invalid one
+                                                           is refused and the pending one stays
+COMMIT that lowers the total                               pending until the input has been idle for d cycles
+                                                           (specification, section 9.3)
+shadow write after COMMIT                                  affects only the next COMMIT
+ENC_COMMIT and encoder block start in the same cycle       the encoder block runs with the old setting
+counter read and increment in the same cycle               read returns the old value
+counter clear and increment in the same cycle              counter reads 1
+W1C and new event of the same bit in the same cycle        bit stays set
+two events of one counter in the same cycle                both counted
+=========================================================  =====================================================

@@ -1,0 +1,534 @@
+==============================
+Penzance-TPC specification
+==============================
+
+1 Block
+=======
+
+Penzance-TPC is a soft-decision block turbo codec for product codes whose rows
+and columns are extended BCH codes of minimum distance 4. The decoder is the
+iterative Chase-Pyndiah algorithm (Adde, Pyndiah, Inisan and Sichez,
+"Conception d'un turbo décodeur de code produit", GRETSI 1997, section 2),
+built as a chain of half-iteration engines. Every block leaves the decoder a
+fixed number of cycles after it entered, whatever it contains.
+
+Both builds are made from one source and differ in their top module, as the
+following table shows.
+
+========  =============  ===============================  ======  ==========================
+Build     Top            Contents                         Codes   Input rate
+========  =============  ===============================  ======  ==========================
+link      pz_link_top    encoder, 8 chained engines       n<=128  32 values every cycle
+terminal  pz_term_top    1 engine, 1 to 8 iterations      n<=256  32/(2I) values per cycle
+========  =============  ===============================  ======  ==========================
+
+There is one clock, ``clk`` (480 MHz on ASAP7 at the slow corner, 2,083 ps),
+and the APB port runs on it. There is one asynchronous active-low reset,
+``rst_n``, whose release the integrator synchronizes to ``clk``.
+
+The build parameters are listed below. N_MAX is the largest code length,
+B_MAX = N_MAX/32 the largest number of beats in a line and
+T_MAX = 32*B_MAX^2 the largest block time.
+
+==============  ======  ========  ==========================================
+Parameter       Link    Terminal  Meaning
+==============  ======  ========  ==========================================
+N_MAX           128     256       largest component code length
+B_MAX           4       8         beats per line, largest code
+T_MAX           512     2048      cycles per block, largest code
+L_ENG           28      32        engine latency, B_MAX + 24
+L_TP            520     2056      transpose latency, T_MAX + 8
+P_MAX           1024    65536     largest constant-delay pad
+HI              8       16        half-iteration parameter sets
+==============  ======  ========  ==========================================
+
+2 Codes and formats
+===================
+
+2.1 Component codes
+-------------------
+
+A component code is eBCH(n, k) with n = 2^m and k = n - m - 1. It is the
+cyclic Hamming code of length n - 1 extended by an overall even parity. The
+four codes and their primitive polynomials are listed below. These are the
+Conway polynomials, which are also the default field polynomials of the
+galois library used for the independent cross-check.
+
+=====  ====  ==========  ====================================  ============
+Code   m     (n, k)      Primitive polynomial                  Field value
+=====  ====  ==========  ====================================  ============
+0      5     (32, 26)    x^5 + x^2 + 1                         0x25
+1      6     (64, 57)    x^6 + x^4 + x^3 + x + 1               0x5B
+2      7     (128, 120)  x^7 + x + 1                           0x83
+3      8     (256, 247)  x^8 + x^4 + x^3 + x^2 + 1             0x11D
+=====  ====  ==========  ====================================  ============
+
+Codes are systematic. In a line, positions 0 to k-1 hold information,
+positions k to n-2 hold the BCH parity and position n-1 holds the overall
+parity. Position j < n-1 stands for the coefficient of x^(n-2-j), so
+information comes first, highest degree first, as in the galois library's
+systematic encoder. The column of the parity-check matrix H for position j is
+
+* h(j) = a^(n-2-j), an m-bit field element (a is a root of the polynomial),
+  for 0 <= j <= n-2,
+* h(n-1) = 0.
+
+The syndrome of a hard word y is S = XOR of h(j) over every j with y_j = 1,
+and its parity is Q = XOR of every y_j. A word is a codeword when S = 0 and
+Q = 0.
+
+2.2 Product code and shortening
+-------------------------------
+
+A block is an n1 x n2 array. Each row is a codeword of the row code (n2, k2)
+and each column a codeword of the column code (n1, k1). Information fills
+rows 0 to k1-1 and positions 0 to k2-1 of those rows. Shortening by s1 and s2
+(0 <= s <= k-1) forces rows 0 to s1-1 and positions 0 to s2-1 to zero. These
+shortened rows and positions are never transmitted as information and are
+known to the decoder as zero.
+
+2.3 Number formats
+------------------
+
+Every signed value is two's complement. A soft value is positive for bit 0.
+The formats used by the decoder are given below.
+
+=========  =====  ==================  =========================================
+Value      Bits   Range               Notes
+=========  =====  ==================  =========================================
+R          5      -15 to 15           input -16 is read as -15
+W          6      -31 to 31           extrinsic value, symmetric saturation
+R'         7      -63 to 63           R + alpha*W, symmetric saturation
+\|R'|      6      0 to 63             reliability
+metric     9      0 to 315            sum of at most five \|R'| values
+F          6      0 to 63             reliability after saturation
+alpha      5      0 to 31/16          unsigned, 4 fraction bits
+beta       6      0 to 63             unsigned, metric units
+gamma      6      0 to 63             unsigned, metric units
+=========  =====  ==================  =========================================
+
+A full-confidence zero is R = +15. A shortened position leaves every engine
+with W = +31 and decision 0.
+
+3 Block grid
+============
+
+All traffic inside the block moves whole beats of 32 positions. A block is
+carried as a grid of 32*Bc rows by Br beats, where
+
+* Br = ceil((n2 - s2)/32) beats per row,
+* Bc = ceil((n1 - s1)/32) beats per column,
+* T = 32*Br*Bc cycles per block.
+
+The grid holds the last 32*Bc rows of the code and the last 32*Br positions of
+each row. Grid row g_r is code row n1 - 32*Bc + g_r and grid position g_p is
+code position n2 - 32*Br + g_p. Code rows and positions below the grid are
+shortened and never move.
+
+The input carries every grid position in row-major order. Beat q of a block
+holds grid row floor(q/Br) and grid positions 32*(q mod Br) to
+32*(q mod Br) + 31, with lane i holding position 32*(q mod Br) + i. Lanes that
+fall on shortened positions or shortened rows are empty lanes. The input
+formatter ignores what they hold and inserts +15, a full-confidence zero.
+Every code, shortened or not, therefore runs at one grid beat per cycle with
+input ready held high and blocks back to back.
+
+A source that sent only transmitted values would outrun the engines on every
+shortened code. The engine rate is fixed by the code length (a line every
+n/32 cycles), so a block's decoding time is its grid time whatever its
+shortening. For example, at n - s = 7 a dense source would need 4.6 lines
+decoded per cycle.
+
+4 Half-iteration algorithm
+==========================
+
+One half-iteration decodes every line of the block along one axis (rows in
+odd half-iterations 1, 3, 5, 7, columns in even ones). A line is a codeword
+of length n with shortening s, seen through its grid window of 32*B
+positions. The steps below are bit-exact. Position j is the code position,
+and shortened positions are those with j < s.
+
+1. **Soft input.** With the half-iteration's alpha and the previous
+   half-iteration's W (zero for the first one),
+   ``aw = (alpha*W + 8) >>> 4`` (arithmetic shift, so rounding is half up),
+   ``R' = sat63(R + aw)``, ``y = (R' < 0)`` and ``mag = |R'|``.
+   At shortened positions y is forced to 0.
+2. **Line syndrome.** S and Q of y over the whole line (section 2.1).
+3. **Least reliable positions.** LRP0 to LRP3 are the four unshortened
+   positions with the smallest (mag, j) in that order, so ties go to the
+   lowest position. LRP0 is the least reliable. When fewer than four
+   unshortened positions exist, the missing LRPs are invalid. This cannot
+   happen for a valid configuration, which has at least m + 2 unshortened
+   positions.
+4. **Test patterns.** Pattern t, for t = 0 to P-1 with P = 4, 8 or 16,
+   flips LRPi for every bit i set in t. A pattern that flips an invalid LRP
+   is rejected. Its syndrome and parity are
+   ``S_t = S xor (XOR of h(LRPi), i in t)`` and
+   ``Q_t = Q xor popcount(t) mod 2``.
+5. **Algebraic decoding.** Single-error correction with the extended parity
+   check:
+
+   ======  ======  =============================================
+   S_t     Q_t     Outcome
+   ======  ======  =============================================
+   0       0       codeword, no correction
+   not 0   1       correct position c = n-2-log_a(S_t)
+   0       1       correct position c = n-1
+   not 0   0       rejected
+   ======  ======  =============================================
+
+   A correction at a shortened position (c < s) is rejected. Positions outside
+   the grid are shortened, so this also rejects them.
+6. **Candidate.** A valid candidate is held as the set of positions at which
+   it differs from y. When c coincides with a valid LRPi that t flips, the
+   correction removes that flip. When c coincides with an LRP that t does not
+   flip, it adds that flip. Otherwise c is one extra flipped position. The
+   metric is the sum of mag over the set, which is the incremental Euclidean
+   metric, with the correction position's mag read from the line.
+7. **Decision.** Cd is the valid candidate of smallest metric Md, ties to
+   the lowest pattern index. When no pattern yields a codeword, Cd = y and
+   F = beta on every position, under either rule.
+8. **Reliability, competitor rule.** For each position j, Mc(j) is the
+   smallest metric of a valid candidate that differs from Cd at j. Then
+   ``F_j = min(Mc(j) - Md, 63)``, or beta when no such candidate exists.
+   Only the LRPs and correction positions can have a competitor.
+9. **Reliability, simplified rule.** When the line syndrome is zero
+   (S = 0 and Q = 0), F_j = gamma on every position. Otherwise the competitor
+   Cc is the valid candidate of smallest metric Mc among those whose flip set
+   differs from that of Cd, ties to the lowest pattern index. Then
+   ``F_j = min(Mc - Md, 63)`` where Cc differs from Cd and beta elsewhere, or
+   beta everywhere when no such candidate exists.
+10. **Extrinsic output.** ``W_j = sat31(F_j*(1 - 2*Cd_j) - R'_j)`` and the
+    decision is ``D_j = Cd_j``. Shortened positions leave with W = +31 and
+    D = 0 and never flip.
+
+A line that lies wholly in the other axis's shortening (a void line, for
+example grid row g_r whose code row is below s1) is not decoded. It leaves
+with W = +31 and D = 0 on every position.
+
+The competitor rule follows the reference document's steps 6 to 8, with the
+factor 1/4 absorbed because the incremental metric is a quarter of the squared
+Euclidean distance difference. The simplified rule is the reference document's
+section 3 simplification. There, the competitor is the codeword nearest to Cd
+among the decoded test words. Penzance-TPC takes the one of next smallest
+metric, which makes Mc - Md the smallest positive gap and needs no distance
+between candidates.
+
+Alpha, beta and gamma are set per half-iteration. The reset values are given
+in the interface document, section 4, and are the values at which the model
+meets its accuracy target.
+
+5 Half-iteration engine
+=======================
+
+5.1 Interface
+-------------
+
+An engine (``pz_hi_engine``) takes one beat per cycle (``eng_req_t``) and
+gives one beat per cycle (``eng_rsp_t``). A line arrives as B consecutive
+beats, the first marked ``sol`` and the last ``eol``, with its context
+(``eng_ctx_t``: code, shortening, B, void flag, pattern count, rule, alpha,
+beta, gamma and the owning block's sequence number) on every beat. Lines may
+follow each other with no gap, which is one line per cycle when B = 1, and
+may change B, code or context from one line to the next.
+
+Output beat b of a line leaves exactly L_ENG cycles after input beat b, with
+L_ENG = B_MAX + 24. The latency does not depend on data, pattern count, rule
+or B. Each output beat carries R unchanged, W and the decisions D.
+
+5.2 Pipeline
+------------
+
+The engine is a streaming pipeline built from three units.
+
+* ``pz_lrp_sel`` reduces each beat to its four smallest (mag, position)
+  pairs and merges the beat results of a line, with a fixed depth.
+* ``pz_tp_dec`` decodes all P patterns of a line in parallel and returns one
+  ``cand_t`` per pattern.
+* ``pz_rel`` picks Cd and, for the streamed beats of the line, computes F, W
+  and D.
+
+R' and mag of every position are held in a line buffer from input to output.
+No stage holds more than one 32-bit add at 480 MHz on the slow corner.
+
+5.3 Abort
+---------
+
+The engine has an abort input with a sequence number. In the cycle it is
+asserted, every beat in the engine whose ``seq`` matches, and a beat of that
+sequence presented in the same cycle, is dropped. A dropped line gives no
+output beats. Lines of other blocks in the pipeline are not touched and leave
+at their normal time.
+
+6 Link build
+============
+
+6.1 Datapath
+------------
+
+The link build decodes four iterations with eight chained engines E1 to E8.
+Odd engines decode rows and even engines decode columns. Engine Ek uses
+alpha, beta and gamma of half-iteration k from the block's own
+configuration. Transpose memory Tk, between Ek and Ek+1, holds R and Wk of
+every grid position, so R travels with W. E8 gives the final decisions to the
+output stage, whose output transpose turns them back to row order.
+
+6.2 Stage schedule
+------------------
+
+Every stage starts a block a fixed number of cycles after the previous stage
+started it. With input ready held high and blocks back to back, every engine
+is busy every cycle, so no block may reach a stage earlier relative to its
+input than the block before it. The offsets are therefore build constants,
+sized for the largest block.
+
+For a block whose first beat is accepted at cycle t0:
+
+* E1 receives beat q at t0 + L_FMT + q, with L_FMT = 2.
+* Ek receives its first beat at s_k = t0 + L_FMT + (k-1)*(L_ENG + L_TP).
+* Ek gives beat q at s_k + L_ENG + q, and Tk writes it.
+* Tk gives read beat q at s_k + L_ENG + L_TP + q = s_(k+1) + q.
+* The output transpose starts its read at s_8 + L_ENG + L_TP.
+* The first m_axis beat is due L_OUT = 48 cycles after that read starts.
+
+The natural latency, from the first accepted input beat to the first output
+beat with the sink ready, is therefore the same for every code:
+
+  L_LINK = L_FMT + 8*L_ENG + 8*L_TP + L_OUT
+         = 2 + 8*28 + 8*520 + 48 = 4,434 cycles.
+
+This meets the requirement of at most 5,000 cycles for (128,120) at four
+iterations with 566 cycles of margin. L_OUT covers the longest wait for 32
+information bits (32 read cycles, section 8.3) plus 16 cycles of packer,
+release and FIFO pipeline.
+
+6.3 Descriptors and configuration snapshot
+------------------------------------------
+
+The sequencer (``pz_iter_seq``) gives every block a sequence number at its
+start-of-block. When a block's input completes, it stores a descriptor
+(``blk_desc_t``: sequence number, start cycle, configuration snapshot and
+tag). Aborted blocks get no descriptor, so only complete blocks, each at
+least 32 cycles long, occupy the store. The store holds
+ceil((L_LINK + P_MAX)/32) + 1 = 172 descriptors or more. Every later stage
+reads the descriptor at its own start and runs the block with that
+snapshot, so back-to-back blocks can differ in any field.
+
+7 Transpose memory
+==================
+
+7.1 Organization
+----------------
+
+A transpose memory (``pz_tmem``) is written along one axis of the block and
+read along the other, 32 positions per cycle each way. It is one circular
+buffer of 32 single-port SRAM banks behind the RAM wrapper
+(``pz_ram_sp``). A memory word holds two symbols of write lines 2p and 2p+1
+at the same position x. In the link build a symbol is R and W (11 bits), so a
+word is 22 bits.
+
+* **Time division.** Banks are written on even cycles and read on odd
+  cycles, so a write and a read never meet on a bank. Each access moves
+  64 symbols, which is 32 per cycle each way.
+* **Bank map.** Word (p, x) lives in bank (x + 2p) mod 32. A write of pair
+  p covers 32 consecutive positions and so 32 distinct banks. A read of
+  read lines x and x+1 (x even) over the 16 pairs of one read beat also
+  covers 32 distinct banks.
+* **Write staging** holds the beats of write line 2p until line 2p+1
+  arrives. Pair-beat k = p*Bw + b of a block is written at the first even
+  cycle at or after w0 + 2k + B_MAX + 2, where w0 is the cycle of the
+  block's first write beat.
+* **Time-based allocation.** Every bank writes address (cycle/2) mod DEPTH
+  at every write cycle. A block's words therefore sit at addresses that
+  follow from its start cycle, and an aborted block or an idle gap needs no
+  bookkeeping.
+* **Reads** take the pair (x, x+1) beat b' on an odd cycle, return line x
+  over its B beats and then line x+1 from the reorder buffer. Every block is
+  read at the lead that the largest B needs, so any block size can follow
+  any other.
+
+7.2 Capacity
+------------
+
+A word written at cycle w is overwritten at w + 2*DEPTH. The last word of a
+block to be read is read at most L_TP + T_MAX cycles after the block's first
+write, so DEPTH must exceed (L_TP + T_MAX)/2 = 516 words in the link build.
+Each link transpose has DEPTH = 576 words per bank.
+
+7.3 Abort
+---------
+
+Write staging entries carry the block's sequence number. An abort discards
+only the entries of the aborted block, and entries of an older block still
+drain to the SRAM. Words already written for an aborted block are never read.
+
+8 Output stage
+==============
+
+8.1 Final check
+---------------
+
+At E8's output the output stage checks every final column syndrome and
+accumulates every row syndrome across the columns. A block passes when every
+row and every column of the final decisions, with shortened positions as
+zero, has zero syndrome and even parity. The corrected-bit count is the
+number of unshortened grid positions whose final decision differs from the
+sign of R. The pass flag, the count and the tag are known before the output
+transpose is read.
+
+8.2 Output format
+-----------------
+
+Information bits (rows s1 to k1-1, positions s2 to k2-1) are packed in
+row-major order, 32 per beat, bit 0 of ``m_axis_tdata`` first. The last beat
+is zero-padded and carries ``tlast``. A block gives
+ceil((k1-s1)*(k2-s2)/32) beats. The status word and the tag ride on the first
+beat.
+
+8.3 Reader, release buffer and FIFO
+-----------------------------------
+
+The reader reads only rows and beats that hold information bits, so the
+longest wait for 32 of them is 32 read cycles. Packed beats wait in a release
+buffer until the block's due cycle (t0 + L_LINK, or t0 + L_TOTAL in
+constant-delay mode). From then they move at one per cycle into the 64-entry
+output FIFO that feeds ``m_axis``. Only the FIFO absorbs sink stalls, so the
+sink always has 64 beats of stall allowance. The release buffer holds the
+beats packed ahead of the due cycle plus the constant-delay pad, about
+1,100 beats in the link build.
+
+8.4 Overrun
+-----------
+
+When a beat is released and the FIFO is full, the block is cut. Its
+remaining beats are discarded and the overrun counter increments. If beats
+of the block are already in the FIFO, the last of them is marked with
+``tlast`` and the truncated flag. If the cut falls on the block's first beat,
+the block is dropped whole and no earlier beat is touched. Later blocks keep
+their slots.
+
+9 Configuration
+===============
+
+9.1 Copies
+----------
+
+The register block holds the configuration (``pz_cfg_t``) in three copies.
+
+* The shadow copy is written by software.
+* The pending copy is loaded from the shadow when a COMMIT passes its check.
+* The active copy is loaded from the pending copy at an accepted
+  start-of-block.
+
+A block therefore only ever sees a configuration that was checked as a
+whole. Shadow writes after a COMMIT do not reach a pending or active copy
+until the next COMMIT.
+
+9.2 Commit
+----------
+
+A COMMIT is checked in the cycle of its APB write. It is refused when a code
+exceeds the build's N_MAX, a shortening exceeds k - 1, the pattern field is 3,
+the iteration count is outside 1 to 8 (terminal build), or constant-delay mode
+is selected with a total outside [natural, natural + P_MAX]. A refused commit
+sets the sticky configuration-error bit, raises its interrupt and leaves the
+pending and active copies unchanged. A valid commit replaces any commit still
+pending.
+
+A pending commit is applied at the first start-of-block accepted after the
+cycle of the COMMIT write. A start-of-block in the same cycle as the COMMIT
+write runs with the previous active configuration.
+
+Each applied commit increments the configuration index, which every block's
+status word carries.
+
+9.3 Lowering the total
+----------------------
+
+A commit that lowers the programmed total by d cycles, or leaves
+constant-delay mode (d = old total - L_LINK), would make a block due before
+an earlier block's output has ended. Such a commit stays pending, shown in
+the status register, until the input has been idle (no accepted beat inside a
+block) for at least d cycles, and then applies at the next start-of-block.
+Block B's first beat is then due no earlier than the cycle after the last
+beat of the block before it, because that block gives at most T beats.
+Raising the total or entering constant-delay mode applies at the next
+start-of-block.
+
+9.4 Encoder setting
+-------------------
+
+The encoder's codes have their own pending copy, loaded by ENC_COMMIT and
+applied at the first accepted information beat of the next encoder block. It
+is independent of decoder traffic and of the wait in section 9.3.
+
+10 Constant-delay mode
+======================
+
+In constant-delay mode the first output beat of every block leaves exactly
+L_TOTAL cycles after its first input beat, with
+L_LINK <= L_TOTAL <= L_LINK + P_MAX. The pad is applied in the release
+buffer. In the link build P_MAX = 1,024.
+
+11 Errors
+=========
+
+Every error outcome is listed below.
+
+==============================  ================================================
+Event                           Outcome
+==============================  ================================================
+tvalid low inside a block       the block is aborted: no output frame, abort
+                                counter increments, its tag is kept as the last
+                                aborted tag, interrupt status bit set
+start-of-block inside a block   the current block is aborted as above and the
+                                new block starts at that beat
+beat outside a block            discarded and counted
+FIFO full at a release          block cut (section 8.4), overrun counted
+invalid COMMIT                  refused, sticky error, interrupt
+no codeword in a line           Cd = y, F = beta
+==============================  ================================================
+
+An abort is signalled by the input formatter in the cycle of the gap or of
+the marker. E1 and T1 discard only the aborted block's lines and staging
+entries. Later stages never see the block because it has no descriptor.
+
+12 Reset
+========
+
+``rst_n`` resets every control register, counter, pipeline valid bit and the
+configuration to its reset value. SRAM contents are not reset and nothing
+depends on them after reset. While ``rst_n`` is low no port accepts a
+transfer (``s_axis_tready``, ``pready``, ``m_axis_tvalid`` and ``irq`` are
+low). Ready signals rise at the first rising edge of ``clk`` at which
+``rst_n`` is high, so the first transfer completes at the edge after it.
+A block in progress when reset is asserted is lost and not counted.
+
+13 Terminal build
+=================
+
+The terminal build has one engine and one transpose memory that alternates
+orientation on every pass. A pass takes T cycles. To keep the engine busy
+across the turnaround, K blocks of the same configuration are interleaved
+with K = 1 + ceil((L_ENG + L_TP(T) - T)/T), where L_TP(T) = T + 8. Each pass
+of a block starts K*T cycles after its previous pass. Pass 0 reads the input
+stream directly, and the input port offers ready only at the start of a free
+pass-0 slot. A block's natural latency is
+
+  L_TERM = L_FMT + (2I - 1)*K*T + L_ENG + L_TP(T) + L_OUT.
+
+A configuration change waits until the pipeline and the output have drained.
+After an abort, or a start-of-block inside a block, ``s_axis_tready`` stays
+low until the next free pass-0 slot, and the marked beat waits there. P_MAX
+covers the whole spread of natural latencies, so any two terminal
+configurations can share one total. The terminal build is not built yet.
+
+14 Encoder
+==========
+
+The link build's encoder takes information bits densely, 32 per beat, with
+its own code and shortening. Each row's BCH parity comes from a 32-bit
+parallel LFSR, with the overall parity added. Column parity rows are
+accumulated and emitted as the last rows. The output is the code grid in the
+decoder's input order with shortened positions as 0. The encoder is not built
+yet.

@@ -1,0 +1,277 @@
+// =============================================================================
+// pz_pkg.sv : shared widths, codes, configuration and unit structs
+// =============================================================================
+
+package pz_pkg;
+
+  // ===========================================================================
+  // Grid and symbol formats
+  // ===========================================================================
+
+  localparam int LANES      = 32;  // soft values per beat
+  localparam int LANE_W     = 5;   // log2(LANES)
+
+  localparam int R_W        = 5;   // channel value R
+  localparam int W_W        = 6;   // extrinsic value W
+  localparam int RP_W       = 7;   // R' = sat(R + alpha*W)
+  localparam int MAG_W      = 6;   // |R'|
+  localparam int MET_W      = 9;   // candidate metric
+  localparam int F_W        = 6;   // reliability F after saturation
+  localparam int ALPHA_W    = 5;   // alpha, unsigned, ALPHA_FRAC fraction bits
+  localparam int ALPHA_FRAC = 4;
+  localparam int BETA_W     = 6;   // beta, unsigned, metric units
+  localparam int GAMMA_W    = 6;   // gamma, unsigned, metric units
+
+  localparam int R_MAX      = 15;
+  localparam int W_MAX      = 31;
+  localparam int RP_MAX     = 63;
+  localparam int MET_MAX    = 511;
+  localparam int F_MAX      = 63;
+
+  // full-confidence zero inserted at shortened positions
+  localparam logic [R_W-1:0] R_SHORT = R_W'(R_MAX);
+  localparam logic [W_W-1:0] W_SHORT = W_W'(W_MAX);
+
+  // ===========================================================================
+  // Component codes
+  // ===========================================================================
+
+  // eBCH(n, n-m-1), n = 32 << code, m = 5 + code
+  typedef enum logic [1:0] {
+    CODE_32  = 2'd0,
+    CODE_64  = 2'd1,
+    CODE_128 = 2'd2,
+    CODE_256 = 2'd3
+  } code_t;
+
+  localparam int M_MIN     = 5;
+  localparam int M_MAX     = 8;
+  localparam int N_ABS_MAX = 256;
+  localparam int POS_W     = 8;   // position inside a line, 0..n-1
+  localparam int SHORT_W   = 8;   // shortening s, 0..k-1
+  localparam int BEAT_W    = 3;   // beat index inside a line, 0..B_MAX-1
+  localparam int LINE_W    = 8;   // line index inside a block
+
+  // primitive polynomials without the x^m term, bit i = coefficient of x^i
+  localparam logic [M_MAX-1:0] POLY_M5 = 8'h05;  // x^5 + x^2 + 1
+  localparam logic [M_MAX-1:0] POLY_M6 = 8'h1B;  // x^6 + x^4 + x^3 + x + 1
+  localparam logic [M_MAX-1:0] POLY_M7 = 8'h03;  // x^7 + x + 1
+  localparam logic [M_MAX-1:0] POLY_M8 = 8'h1D;  // x^8 + x^4 + x^3 + x^2 + 1
+
+  function automatic int code_n(code_t code);
+    return 32 << code;
+  endfunction
+
+  function automatic int code_m(code_t code);
+    return M_MIN + int'(code);
+  endfunction
+
+  function automatic int code_k(code_t code);
+    return code_n(code) - code_m(code) - 1;
+  endfunction
+
+  // ===========================================================================
+  // Decoder options
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    PAT_4  = 2'd0,
+    PAT_8  = 2'd1,
+    PAT_16 = 2'd2
+  } pat_t;
+
+  typedef enum logic [0:0] {
+    RULE_COMPETITOR = 1'b0,
+    RULE_SIMPLIFIED = 1'b1
+  } rule_t;
+
+  localparam int PATTERNS = 16;
+  localparam int LRPS     = 4;
+  localparam int PAT_W    = 4;    // pattern index
+
+  // ===========================================================================
+  // Builds
+  // ===========================================================================
+
+  localparam int HI_MAX      = 16;  // half-iteration parameter sets held
+  localparam int HI_LINK     = 8;
+  localparam int ITER_W      = 4;   // iterations, terminal build 1..8
+  localparam int TOTAL_W     = 20;  // programmed total latency, cycles
+  localparam int CFG_INDEX_W = 8;
+  localparam int TAG_W       = 64;
+  localparam int SEQ_W       = 8;   // block sequence number
+  localparam int TIME_W      = 24;  // free-running cycle counter
+
+  localparam int LINK_N_MAX  = 128;
+  localparam int TERM_N_MAX  = 256;
+
+  function automatic int b_max(int n_max);
+    return n_max / LANES;
+  endfunction
+
+  function automatic int t_max(int n_max);
+    return LANES * b_max(n_max) * b_max(n_max);
+  endfunction
+
+  // ===========================================================================
+  // Build timing constants (Penzance-TPC specification, section 6)
+  // ===========================================================================
+
+  localparam int FMT_LAT        = 2;    // s_axis beat to engine E1 input
+  localparam int ENG_PIPE       = 24;   // engine stages after the line's last beat
+  localparam int TP_EXTRA       = 8;    // transpose delay beyond T_MAX
+  localparam int OUT_LAT        = 48;   // output transpose read start to first m_axis beat
+  localparam int LINK_P_MAX     = 1024;
+
+  function automatic int eng_lat(int n_max);
+    return b_max(n_max) + ENG_PIPE;
+  endfunction
+
+  function automatic int tp_lat(int n_max);
+    return t_max(n_max) + TP_EXTRA;
+  endfunction
+
+  // natural latency of the link build, first s_axis beat to first m_axis beat
+  function automatic int link_latency();
+    return FMT_LAT + 8 * eng_lat(LINK_N_MAX) + 8 * tp_lat(LINK_N_MAX) + OUT_LAT;
+  endfunction
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [ALPHA_W-1:0] alpha;
+    logic [BETA_W-1:0]  beta;
+    logic [GAMMA_W-1:0] gamma;
+  } hi_param_t;
+
+  typedef struct packed {
+    code_t               code;
+    logic [SHORT_W-1:0]  short_len;
+  } code_cfg_t;
+
+  // one configuration struct, held as shadow, pending and active copies
+  typedef struct packed {
+    code_cfg_t                row;         // row code n2, s2
+    code_cfg_t                col;         // column code n1, s1
+    pat_t                     patterns;
+    rule_t                    rule;
+    logic [ITER_W-1:0]        iterations;  // terminal build only
+    logic                     const_delay;
+    logic [TOTAL_W-1:0]       total;
+    hi_param_t [HI_MAX-1:0]   hi;
+    code_cfg_t                enc_row;     // encoder row code
+    code_cfg_t                enc_col;     // encoder column code
+  } pz_cfg_t;
+
+  // register reset values of the half-iteration parameters
+  localparam hi_param_t [HI_MAX-1:0] HI_RESET = '{
+    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},  // 15
+    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},
+    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},
+    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},
+    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},
+    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},
+    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},
+    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},
+    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},  // 7
+    '{alpha: 5'd16, beta: 6'd21, gamma: 6'd36},
+    '{alpha: 5'd14, beta: 6'd18, gamma: 6'd32},
+    '{alpha: 5'd11, beta: 6'd15, gamma: 6'd28},
+    '{alpha: 5'd8,  beta: 6'd12, gamma: 6'd24},
+    '{alpha: 5'd6,  beta: 6'd9,  gamma: 6'd20},
+    '{alpha: 5'd4,  beta: 6'd6,  gamma: 6'd16},
+    '{alpha: 5'd0,  beta: 6'd4,  gamma: 6'd12}   // 0
+  };
+
+  // per-block snapshot carried by link-build descriptors
+  typedef struct packed {
+    code_cfg_t                row;
+    code_cfg_t                col;
+    pat_t                     patterns;
+    rule_t                    rule;
+    hi_param_t [HI_LINK-1:0]  hi;
+    logic [CFG_INDEX_W-1:0]   cfg_index;
+  } blk_cfg_t;
+
+  // ===========================================================================
+  // Half-iteration engine
+  // ===========================================================================
+
+  // line context, valid on every beat of a line
+  typedef struct packed {
+    code_t               code;        // line code
+    logic [SHORT_W-1:0]  short_len;   // line shortening
+    logic [BEAT_W-1:0]   beats_m1;    // B - 1
+    logic                void_line;   // line lies in the other code's shortening
+    pat_t                patterns;
+    rule_t               rule;
+    hi_param_t           hi;
+    logic [SEQ_W-1:0]    seq;         // owning block
+  } eng_ctx_t;
+
+  // engine input beat
+  typedef struct packed {
+    logic                         sol;    // first beat of a line
+    logic                         eol;    // last beat of a line
+    logic [BEAT_W-1:0]            beat;
+    eng_ctx_t                     ctx;
+    logic [LANES-1:0][R_W-1:0]    r;
+    logic [LANES-1:0][W_W-1:0]    w;
+  } eng_req_t;
+
+  // engine output beat
+  typedef struct packed {
+    logic                         sol;
+    logic                         eol;
+    logic [BEAT_W-1:0]            beat;
+    logic [SEQ_W-1:0]             seq;
+    logic [LANES-1:0][R_W-1:0]    r;      // R passed through
+    logic [LANES-1:0][W_W-1:0]    w;      // extrinsic W
+    logic [LANES-1:0]             d;      // decision bits, 1 = negative
+  } eng_rsp_t;
+
+  // least reliable positions of one line
+  typedef struct packed {
+    logic [LRPS-1:0]                 valid;
+    logic [LRPS-1:0][POS_W-1:0]      pos;   // grid position 32*beat + lane
+    logic [LRPS-1:0][MAG_W-1:0]      mag;
+  } lrp_set_t;
+
+  // one decoded test pattern, as a set of flips against the hard decision y
+  typedef struct packed {
+    logic                 valid;       // a codeword
+    logic [LRPS-1:0]      lrp_flip;    // flips on the LRPs after folding
+    logic                 extra;       // one flip outside the LRPs
+    logic [POS_W-1:0]     extra_pos;   // grid position of that flip
+    logic [MET_W-1:0]     metric;
+  } cand_t;
+
+  // ===========================================================================
+  // Block descriptors (link build)
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]    seq;
+    logic [TIME_W-1:0]   start;       // cycle of the first s_axis beat
+    blk_cfg_t            cfg;
+    logic [TAG_W-1:0]    tag;
+  } blk_desc_t;
+
+  // ===========================================================================
+  // Output status word
+  // ===========================================================================
+
+  localparam int CORR_W = 17;
+
+  typedef struct packed {
+    logic [CFG_INDEX_W-1:0] cfg_index;   // [31:24]
+    logic [5:0]             reserved;    // [23:18]
+    logic [CORR_W-1:0]      corrected;   // [17:1]
+    logic                   pass;        // [0]
+  } status_t;
+
+  localparam int M_USER_W = 97;          // status, tag, truncated
+
+endpackage
