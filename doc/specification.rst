@@ -532,3 +532,97 @@ parallel LFSR, with the overall parity added. Column parity rows are
 accumulated and emitted as the last rows. The output is the code grid in the
 decoder's input order with shortened positions as 0. The encoder is not built
 yet.
+
+15 Unit interfaces
+==================
+
+15.1 Time base
+--------------
+
+The top holds one free-running cycle counter ``now`` (TIME_W = 24 bits,
+wrapping). Units that schedule by time compare cycles modulo 2^24. Every
+schedule below is stated from t0, the cycle in which a block's first beat is
+accepted at ``s_axis``.
+
+15.2 Input formatter
+--------------------
+
+``pz_in_fmt`` accepts ``s_axis`` and gives, L_FMT = 2 cycles after a beat is
+accepted, an E1 beat (R of 32 lanes with empty lanes filled, ``sol``,
+``eol`` and ``beat`` of the grid row). In the cycle a start-of-block is
+accepted it pulses ``blk_start`` with the block's sequence number (one more
+than the previous block's, wrapping), its tag and the configuration it runs
+with, which it takes from the register block's ``cfg_blk``. In the cycle of
+the T-th beat it pulses ``blk_done``. In the cycle of a gap or of a
+start-of-block inside a block it pulses ``blk_abort`` with the aborted
+block's sequence number and tag. A beat outside a block pulses ``discard``.
+
+15.3 Register block
+-------------------
+
+``pz_regs`` drives ``cfg_blk``, the configuration that a block starting in
+the current cycle runs with (the pending copy when it may apply now,
+otherwise the active one), and loads it into the active copy when
+``blk_start`` pulses. It takes the event pulses of the other units for its
+counters and interrupts. ``pz_lat_ctrl`` gives the natural latency, checks a
+total against its range and gives each block's due cycle.
+
+15.4 Sequencer
+--------------
+
+``pz_iter_seq`` stores descriptors and drives every stage. For each stage k
+(1 to 8) it gives, in every cycle, the framing and ``eng_ctx_t`` of the beat
+that enters Ek (valid, sol, eol, beat and context, with the void-line flag of
+the current line). For each transpose Tk (1 to 7) it gives the write
+start-of-block and shape in the cycle of Ek's first output beat of the block,
+and the read start command L_TP - TP_RD_LAT cycles after the block's first
+write. For the output stage it gives the block's descriptor and due cycle in
+the cycle of E8's first output beat of the block.
+
+15.5 Transpose memory
+---------------------
+
+``pz_tmem`` has the ports below. Read beats leave exactly TP_RD_LAT = 8
+cycles after ``rd_start`` plus the beat index.
+
+==================  ===  ===============================================
+Port                Dir  Meaning
+==================  ===  ===============================================
+now                 in   cycle counter
+wr_valid            in   write beat valid
+wr_sob              in   first beat of a block
+wr_bw_m1            in   beats per write line minus 1, taken at wr_sob
+wr_rb_m1            in   beats per read line minus 1, taken at wr_sob
+wr_seq              in   block sequence number, taken at wr_sob
+wr_data             in   32 symbols
+abort_valid         in   abort of the block abort_seq
+abort_seq           in   sequence number
+rd_start            in   start reading a block
+rd_w0               in   cycle of that block's first write beat
+rd_bw_m1, rd_rb_m1  in   shape of that block
+rd_valid            out  read beat valid
+rd_sol, rd_eol      out  first and last beat of a read line
+rd_beat             out  beat index in the read line
+rd_data             out  32 symbols
+==================  ===  ===============================================
+
+Read beat q' of a block holds read line x = floor(q'/Br') at beat
+b' = q' mod Br', with lane i taken from write line 32*b' + i at position x.
+
+15.6 Engine units
+-----------------
+
+``pz_lrp_sel`` takes one beat per cycle (valid, sol, eol, beat, 32 mags and
+32 exclusion flags) and gives ``lrp_set_t`` exactly LRP_LAT = 4 cycles after
+the ``eol`` beat. ``pz_tp_dec`` takes one line per cycle (line syndrome and
+parity, ``lrp_set_t``, code, shortening, B, pattern count and the line's mag
+at every grid position) and gives a ``cand_t`` for each of the 16 patterns
+exactly TPD_LAT = 6 cycles later. Patterns at and beyond P are returned
+invalid.
+
+15.7 Output stage
+-----------------
+
+``pz_out_stage`` takes E8's output beats and the descriptor and due cycle of
+each block, and drives ``m_axis``. It pulses ``overrun`` and ``fail`` events
+for the register block.

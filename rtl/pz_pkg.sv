@@ -122,6 +122,9 @@ package pz_pkg;
   localparam int TP_EXTRA       = 8;    // transpose delay beyond T_MAX
   localparam int OUT_LAT        = 48;   // output transpose read start to first m_axis beat
   localparam int LINK_P_MAX     = 1024;
+  localparam int TP_RD_LAT      = 8;    // transpose rd_start to first read beat
+  localparam int LRP_LAT        = 4;    // selector, eol beat to result
+  localparam int TPD_LAT        = 6;    // pattern decoder, line in to candidates
 
   function automatic int eng_lat(int n_max);
     return b_max(n_max) + ENG_PIPE;
