@@ -1,0 +1,157 @@
+===============================
+Penzance-TPC design review
+===============================
+
+1 Findings
+==========
+
+The plan was reviewed before design work by working concrete cases through
+it. Each finding below was shown with a failing case and the plan was fixed
+as stated. The last column names the test that covers the finding, or says
+that none does yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - The first output beat sits at a fixed offset after the output read
+       starts while the read passes shortened rows. (128,120) columns with
+       s1 = 31 need an offset of at least 126, and unshortened blocks then
+       hold 118 packed beats, which overflows the 64-entry FIFO.
+     - serious
+     - The reader reads only rows and beats holding information bits. Packed
+       beats wait in a release buffer until the due cycle, and only the FIFO
+       absorbs sink stalls (specification, section 8.3).
+     - not yet covered
+   * - DR2
+     - A commit lowering the constant-delay total applied at the next block
+       start makes that block due about 968 cycles before the block ahead of
+       it.
+     - serious
+     - The commit stays pending until the input has been idle for d cycles
+       (specification, section 9.3).
+     - not yet covered
+   * - DR3
+     - A start-of-block on every beat aborts a one-beat block each cycle, so
+       thousands of one-beat frames would be in flight and tags land on the
+       wrong frames.
+     - serious
+     - Aborted blocks give no frame. Descriptors and tags are stored only for
+       complete blocks (specification, section 6.3).
+     - not yet covered
+   * - DR4
+     - In the terminal build natural latencies span about 63,000 cycles, so
+       a pad limit of 1,024 refuses most shared totals.
+     - serious
+     - P_MAX of the terminal build covers the whole spread (specification,
+       section 13).
+     - not yet covered, terminal build not built
+   * - DR5
+     - A source sending only transmitted values on shortened codes carries
+       fewer than 32 values per cycle against the grid time.
+     - serious
+     - No change, for the reason given in the specification, section 3. The
+       input carries shortened positions as empty lanes.
+     - not yet covered
+   * - DR6
+     - A table of four committed configurations fills by the third block when
+       every block changes configuration, so a later block runs with the
+       wrong code.
+     - serious
+     - Every link block carries its own configuration snapshot in its
+       descriptor (specification, section 6.3).
+     - not yet covered
+   * - DR7
+     - Terminal build: a block that starts right after an abort overlaps
+       another block's pass-0 slot.
+     - serious
+     - Ready stays low until the next free pass-0 slot (specification,
+       section 13).
+     - not yet covered, terminal build not built
+   * - DR8
+     - A gap at beat 6 of a (128,120) block followed by a (32,26) block leaves
+       E1 framed for the old block and T1 staging pairing old data with the
+       new block.
+     - serious
+     - The formatter signals the abort in the cycle of the gap. E1 and T1
+       discard the aborted block's lines and staging entries
+       (specification, sections 5.3 and 7.3).
+     - not yet covered
+   * - DR9
+     - A sink stall that fills the FIFO with block N, followed by block N+1's
+       first beat, would mark complete block N as truncated.
+     - minor
+     - A cut on a block's first beat drops that block whole and touches no
+       earlier beat (specification, section 8.4).
+     - not yet covered
+   * - DR10
+     - A B = 4 block directly after a B = 1 block at a transpose gets too few
+       read slots for its first column.
+     - minor
+     - Every block is read at the lead of the largest B (specification,
+       section 7.1).
+     - not yet covered
+   * - DR11
+     - At the layout size the transpose banks fall under the 4,096-bit
+       macro threshold and are never placed as SRAM.
+     - minor
+     - The RAM wrapper's threshold is a parameter set by the layout
+       configuration.
+     - not yet covered, layout not run
+
+2 Second review
+===============
+
+A second reading of the plan against the requirements found the cases
+below. Each was checked against the specification as it stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR12
+     - An abort early in block B clears all of E1's pipeline and T1's write
+       staging, which still hold the last rows of the complete block A ahead
+       of it. A is then decoded from stale memory with no error counted.
+     - serious
+     - Every engine beat and staging entry carries its block's sequence
+       number. An abort discards only the aborted block's entries
+       (specification, sections 5.3 and 7.3).
+     - not yet covered
+   * - DR13
+     - Lowering the total by d applies once no block has started for d
+       cycles, measured from the previous start. The earlier block's output
+       frame is still leaving when the next block becomes due.
+     - serious
+     - The d idle cycles count only cycles with no accepted beat inside a
+       block, so they start at the end of the previous block's input
+       (specification, section 9.3).
+     - not yet covered
+   * - DR14
+     - The encoder's setting is applied by the decoder's start-of-block, so
+       it can change in the middle of an encoder block or never apply when
+       no block is received.
+     - serious
+     - The encoder setting has its own pending copy, loaded by ENC_COMMIT and
+       applied at the encoder's own next block start (specification,
+       section 9.4).
+     - not yet covered, encoder not built
+   * - DR15
+     - Shadow writes made after a COMMIT but before the next start-of-block
+       reach the active configuration unchecked.
+     - serious
+     - COMMIT copies the checked shadow into a pending copy, and the active
+       copy loads only from it. A second valid COMMIT replaces the pending
+       one (specification, section 9.1).
+     - not yet covered
