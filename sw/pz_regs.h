@@ -1,0 +1,149 @@
+/* =============================================================================
+ * pz_regs.h : Penzance-TPC register offsets, fields and reset values
+ * =============================================================================
+ */
+
+#ifndef PZ_REGS_H
+#define PZ_REGS_H
+
+/* ===========================================================================
+ * Offsets
+ * ===========================================================================
+ */
+
+#define PZ_ID_OFFSET            0x000u
+#define PZ_CTRL_OFFSET          0x004u
+#define PZ_STATUS_OFFSET        0x008u
+#define PZ_IRQ_STATUS_OFFSET    0x00Cu
+#define PZ_IRQ_ENABLE_OFFSET    0x010u
+#define PZ_CODE_OFFSET          0x014u
+#define PZ_DECODE_OFFSET        0x018u
+#define PZ_TOTAL_OFFSET         0x01Cu
+#define PZ_ENC_CODE_OFFSET      0x020u
+#define PZ_HI_OFFSET(i)         (0x040u + 4u * (unsigned)(i))
+#define PZ_BLOCKS_OFFSET        0x080u
+#define PZ_ABORTS_OFFSET        0x084u
+#define PZ_OVERRUNS_OFFSET      0x088u
+#define PZ_DISCARDS_OFFSET      0x08Cu
+#define PZ_FAILS_OFFSET         0x090u
+#define PZ_ABORT_TAG_LO_OFFSET  0x0A0u
+#define PZ_ABORT_TAG_HI_OFFSET  0x0A4u
+#define PZ_LATENCY_OFFSET       0x0B0u
+#define PZ_ACTIVE_TOTAL_OFFSET  0x0B4u
+
+#define PZ_HI_COUNT             16u
+
+/* ===========================================================================
+ * Fields
+ * ===========================================================================
+ */
+
+/* ID */
+#define PZ_ID_VERSION_SHIFT     0u
+#define PZ_ID_VERSION_MASK      0x0000FFFFu
+#define PZ_ID_BUILD_SHIFT       16u
+#define PZ_ID_BUILD_MASK        0xFFFF0000u
+#define PZ_BUILD_LINK           1u
+#define PZ_BUILD_TERMINAL       2u
+
+/* CTRL, write 1 to act */
+#define PZ_CTRL_COMMIT          0x00000001u
+#define PZ_CTRL_ENC_COMMIT      0x00000002u
+
+/* STATUS */
+#define PZ_STATUS_COMMIT_PENDING      0x00000001u
+#define PZ_STATUS_ENC_COMMIT_PENDING  0x00000002u
+#define PZ_STATUS_CONST_DELAY         0x00000004u
+#define PZ_STATUS_CFG_INDEX_SHIFT     8u
+#define PZ_STATUS_CFG_INDEX_MASK      0x0000FF00u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define PZ_IRQ_ABORT            0x00000001u
+#define PZ_IRQ_OVERRUN          0x00000002u
+#define PZ_IRQ_CFG_ERROR        0x00000004u
+#define PZ_IRQ_DISCARD          0x00000008u
+#define PZ_IRQ_FAIL             0x00000010u
+#define PZ_IRQ_COMMIT_APPLIED   0x00000020u
+#define PZ_IRQ_ALL              0x0000003Fu
+
+/* CODE and ENC_CODE */
+#define PZ_CODE_ROW_SHIFT       0u
+#define PZ_CODE_ROW_MASK        0x00000003u
+#define PZ_CODE_S2_SHIFT        8u
+#define PZ_CODE_S2_MASK         0x0000FF00u
+#define PZ_CODE_COL_SHIFT       16u
+#define PZ_CODE_COL_MASK        0x00030000u
+#define PZ_CODE_S1_SHIFT        24u
+#define PZ_CODE_S1_MASK         0xFF000000u
+
+/* component code values */
+#define PZ_CODE_32_26           0u
+#define PZ_CODE_64_57           1u
+#define PZ_CODE_128_120         2u
+#define PZ_CODE_256_247         3u
+
+/* DECODE */
+#define PZ_DECODE_PATTERNS_SHIFT    0u
+#define PZ_DECODE_PATTERNS_MASK     0x00000003u
+#define PZ_DECODE_RULE_SHIFT        4u
+#define PZ_DECODE_RULE_MASK         0x00000010u
+#define PZ_DECODE_ITERATIONS_SHIFT  8u
+#define PZ_DECODE_ITERATIONS_MASK   0x00000F00u
+#define PZ_DECODE_CONST_DELAY_SHIFT 16u
+#define PZ_DECODE_CONST_DELAY_MASK  0x00010000u
+
+#define PZ_PATTERNS_4           0u
+#define PZ_PATTERNS_8           1u
+#define PZ_PATTERNS_16          2u
+#define PZ_RULE_COMPETITOR      0u
+#define PZ_RULE_SIMPLIFIED      1u
+
+/* TOTAL, LATENCY and ACTIVE_TOTAL */
+#define PZ_TOTAL_SHIFT          0u
+#define PZ_TOTAL_MASK           0x000FFFFFu
+
+/* HI0 to HI15 */
+#define PZ_HI_ALPHA_SHIFT       0u
+#define PZ_HI_ALPHA_MASK        0x0000001Fu
+#define PZ_HI_BETA_SHIFT        8u
+#define PZ_HI_BETA_MASK         0x00003F00u
+#define PZ_HI_GAMMA_SHIFT       16u
+#define PZ_HI_GAMMA_MASK        0x003F0000u
+
+/* ===========================================================================
+ * Build constants
+ * ===========================================================================
+ */
+
+#define PZ_LINK_LATENCY         4434u
+#define PZ_LINK_PAD_MAX         1024u
+
+/* ===========================================================================
+ * Reset values
+ * ===========================================================================
+ */
+
+#define PZ_ID_LINK_RESET        0x00010001u
+#define PZ_CTRL_RESET           0x00000000u
+#define PZ_STATUS_RESET         0x00000000u
+#define PZ_IRQ_STATUS_RESET     0x00000000u
+#define PZ_IRQ_ENABLE_RESET     0x00000000u
+#define PZ_CODE_RESET           0x00000000u
+#define PZ_DECODE_RESET         0x00000402u
+#define PZ_TOTAL_RESET          PZ_LINK_LATENCY
+#define PZ_ENC_CODE_RESET       0x00000000u
+#define PZ_COUNTER_RESET        0x00000000u
+#define PZ_ABORT_TAG_RESET      0x00000000u
+#define PZ_LATENCY_LINK_RESET   PZ_LINK_LATENCY
+#define PZ_ACTIVE_TOTAL_RESET   PZ_LINK_LATENCY
+
+#define PZ_HI0_RESET            0x000C0400u
+#define PZ_HI1_RESET            0x00100604u
+#define PZ_HI2_RESET            0x00140906u
+#define PZ_HI3_RESET            0x00180C08u
+#define PZ_HI4_RESET            0x001C0F0Bu
+#define PZ_HI5_RESET            0x0020120Eu
+#define PZ_HI6_RESET            0x00241510u
+#define PZ_HI7_15_RESET         0x00281810u
+
+#endif /* PZ_REGS_H */
