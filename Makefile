@@ -1,0 +1,91 @@
+# =============================================================================
+# Makefile : lint, test, elaboration and mutant targets
+# =============================================================================
+
+include tools/tools.mk
+
+SHELL   := bash
+PYTHON  ?= python3
+BUILD   ?= build
+TESTS   ?=
+
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+
+list_files   = $(shell grep -v -E '^\s*(//|\#|-|\+|$$)' $(1))
+LINK_FILES  := $(call list_files,rtl/link.f)
+MODEL_FILES := $(call list_files,rtl/sim_models.f)
+WAIVERS     := rtl/lint_waivers.vlt
+SLANG_WAIVERS := $(shell sed -n 's#^// slang \(-Wno-[a-z-]*\).*#\1#p' $(WAIVERS))
+
+# Link top, or until it lands every module that no other module instantiates.
+MODULES   := $(shell sed -n -E 's/^\s*module\s+(\w+).*/\1/p' $(LINK_FILES))
+LINK_TOPS := $(strip $(if $(filter pz_link_top,$(MODULES)),pz_link_top,\
+               $(foreach m,$(MODULES),$(if $(shell grep -l -E '^\s*$(m)(\s|\#|$$)' $(LINK_FILES)),,$(m)))))
+
+.PHONY: ci lint lint-link lint-term test elab mutants mutants-draw synth pnr clean
+
+ci: lint test elab mutants
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+lint: lint-link lint-term
+
+lint-link:
+	@echo "lint: link build, tops: $(or $(LINK_TOPS),none yet (package only))"
+	$(foreach top,$(or $(LINK_TOPS),-),verilator --lint-only -Wall $(WAIVERS) \
+	  -f rtl/sim_models.f -f rtl/link.f $(if $(LINK_TOPS),--top-module $(top)) &&) true
+	slang -Wextra -Wpedantic -Werror $(SLANG_WAIVERS) -f rtl/sim_models.f -f rtl/link.f \
+	  $(foreach top,$(LINK_TOPS),--top $(top))
+
+lint-term:
+ifneq ($(wildcard rtl/term.f),)
+	verilator --lint-only -Wall $(WAIVERS) -f rtl/sim_models.f -f rtl/term.f --top-module pz_term_top
+	slang -Wextra -Wpedantic -Werror $(SLANG_WAIVERS) -f rtl/sim_models.f -f rtl/term.f --top pz_term_top
+else
+	@echo "lint: rtl/term.f does not exist yet, terminal build not linted"
+endif
+
+# -----------------------------------------------------------------------------
+# Synthesis lint
+# -----------------------------------------------------------------------------
+
+ELAB_BLACKBOX ?=
+
+elab:
+ifeq ($(LINK_TOPS),)
+	@echo "elab: FAIL, rtl/link.f holds no module yet, so there is no top to elaborate"
+	@false
+else
+	@echo "elab: $(if $(filter pz_link_top,$(LINK_TOPS)),link top,no link top yet, unit tops): $(LINK_TOPS)"
+	$(foreach top,$(LINK_TOPS),$(call ELAB_LINT,$(top),rtl/link.f,$(MODEL_FILES),$(ELAB_BLACKBOX)) &&) true
+endif
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+export SIM_CMD
+
+test:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/tests $(TESTS)
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
+
+mutants-draw:
+	$(PYTHON) dv/mutants/draw.py
+
+# -----------------------------------------------------------------------------
+# Release
+# -----------------------------------------------------------------------------
+
+synth pnr:
+	@echo "$@: not set up yet"
+	@false
+
+clean:
+	rm -rf $(BUILD)/tests $(BUILD)/mutants

@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw.py : draw mutant lines and their faults into the table
+# =============================================================================
+"""Draws one-line faults over the RTL units that the table does not hold yet.
+
+Candidate lines are statements of rtl/pz_*.sv (not the package, not the tops)
+on which at least one operator applies. Declarations, comments and assertion
+lines are left out, and so is the reset branch. A line is control logic if it lies inside an always_ff
+block or names a state, valid, ready, count, last, start, abort, busy, done or
+enable signal; every other line is data logic.
+
+The first draw takes 30 lines, half of them control. A later draw adds rows
+only for units that are new to the table, as many as their share of 30 by
+candidate lines. Lines are drawn with shuf from the committed random source,
+and each line takes operator (line number mod the number that apply) from the
+fixed list below.
+"""
+
+import csv
+import math
+import re
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import run_tests  # noqa: E402
+
+TABLE = Path("dv/mutants/table.csv")
+SOURCE = Path("dv/mutants/random.src")
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
+TOTAL = 30
+
+CONTROL = re.compile(r"state|valid|ready|count|last|start|abort|busy|done|enable", re.I)
+SKIP = re.compile(r"^\s*(//|/\*|\*|`|import|module|endmodule|input|output|inout|logic|wire|"
+                  r"localparam|parameter|typedef|genvar|function|endfunction|task)|"
+                  r"assert|assume|cover|property|\bif\s*\(\s*!\s*rst_n\s*\)|\$past|\$rose|\$fell|\$stable|\|->|\|=>")
+
+# -----------------------------------------------------------------------------
+# Operators, in fixed order
+# -----------------------------------------------------------------------------
+
+
+def invert_condition(text):
+    match = re.search(r"\bif\s*\(", text)
+    if not match:
+        return None
+    depth, start = 0, match.end() - 1
+    for index in range(start, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        if depth == 0:
+            return f"{text[:start]}(!{text[start:index + 1]}){text[index + 1:]}"
+    return None
+
+
+def substitute(pattern, replacement):
+    return lambda text: re.sub(pattern, replacement, text, count=1) \
+        if re.search(pattern, text) else None
+
+
+def off_by_one(text):
+    match = re.search(r"(?<![\w'.\[:])(\d+)(?![\w'.\]:])|'d(\d+)", text.split("<=", 1)[-1])
+    if not match:
+        return None
+    offset = len(text) - len(text.split("<=", 1)[-1])
+    group = 1 if match.group(1) else 2
+    begin, end = match.span(group)
+    return text[:offset + begin] + str(int(match.group(group)) + 1) + text[offset + end:]
+
+
+OPERATORS = [
+    ("eq-to-ne", substitute(r"==", "!=")),
+    ("ne-to-eq", substitute(r"!=", "==")),
+    ("lt-to-le", substitute(r"(?<=\s)<(?=\s)", "<=")),
+    ("gt-to-ge", substitute(r"(?<=\s)>(?=\s)", ">=")),
+    ("add-to-sub", substitute(r"(?<=\s)\+(?=\s)", "-")),
+    ("sub-to-add", substitute(r"(?<=\s)-(?=\s)", "+")),
+    ("and-to-or", substitute(r"&&", "||")),
+    ("or-to-and", substitute(r"\|\|", "&&")),
+    ("bitand-to-bitor", substitute(r"(?<=\s)&(?=\s)", "|")),
+    ("bitor-to-bitand", substitute(r"(?<=\s)\|(?=\s)", "&")),
+    ("invert-condition", invert_condition),
+    ("constant-plus-one", off_by_one),
+]
+
+# -----------------------------------------------------------------------------
+# Candidate lines
+# -----------------------------------------------------------------------------
+
+
+def candidates(path):
+    """Yields (line number, kind, text) for each line that an operator changes."""
+    in_flop, opened, depth = False, False, 0
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        code = text.split("//")[0]
+        if "always_ff" in code:
+            in_flop, opened, depth = True, False, 0
+        was_flop = in_flop
+        if in_flop:
+            begins = len(re.findall(r"\bbegin\b", code))
+            depth += begins - len(re.findall(r"\bend\b", code))
+            opened = opened or begins > 0
+            if opened and depth <= 0 or not opened and code.rstrip().endswith(";"):
+                in_flop = False
+        kind = "control" if was_flop or CONTROL.search(code) else "data"
+        if code.strip() and not SKIP.search(code) and \
+                any(apply(code) for _, apply in OPERATORS):
+            yield number, kind, text
+
+
+def shuffle(keys, count):
+    with tempfile.NamedTemporaryFile("w") as pool:
+        pool.write("".join(f"{key}\n" for key in keys))
+        pool.flush()
+        out = subprocess.run(["shuf", "-n", str(count), f"--random-source={SOURCE}", pool.name],
+                             check=True, capture_output=True, text=True).stdout
+    return out.split()
+
+
+def test_for(unit, path, tests):
+    short = unit.removeprefix("pz_")
+    for test in tests.values():
+        if short in (test["name"], test["top"].removeprefix("tb_")):
+            return test["name"]
+    for test in tests.values():
+        files = Path(test["files"])
+        if files.exists() and path.name in files.read_text():
+            return test["name"]
+    return ""
+
+
+# -----------------------------------------------------------------------------
+# Draw
+# -----------------------------------------------------------------------------
+
+def main():
+    rows = list(csv.DictReader(TABLE.open())) if TABLE.exists() else []
+    done = {row["unit"] for row in rows}
+    units = {path.stem: path for path in sorted(Path("rtl").glob("pz_*.sv"))
+             if path.stem != "pz_pkg" and not path.stem.endswith("_top")}
+    if not units:
+        sys.exit("mutants-draw: no unit RTL yet, nothing drawn")
+
+    lines = {unit: list(candidates(path)) for unit, path in units.items()}
+    new = [unit for unit in units if unit not in done]
+    if not new:
+        print("mutants-draw: every unit already has rows, nothing drawn")
+        return 0
+    share = sum(len(lines[unit]) for unit in new) / max(1, sum(map(len, lines.values())))
+    count = TOTAL if not rows else max(2, round(TOTAL * share))
+
+    pools = {kind: [f"{unit}:{number}" for unit in new for number, found, _ in lines[unit]
+                    if found == kind] for kind in ("control", "data")}
+    control = min(math.ceil(count / 2), len(pools["control"]))
+    data = min(count - control, len(pools["data"]))
+    control = min(count - data, len(pools["control"]))
+    drawn = shuffle(pools["control"], control) + shuffle(pools["data"], data)
+
+    tests = run_tests.read_tests("dv/tests.list")
+    next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    for key in drawn:
+        unit, number = key.split(":")
+        number, kind, text = next(item for item in lines[unit] if item[0] == int(number))
+        usable = [(name, apply) for name, apply in OPERATORS if apply(text.split("//")[0])]
+        name, apply = usable[number % len(usable)]
+        comment = text[len(text.split("//")[0]):]
+        rows.append(dict(id=next_id, unit=unit, file=str(units[unit]), line=number, kind=kind,
+                         operator=name, old=text, new=apply(text.split("//")[0]) + comment,
+                         test=test_for(unit, units[unit], tests), status="new"))
+        next_id += 1
+
+    with TABLE.open("w", newline="") as out:
+        writer = csv.DictWriter(out, FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"mutants-draw: {len(drawn)} rows added for {', '.join(new)}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

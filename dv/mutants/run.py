@@ -1,0 +1,98 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : run the mutants of the units that joined CI
+# =============================================================================
+"""Applies each table row of a joined unit to a copy of rtl/ and runs its test.
+
+Only a failing test kills a mutant. A mutant that does not build, whose line
+is gone or that reaches the wall-clock limit is reported and fails the target.
+A survivor fails it too unless its status is waived or equivalent, with a
+reason, and at most two rows are waived.
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import run_tests  # noqa: E402
+
+TABLE = Path("dv/mutants/table.csv")
+UNITS = Path("dv/mutants/units_in_ci.list")
+
+
+def run_mutant(row, tests, build, timeout):
+    root = Path(build).resolve() / row["id"]
+    shutil.rmtree(root, ignore_errors=True)
+    shutil.copytree("rtl", root / "rtl")
+    (root / "dv").symlink_to(Path("dv").resolve())
+
+    path = root / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].rstrip("\n") != row["old"]:
+        return "line gone"
+    lines[number - 1] = row["new"] + "\n"
+    path.write_text("".join(lines))
+
+    test = tests.get(row["test"])
+    if test is None:
+        return "no test"
+    # The simulator compiles and runs at once; Verilator only where the test needs it.
+    simulators = ("verilator",) if test["only"] else ("sim",)
+    status, _ = run_tests.run_testbench(test, root, root / "build", timeout,
+                                        simulators=simulators)
+    return {"fail": "killed", "pass": "survived", "build": "build error",
+            "timeout": "timeout"}[status]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("MUTANT_TIMEOUT", 120)))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    args = parser.parse_args()
+
+    units = {words[0] for words, _ in run_tests.read_list(UNITS)}
+    if not units:
+        print("mutants: no unit has joined CI yet, so no mutant was run")
+        return 0
+    rows = [row for row in csv.DictReader(TABLE.open())] if TABLE.exists() else []
+    rows = [row for row in rows if row["unit"] in units]
+    missing = units - {row["unit"] for row in rows}
+    if missing:
+        print(f"mutants: FAIL, no table rows for {', '.join(sorted(missing))}")
+        return 1
+
+    waived = [row for row in rows if row["status"].startswith(("waived", "equivalent"))]
+    if len([row for row in waived if row["status"].startswith("waived")]) > 2:
+        print("mutants: FAIL, more than two rows are waived")
+        return 1
+    if any(":" not in row["status"] or not row["status"].split(":", 1)[1].strip()
+           for row in waived):
+        print("mutants: FAIL, a waived or equivalent row has no reason")
+        return 1
+
+    tests = run_tests.read_tests("dv/tests.list")
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(lambda row: run_mutant(row, tests, args.build, args.timeout),
+                                rows))
+
+    bad = 0
+    for row, result in zip(rows, results):
+        excused = result == "survived" and row in waived
+        bad += result != "killed" and not excused
+        note = f" ({row['status']})" if excused else ""
+        print(f"{result:12} {row['id']:>3} {row['unit']}:{row['line']} "
+              f"{row['operator']} -> {row['test']}{note}")
+    killed = results.count("killed")
+    print(f"mutants: {killed} killed, {len(rows) - killed} not killed, {bad} unexcused")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1 @@
+// simulation models of the ASAP7 fakeram macros, never synthesized
