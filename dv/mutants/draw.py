@@ -4,14 +4,14 @@
 # =============================================================================
 """Draws one-line faults over the RTL units that the table does not hold yet.
 
-Candidate lines are statements of rtl/pz_*.sv (not the package, not the tops)
-on which at least one operator applies. Declarations, comments and assertion
+Candidate lines are statements of rtl/pz_*.sv (not packages, tops or
+generated constant tables) on which at least one operator applies. Declarations, comments and assertion
 lines are left out, and so is the reset branch. A line is control logic if it lies inside an always_ff
 block or names a state, valid, ready, count, last, start, abort, busy, done or
 enable signal; every other line is data logic.
 
 The first draw takes 30 lines, half of them control. A later draw adds rows
-only for units that are new to the table, as many as their share of 30 by
+only for units that no earlier draw saw (drawn_units.list), as many as their share of 30 by
 candidate lines. Lines are drawn with shuf from the committed random source,
 and each line takes operator (line number mod the number that apply) from the
 fixed list below.
@@ -30,6 +30,7 @@ import run_tests  # noqa: E402
 
 TABLE = Path("dv/mutants/table.csv")
 SOURCE = Path("dv/mutants/random.src")
+DRAWN = Path("dv/mutants/drawn_units.list")
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status"]
 TOTAL = 30
 
@@ -135,18 +136,31 @@ def test_for(unit, path, tests):
 # Draw
 # -----------------------------------------------------------------------------
 
+def write(rows):
+    with TABLE.open("w", newline="") as out:
+        writer = csv.DictWriter(out, FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
 def main():
     rows = list(csv.DictReader(TABLE.open())) if TABLE.exists() else []
-    done = {row["unit"] for row in rows}
+    done = {words[0] for words, _ in run_tests.read_list(DRAWN)}
     units = {path.stem: path for path in sorted(Path("rtl").glob("pz_*.sv"))
-             if path.stem != "pz_pkg" and not path.stem.endswith("_top")}
+             if not path.stem.endswith(("_pkg", "_top"))
+             and "Generated" not in "".join(path.read_text().splitlines(True)[:10])}
     if not units:
         sys.exit("mutants-draw: no unit RTL yet, nothing drawn")
 
     lines = {unit: list(candidates(path)) for unit, path in units.items()}
+    tests = run_tests.read_tests("dv/tests.list")
+    for row in rows:
+        if not row["test"] and row["unit"] in units:
+            row["test"] = test_for(row["unit"], units[row["unit"]], tests)
     new = [unit for unit in units if unit not in done]
     if not new:
-        print("mutants-draw: every unit already has rows, nothing drawn")
+        write(rows)
+        print("mutants-draw: no unit is new since the last draw, nothing drawn")
         return 0
     share = sum(len(lines[unit]) for unit in new) / max(1, sum(map(len, lines.values())))
     count = TOTAL if not rows else max(2, round(TOTAL * share))
@@ -158,7 +172,6 @@ def main():
     control = min(count - data, len(pools["control"]))
     drawn = shuffle(pools["control"], control) + shuffle(pools["data"], data)
 
-    tests = run_tests.read_tests("dv/tests.list")
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
     for key in drawn:
         unit, number = key.split(":")
@@ -171,10 +184,9 @@ def main():
                          test=test_for(unit, units[unit], tests), status="new"))
         next_id += 1
 
-    with TABLE.open("w", newline="") as out:
-        writer = csv.DictWriter(out, FIELDS)
-        writer.writeheader()
-        writer.writerows(rows)
+    write(rows)
+    with DRAWN.open("a") as out:
+        out.write("".join(f"{unit}\n" for unit in new))
     print(f"mutants-draw: {len(drawn)} rows added for {', '.join(new)}")
     return 0
 
