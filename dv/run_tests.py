@@ -244,7 +244,11 @@ def main():
     if not results:
         print("no test ran")
         unexpected = 1
-    print(f"{passed} passed, {failed} failed")
+    # Known failures stay visible above and in the known-issues list; the
+    # closing line counts only the failures that must stop a landing.
+    if failed > unexpected:
+        print(f"{failed - unexpected} known failing, see the known-issues list")
+    print(f"{passed} passed, {unexpected} failed")
     return 1 if unexpected else 0
 
 
