@@ -1,0 +1,22 @@
+# =============================================================================
+# __init__.py : Penzance-TPC bit-exact reference model
+# =============================================================================
+"""Transaction-level reference model of Penzance-TPC, written from the
+Penzance-TPC specification and interface documents.
+
+Modules:
+
+* ``config``      block configuration, build constants and reset values
+* ``code``        field tables, H columns, eBCH and product encoders
+* ``channel``     QPSK over AWGN on named seeds, 5-bit quantizer
+* ``grid``        block grid, input beats and line streams of every stage
+* ``engine``      fixed-point half-iteration over lines (vectorised and scalar)
+* ``decoder``     link decode of a block and the output stage
+* ``timing``      input framing, due cycles, release and output FIFO
+* ``floatmodel``  floating-point Chase-Pyndiah decoder for the accuracy run
+
+Put ``dv/model`` on ``sys.path`` and ``import pzmodel``.
+"""
+
+from . import channel, code, config, decoder, engine, floatmodel, grid, timing  # noqa: F401
+from .config import BlockConfig, LineContext  # noqa: F401

@@ -1,0 +1,221 @@
+# =============================================================================
+# config.py : block configuration and build constants
+# =============================================================================
+"""Block configuration (the fields of ``pz_cfg_t`` that a block runs with),
+line contexts (``eng_ctx_t``) and the link build's timing constants.
+
+``BlockConfig(row_code=1, col_code=1, row_short=0, col_short=0)`` describes a
+(64,57) product code. Codes are given by their index in the specification's
+code table (0 for (32,26) to 3 for (256,247)). ``patterns`` is 4, 8 or 16 and
+``rule`` is ``RULE_COMPETITOR`` (0) or ``RULE_SIMPLIFIED`` (1).
+"""
+
+from dataclasses import dataclass, field, replace
+
+# -----------------------------------------------------------------------------
+# Formats
+# -----------------------------------------------------------------------------
+
+LANES      = 32
+R_MAX      = 15
+W_MAX      = 31
+RP_MAX     = 63
+F_MAX      = 63
+ALPHA_FRAC = 4
+ALPHA_MAX  = 31
+BETA_MAX   = 63
+GAMMA_MAX  = 63
+LRPS       = 4
+PATTERNS   = 16
+
+RULE_COMPETITOR = 0
+RULE_SIMPLIFIED = 1
+
+PATTERN_FIELD = {4: 0, 8: 1, 16: 2}
+
+# -----------------------------------------------------------------------------
+# Link build timing
+# -----------------------------------------------------------------------------
+
+LINK_N_MAX = 128
+B_MAX      = LINK_N_MAX // LANES
+T_MAX      = LANES * B_MAX * B_MAX
+L_FMT      = 2
+L_ENG      = B_MAX + 24
+L_TP       = T_MAX + 8
+L_OUT      = 48
+L_LINK     = L_FMT + 8 * L_ENG + 8 * L_TP + L_OUT
+P_MAX      = 1024
+FIFO_DEPTH = 64
+HALF_ITERATIONS = 8
+
+# -----------------------------------------------------------------------------
+# Half-iteration parameters
+# -----------------------------------------------------------------------------
+
+# (alpha, beta, gamma) of HI0 to HI7, the register reset values
+HI_RESET = (
+    (0,  4,  12),
+    (4,  6,  16),
+    (6,  9,  20),
+    (8,  12, 24),
+    (11, 15, 28),
+    (14, 18, 32),
+    (16, 21, 36),
+    (16, 24, 40),
+)
+
+
+def code_n(code):
+    return 32 << code
+
+
+def code_m(code):
+    return 5 + code
+
+
+def code_k(code):
+    return code_n(code) - code_m(code) - 1
+
+
+def beats(code, short):
+    """Beats per line, ceil((n - s)/32)."""
+    return -(-(code_n(code) - short) // LANES)
+
+
+@dataclass(frozen=True)
+class BlockConfig:
+    row_code:    int = 0
+    col_code:    int = 0
+    row_short:   int = 0
+    col_short:   int = 0
+    patterns:    int = 16
+    rule:        int = RULE_COMPETITOR
+    hi:          tuple = field(default=HI_RESET)
+    cfg_index:   int = 0
+    const_delay: bool = False
+    total:       int = L_LINK
+
+    def __post_init__(self):
+        for code, short in ((self.row_code, self.row_short), (self.col_code, self.col_short)):
+            if code not in (0, 1, 2, 3):
+                raise ValueError(f"code {code} is not 0 to 3")
+            if not 0 <= short <= code_k(code) - 1:
+                raise ValueError(f"shortening {short} outside 0 to k-1 for code {code}")
+        if self.patterns not in PATTERN_FIELD:
+            raise ValueError(f"patterns must be 4, 8 or 16, not {self.patterns}")
+        if self.rule not in (RULE_COMPETITOR, RULE_SIMPLIFIED):
+            raise ValueError(f"rule must be 0 or 1, not {self.rule}")
+        if len(self.hi) < HALF_ITERATIONS:
+            raise ValueError("eight half-iteration parameter sets are needed")
+        for alpha, beta, gamma in self.hi:
+            if not (0 <= alpha <= ALPHA_MAX and 0 <= beta <= BETA_MAX and 0 <= gamma <= GAMMA_MAX):
+                raise ValueError(f"half-iteration parameters out of range: {(alpha, beta, gamma)}")
+
+    # Shape
+    @property
+    def n1(self):
+        return code_n(self.col_code)
+
+    @property
+    def n2(self):
+        return code_n(self.row_code)
+
+    @property
+    def k1(self):
+        return code_k(self.col_code)
+
+    @property
+    def k2(self):
+        return code_k(self.row_code)
+
+    @property
+    def s1(self):
+        return self.col_short
+
+    @property
+    def s2(self):
+        return self.row_short
+
+    @property
+    def br(self):
+        return beats(self.row_code, self.row_short)
+
+    @property
+    def bc(self):
+        return beats(self.col_code, self.col_short)
+
+    @property
+    def block_time(self):
+        return LANES * self.br * self.bc
+
+    @property
+    def info_bits(self):
+        return (self.k1 - self.s1) * (self.k2 - self.s2)
+
+    @property
+    def frame_beats(self):
+        return -(-self.info_bits // LANES)
+
+    @property
+    def rate(self):
+        """Code rate over the transmitted positions."""
+        return self.info_bits / ((self.n1 - self.s1) * (self.n2 - self.s2))
+
+    # Latency
+    @property
+    def latency(self):
+        return self.total if self.const_delay else L_LINK
+
+    def with_(self, **changes):
+        return replace(self, **changes)
+
+
+@dataclass(frozen=True)
+class LineContext:
+    """Context of one line at an engine input (``eng_ctx_t``)."""
+
+    code:     int
+    short:    int
+    beats:    int
+    void:     bool = False
+    patterns: int = 16
+    rule:     int = RULE_COMPETITOR
+    alpha:    int = 0
+    beta:     int = 0
+    gamma:    int = 0
+    seq:      int = 0
+
+    def __post_init__(self):
+        if self.code not in (0, 1, 2, 3):
+            raise ValueError(f"code {self.code} is not 0 to 3")
+        if not 0 <= self.short <= code_k(self.code) - 1:
+            raise ValueError(f"shortening {self.short} outside 0 to k-1")
+        if self.beats != beats(self.code, self.short):
+            raise ValueError(f"B = {self.beats} does not match code {self.code} shortened by {self.short}")
+        if self.patterns not in PATTERN_FIELD:
+            raise ValueError(f"patterns must be 4, 8 or 16, not {self.patterns}")
+        if self.rule not in (RULE_COMPETITOR, RULE_SIMPLIFIED):
+            raise ValueError(f"rule must be 0 or 1, not {self.rule}")
+        if not (0 <= self.alpha <= ALPHA_MAX and 0 <= self.beta <= BETA_MAX
+                and 0 <= self.gamma <= GAMMA_MAX):
+            raise ValueError("alpha, beta or gamma out of range")
+
+    @property
+    def n(self):
+        return code_n(self.code)
+
+    @property
+    def width(self):
+        """Grid positions of the line, 32*B."""
+        return LANES * self.beats
+
+    @property
+    def offset(self):
+        """Code position of grid position 0."""
+        return self.n - self.width
+
+    def decode_key(self):
+        """Fields that change the decode, seq excluded."""
+        return (self.code, self.short, self.beats, self.void, self.patterns, self.rule,
+                self.alpha, self.beta, self.gamma)

@@ -1,0 +1,135 @@
+# =============================================================================
+# decoder.py : link-build decode and output stage
+# =============================================================================
+"""Four iterations of the link build and its output stage.
+
+``decode_block(r_grid, cfg, tag)`` takes the R grid of one block as the
+source sends it (empty lanes may hold anything) and returns a
+``BlockResult``: the final decisions, pass flag, corrected-bit count, status
+word and the frame beats (``tdata``, ``tlast``, ``tuser``) of the
+Penzance-TPC interface, section 2.2. With ``stages=True`` it also keeps the
+W and D grids that leave every engine.
+
+``decode_blocks(r_grids, cfg)`` decodes a stack of blocks of one
+configuration at once and returns the final decision grids.
+"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import code, engine, grid
+from .config import HALF_ITERATIONS, LANES, W_MAX
+
+CORRECTED_SHIFT = 1
+CORRECTED_BITS = 17
+CFG_INDEX_SHIFT = 24
+TAG_SHIFT = 32
+TRUNCATED_BIT = 96
+
+
+@dataclass
+class FrameBeat:
+    data: int
+    last: bool
+    user: int
+
+
+@dataclass
+class BlockResult:
+    decisions: np.ndarray          # final D on the grid
+    passed: bool
+    corrected: int
+    status: int
+    info: np.ndarray               # decoded information bits
+    beats: list                    # FrameBeat of the frame
+    stages: list = field(default_factory=list)  # (W grid, D grid) of E1 to E8
+
+
+# -----------------------------------------------------------------------------
+# Half-iterations
+# -----------------------------------------------------------------------------
+
+def half_iteration(r_grids, w_grids, cfg, stage):
+    """W and D grids leaving engine E``stage`` for a stack of blocks."""
+    r_lines = grid.to_lines(r_grids, stage)
+    w_lines = np.zeros_like(r_lines) if w_grids is None else grid.to_lines(w_grids, stage)
+    blocks, count, width = r_lines.shape
+    contexts = grid.stage_contexts(cfg, stage)
+    void = np.array([context.void for context in contexts])
+    out_w = np.full(r_lines.shape, W_MAX, dtype=np.int64)
+    out_d = np.zeros(r_lines.shape, dtype=np.uint8)
+    live = np.nonzero(~void)[0]
+    if len(live):
+        context = contexts[live[0]]
+        lines_w, lines_d = engine.decode_lines(r_lines[:, live].reshape(-1, width),
+                                               w_lines[:, live].reshape(-1, width), context)
+        out_w[:, live] = lines_w.reshape(blocks, len(live), width)
+        out_d[:, live] = lines_d.reshape(blocks, len(live), width)
+    return grid.from_lines(out_w, stage), grid.from_lines(out_d, stage)
+
+
+def decode_blocks(r_grids, cfg, stages=False):
+    """Final decision grids of a stack of R grids, (N, rows, cols).
+
+    Returns D, or (D, [(W, D) per engine]) with ``stages``.
+    """
+    r = grid.format_input(r_grids, cfg)
+    w = None
+    kept = []
+    for stage in range(1, HALF_ITERATIONS + 1):
+        w, d = half_iteration(r, w, cfg, stage)
+        if stages:
+            kept.append((w, d))
+    return (d, kept) if stages else d
+
+
+# -----------------------------------------------------------------------------
+# Output stage
+# -----------------------------------------------------------------------------
+
+def final_check(d_grid, cfg):
+    """Pass flag of the final decisions, shortened positions as zero."""
+    return bool(code.product_check(grid.grid_to_code(d_grid, cfg), cfg))
+
+
+def corrected_bits(d_grid, r_grid, cfg):
+    """Unshortened grid positions whose decision differs from the sign of R."""
+    r = grid.format_input(r_grid, cfg)
+    differs = (np.asarray(d_grid) != 0) != (r < 0)
+    return int(np.count_nonzero(differs & ~grid.empty_mask(cfg)))
+
+
+def status_word(passed, corrected, cfg_index):
+    return (int(passed) | (corrected & ((1 << CORRECTED_BITS) - 1)) << CORRECTED_SHIFT
+            | (cfg_index & 0xFF) << CFG_INDEX_SHIFT)
+
+
+def pack_frame(info_bits):
+    """32-bit beats of information bits in row-major order, bit 0 first."""
+    bits = np.asarray(info_bits, dtype=np.uint8).reshape(-1)
+    padded = np.zeros(-(-len(bits) // LANES) * LANES, dtype=np.uint64)
+    padded[: len(bits)] = bits
+    weights = np.uint64(1) << np.arange(LANES, dtype=np.uint64)
+    return [int(value) for value in (padded.reshape(-1, LANES) * weights).sum(axis=1)]
+
+
+def frame(info_bits, status, tag):
+    words = pack_frame(info_bits)
+    beats = []
+    for index, data in enumerate(words):
+        user = status | (tag & ((1 << 64) - 1)) << TAG_SHIFT if index == 0 else 0
+        beats.append(FrameBeat(data=data, last=index == len(words) - 1, user=user))
+    return beats
+
+
+def decode_block(r_grid, cfg, tag=0, stages=False):
+    d, kept = decode_blocks(np.asarray(r_grid)[None], cfg, stages=True)
+    d = d[0]
+    passed = final_check(d, cfg)
+    corrected = corrected_bits(d, r_grid, cfg)
+    status = status_word(passed, corrected, cfg.cfg_index)
+    info = code.info_bits(grid.grid_to_code(d, cfg), cfg)
+    return BlockResult(decisions=d, passed=passed, corrected=corrected, status=status, info=info,
+                       beats=frame(info, status, tag),
+                       stages=[(w[0], dd[0]) for w, dd in kept] if stages else [])

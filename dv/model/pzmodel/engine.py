@@ -1,0 +1,373 @@
+# =============================================================================
+# engine.py : fixed-point half-iteration over lines
+# =============================================================================
+"""Half-iteration engine, bit-exact to the Penzance-TPC specification,
+section 4.
+
+``decode_lines(r, w, ctx)`` decodes lines that share one ``LineContext``:
+``r`` and ``w`` are int arrays of shape (L, 32*B) on the line's grid window
+(position g is code position n - 32*B + g) and the result holds W and D of
+the same shape. With ``ctx`` a list of L contexts, ``r`` and ``w`` are lists
+of 1-D arrays and lists come back. ``detail=True`` adds the intermediate
+values that the engine units produce (syndrome, LRP set, the 16 ``cand_t``,
+decision and F), as ``LineDetail``.
+
+``response_beats(contexts, r, w)`` gives the expected ``eng_rsp_t`` beats
+of a line stream for engine testbenches. ``decode_line_scalar`` is a plain
+per-line implementation that the tests compare with the vectorised one.
+"""
+
+from collections import defaultdict
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import code as codes
+from .config import (F_MAX, LANES, LRPS, PATTERNS, R_MAX, RP_MAX, RULE_COMPETITOR, W_MAX,
+                     LineContext)
+
+# -----------------------------------------------------------------------------
+# Constants
+# -----------------------------------------------------------------------------
+
+PATTERN_BITS = ((np.arange(PATTERNS)[:, None] >> np.arange(LRPS)) & 1).astype(bool)
+PATTERN_ODD = PATTERN_BITS.sum(axis=1) & 1
+INT_NONE = 1 << 20
+CHUNK = 8192
+
+
+@dataclass
+class LineDetail:
+    """Intermediate values of lines that share a context (arrays over L)."""
+
+    rp: np.ndarray              # (L, G) R'
+    y: np.ndarray               # (L, G) hard decision of R'
+    s: np.ndarray               # (L,) line syndrome
+    q: np.ndarray               # (L,) line parity
+    lrp_pos: np.ndarray         # (L, 4) grid positions, LRP0 first
+    lrp_mag: np.ndarray         # (L, 4)
+    cand_valid: np.ndarray      # (L, 16)
+    cand_lrp_flip: np.ndarray   # (L, 16, 4) after folding
+    cand_extra: np.ndarray      # (L, 16)
+    cand_extra_pos: np.ndarray  # (L, 16) grid position
+    cand_metric: np.ndarray     # (L, 16)
+    decision: np.ndarray        # (L,) pattern index of Cd, -1 when none is valid
+    f: np.ndarray               # (L, G) reliability
+
+
+# -----------------------------------------------------------------------------
+# Soft input
+# -----------------------------------------------------------------------------
+
+def soft_input(r, w, alpha):
+    """R' = sat63(R + ((alpha*W + 8) >>> 4)), with R = -16 read as -15."""
+    r = np.maximum(np.asarray(r, dtype=np.int64), -R_MAX)
+    aw = (alpha * np.asarray(w, dtype=np.int64) + 8) >> 4
+    return np.clip(r + aw, -RP_MAX, RP_MAX)
+
+
+# -----------------------------------------------------------------------------
+# Chase search and reliability, shared with the floating-point model
+# -----------------------------------------------------------------------------
+
+def chase(rp, code, offset, short, patterns, rule, beta, gamma, f_max):
+    """Decision Cd, reliability F and the unit values of lines of R'.
+
+    ``rp`` is (L, G) with grid position g at code position offset + g.
+    Integer R' gives the bit-exact engine with F saturated at ``f_max``.
+    Float R' with ``f_max`` None gives the floating-point model.
+    """
+    tab = codes.tables(code)
+    lines, width = rp.shape
+    row = np.arange(lines)
+    grid_short = max(short - offset, 0)
+    is_float = np.issubdtype(rp.dtype, np.floating)
+    none = np.inf if is_float else INT_NONE
+
+    # Hard decision and reliability
+    if not is_float:
+        rp = rp.astype(np.int32)
+    y = rp < 0
+    y[:, :grid_short] = False
+    mag = np.abs(rp)
+    h = tab.h[offset + np.arange(width)].astype(np.int32)
+    s = np.bitwise_xor.reduce(np.where(y, h, 0), axis=1)
+    q = np.count_nonzero(y, axis=1) & 1
+
+    # Least reliable positions, ties to the lowest position
+    if is_float:
+        key = mag.copy()
+        key[:, :grid_short] = np.inf
+    else:
+        key = mag * width + np.arange(width, dtype=np.int32)
+        key[:, :grid_short] = INT_NONE
+    lrp = np.empty((lines, LRPS), dtype=np.int64)
+    for i in range(LRPS):
+        lrp[:, i] = np.argmin(key, axis=1)
+        key[row, lrp[:, i]] = none
+    lrp_mag = np.take_along_axis(mag, lrp, axis=1)
+    lrp_h = h[lrp]
+
+    # Pattern syndromes
+    s_t = np.repeat(s[:, None], PATTERNS, axis=1)
+    for i in range(LRPS):
+        s_t ^= np.where(PATTERN_BITS[None, :, i], lrp_h[:, None, i], 0)
+    q_t = q[:, None] ^ PATTERN_ODD[None, :]
+
+    # Single-error correction with the extended parity
+    corrects = (s_t != 0) | (q_t == 1)
+    even_reject = (s_t != 0) & (q_t == 0)
+    position = np.where(s_t == 0, tab.n - 1, tab.n - 2 - tab.log[s_t])
+    corr_grid = position - offset
+    valid = ((np.arange(PATTERNS) < patterns)[None, :] & ~even_reject
+             & ~(corrects & (corr_grid < grid_short)))
+
+    # Candidates as flip sets against y
+    lrp_flip = np.empty((lines, PATTERNS, LRPS), dtype=bool)
+    on_lrp = np.zeros((lines, PATTERNS), dtype=bool)
+    removes = np.zeros((lines, PATTERNS), dtype=bool)
+    for i in range(LRPS):
+        match = corrects & (corr_grid == lrp[:, i:i + 1])
+        lrp_flip[:, :, i] = (PATTERN_BITS[None, :, i] ^ match) & valid
+        on_lrp |= match
+        removes |= match & PATTERN_BITS[None, :, i]
+    extra = corrects & ~on_lrp & valid
+    extra_pos = np.where(extra, corr_grid, 0)
+    corr_mag = mag[row[:, None], np.where(corrects & valid, corr_grid, 0)]
+    metric = lrp_mag @ PATTERN_BITS.T.astype(lrp_mag.dtype)
+    metric = metric + np.where(corrects, np.where(removes, -corr_mag, corr_mag), 0)
+    metric = np.where(valid, metric, 0)
+
+    # Decision
+    ranked = np.where(valid, metric, none)
+    decision = np.argmin(ranked, axis=1)
+    found = valid.any(axis=1)
+    md = metric[row, decision]
+    flip_d = lrp_flip[row, decision] & found[:, None]
+    extra_d = extra[row, decision] & found
+    pos_d = extra_pos[row, decision]
+    cd = y.copy()
+    for i in range(LRPS):
+        cd[row, lrp[:, i]] ^= flip_d[:, i]
+    cd[row, pos_d] ^= extra_d
+
+    def reliability(mc, lines=row):
+        gap = mc - md[lines]
+        return gap if f_max is None else np.minimum(gap, f_max)
+
+    f = np.full(rp.shape, beta, dtype=rp.dtype)
+    if rule == RULE_COMPETITOR:
+        # LRPs
+        for i in range(LRPS):
+            differs = valid & (lrp_flip[:, :, i] != flip_d[:, None, i])
+            mc = np.where(differs, metric, none).min(axis=1)
+            f[row, lrp[:, i]] = np.where(mc < none, reliability(mc), beta)
+
+        # Other positions, flipped only by corrections outside the LRPs
+        position_key = np.where(extra, extra_pos, width)
+        order = np.lexsort((metric, position_key), axis=1)
+        position_key = np.take_along_axis(position_key, order, axis=1)
+        first = np.ones(order.shape, dtype=bool)
+        first[:, 1:] = position_key[:, 1:] != position_key[:, :-1]
+        first &= position_key < width
+        lines_o, slots_o = np.nonzero(first)
+        positions = position_key[lines_o, slots_o]
+        mc = np.take_along_axis(metric, order, axis=1)[lines_o, slots_o]
+        f[lines_o, positions] = reliability(mc, lines_o)
+
+        # Correction of Cd
+        differs = valid & ~(extra & (extra_pos == pos_d[:, None]))
+        mc = np.where(differs, metric, none).min(axis=1)
+        keep = extra_d
+        f[row[keep], pos_d[keep]] = np.where(mc < none, reliability(mc), beta)[keep]
+    else:
+        same_set = (extra == extra_d[:, None]) & (~extra | (extra_pos == pos_d[:, None]))
+        for i in range(LRPS):
+            same_set &= lrp_flip[:, :, i] == flip_d[:, None, i]
+        rivals = valid & ~same_set
+        ranked = np.where(rivals, metric, none)
+        competitor = np.argmin(ranked, axis=1)
+        has = rivals.any(axis=1)
+        value = reliability(ranked[row, competitor])
+        flip_c = lrp_flip[row, competitor]
+        extra_c = extra[row, competitor]
+        pos_c = extra_pos[row, competitor]
+        for i in range(LRPS):
+            differs = has & (flip_c[:, i] != flip_d[:, i])
+            f[row, lrp[:, i]] = np.where(differs, value, beta)
+        keep = has & extra_c & ~(extra_d & (pos_c == pos_d))
+        f[row[keep], pos_c[keep]] = value[keep]
+        keep = has & extra_d & ~(extra_c & (pos_c == pos_d))
+        f[row[keep], pos_d[keep]] = value[keep]
+        f[(s == 0) & (q == 0)] = gamma
+
+    detail = LineDetail(rp=rp, y=y, s=s, q=q, lrp_pos=lrp, lrp_mag=lrp_mag, cand_valid=valid,
+                        cand_lrp_flip=lrp_flip, cand_extra=extra, cand_extra_pos=extra_pos,
+                        cand_metric=metric, decision=np.where(found, decision, -1), f=f)
+    return cd, f, detail
+
+
+# -----------------------------------------------------------------------------
+# Vectorised engine
+# -----------------------------------------------------------------------------
+
+def _decode_group(r, w, ctx, detail):
+    r = np.asarray(r, dtype=np.int64)
+    w = np.asarray(w, dtype=np.int64)
+    if r.ndim != 2 or r.shape[1] != ctx.width or w.shape != r.shape:
+        raise ValueError(f"R and W must be (L, {ctx.width}), got {r.shape} and {w.shape}")
+    if ctx.void:
+        return np.full(r.shape, W_MAX, dtype=np.int64), np.zeros(r.shape, dtype=np.uint8), None
+    grid_short = max(ctx.short - ctx.offset, 0)
+    rp = soft_input(r, w, ctx.alpha)
+    out_w = np.empty(r.shape, dtype=np.int64)
+    out_d = np.empty(r.shape, dtype=np.uint8)
+    parts = []
+    for start in range(0, len(r), CHUNK):
+        part = slice(start, start + CHUNK)
+        cd, f, info = chase(rp[part], ctx.code, ctx.offset, ctx.short, ctx.patterns, ctx.rule,
+                            ctx.beta, ctx.gamma, F_MAX)
+        value = np.clip(np.where(cd, -f, f) - rp[part], -W_MAX, W_MAX)
+        value[:, :grid_short] = W_MAX
+        out_w[part] = value
+        out_d[part] = cd
+        if detail:
+            parts.append(info)
+    if not detail:
+        return out_w, out_d, None
+    joined = LineDetail(**{name: np.concatenate([getattr(p, name) for p in parts])
+                           for name in LineDetail.__dataclass_fields__})
+    return out_w, out_d, joined
+
+
+def decode_lines(r, w, ctx, detail=False):
+    """W and D of decoded lines.
+
+    Returns (W, D) or, with ``detail``, (W, D, detail). Void lines give
+    W = +31 and D = 0 everywhere and a detail of None.
+    """
+    if isinstance(ctx, LineContext):
+        out_w, out_d, info = _decode_group(r, w, ctx, detail)
+        return (out_w, out_d, info) if detail else (out_w, out_d)
+
+    contexts = list(ctx)
+    if len(contexts) != len(r) or len(contexts) != len(w):
+        raise ValueError("one context, one R and one W per line")
+    groups = defaultdict(list)
+    for index, context in enumerate(contexts):
+        groups[context.decode_key()].append(index)
+    out_w = [None] * len(contexts)
+    out_d = [None] * len(contexts)
+    details = [None] * len(contexts)
+    for members in groups.values():
+        context = contexts[members[0]]
+        group_w, group_d, info = _decode_group(np.stack([r[i] for i in members]),
+                                               np.stack([w[i] for i in members]),
+                                               context, detail)
+        for slot, index in enumerate(members):
+            out_w[index] = group_w[slot]
+            out_d[index] = group_d[slot]
+            if info is not None:
+                details[index] = LineDetail(**{name: getattr(info, name)[slot]
+                                               for name in LineDetail.__dataclass_fields__})
+    return (out_w, out_d, details) if detail else (out_w, out_d)
+
+
+def response_beats(contexts, r, w):
+    """Expected engine output beats of a line stream.
+
+    ``contexts``, ``r`` and ``w`` hold one entry per line, in stream order.
+    Returns one dict per beat: sol, eol, beat, seq, r, w and d (lists of 32).
+    """
+    out_w, out_d = decode_lines(r, w, contexts)
+    beats = []
+    for context, line_r, line_w, line_d in zip(contexts, r, out_w, out_d):
+        for b in range(context.beats):
+            lanes = slice(LANES * b, LANES * (b + 1))
+            beats.append(dict(sol=b == 0, eol=b == context.beats - 1, beat=b, seq=context.seq,
+                              r=np.asarray(line_r)[lanes].tolist(), w=line_w[lanes].tolist(),
+                              d=line_d[lanes].tolist()))
+    return beats
+
+
+# -----------------------------------------------------------------------------
+# Scalar reference
+# -----------------------------------------------------------------------------
+
+def decode_line_scalar(r, w, ctx):
+    """One line, step by step, with Python integers. Returns (W, D) lists."""
+    tab = codes.tables(ctx.code)
+    width = ctx.width
+    if ctx.void:
+        return [W_MAX] * width, [0] * width
+
+    # Step 1, soft input
+    shortened = [ctx.offset + g < ctx.short for g in range(width)]
+    rp = []
+    for g in range(width):
+        value = max(int(r[g]), -R_MAX) + ((ctx.alpha * int(w[g]) + 8) >> 4)
+        rp.append(max(-RP_MAX, min(RP_MAX, value)))
+    y = [0 if shortened[g] else int(rp[g] < 0) for g in range(width)]
+    mag = [abs(value) for value in rp]
+
+    # Step 2, syndrome
+    s, q = 0, 0
+    for g in range(width):
+        if y[g]:
+            s ^= int(tab.h[ctx.offset + g])
+            q ^= 1
+
+    # Step 3, least reliable positions
+    order = sorted((mag[g], g) for g in range(width) if not shortened[g])
+    lrp = [g for _, g in order[:LRPS]]
+
+    # Steps 4 to 6, candidates as sets of flipped grid positions
+    candidates = []
+    for t in range(ctx.patterns):
+        flips = {lrp[i] for i in range(LRPS) if t >> i & 1}
+        s_t, q_t = s, q ^ (len(flips) & 1)
+        for g in flips:
+            s_t ^= int(tab.h[ctx.offset + g])
+        valid, position = codes.correction(s_t, q_t, ctx.code, ctx.short)
+        if not valid:
+            continue
+        if position >= 0:
+            flips ^= {position - ctx.offset}
+        candidates.append((sum(mag[g] for g in flips), t, frozenset(flips)))
+
+    # Step 7, decision
+    if not candidates:
+        f = [ctx.beta] * width
+        decision = set()
+    else:
+        md, _, decision = min(candidates)
+        f = []
+        if ctx.rule == RULE_COMPETITOR:
+            # Step 8
+            for g in range(width):
+                rivals = [metric for metric, _, flips in candidates if (g in flips) != (g in decision)]
+                f.append(min(min(rivals) - md, F_MAX) if rivals else ctx.beta)
+        elif s == 0 and q == 0:
+            f = [ctx.gamma] * width
+        else:
+            # Step 9
+            rivals = [(metric, t, flips) for metric, t, flips in candidates if flips != decision]
+            if rivals:
+                mc, _, competitor = min(rivals)
+                differ = competitor ^ decision
+                f = [min(mc - md, F_MAX) if g in differ else ctx.beta for g in range(width)]
+            else:
+                f = [ctx.beta] * width
+
+    # Step 10, extrinsic output
+    out_w, out_d = [], []
+    for g in range(width):
+        cd = y[g] ^ (g in decision)
+        if shortened[g]:
+            out_w.append(W_MAX)
+            out_d.append(0)
+            continue
+        value = f[g] * (1 - 2 * cd) - rp[g]
+        out_w.append(max(-W_MAX, min(W_MAX, value)))
+        out_d.append(cd)
+    return out_w, out_d

@@ -1,0 +1,76 @@
+# =============================================================================
+# floatmodel.py : floating-point Chase-Pyndiah decoder
+# =============================================================================
+"""Floating-point Chase-Pyndiah decoder with the structure of the engine.
+
+Each half-iteration forms R' = R + alpha*W on unquantized channel values,
+runs the same Chase search (four LRPs, P patterns, single-error correction
+with the extended parity), and gives W = F*(1 - 2*Cd) - R' with F = Mc - Md
+or beta, unsaturated. W is divided by its mean magnitude over the block
+before it is weighted, as in Pyndiah's decoder, so alpha and beta keep one
+meaning across Eb/N0. ``decode_blocks(y_grids, cfg, schedule)`` returns the
+final decision grids.
+"""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import grid
+from .config import HALF_ITERATIONS, RULE_COMPETITOR
+from .engine import CHUNK, chase
+
+FULL_CONFIDENCE = 1.0e3
+
+
+@dataclass(frozen=True)
+class Schedule:
+    alpha: tuple = (0.0, 0.2, 0.3, 0.5, 0.7, 0.9, 1.0, 1.0)
+    beta: tuple = (0.2, 0.4, 0.6, 0.8, 1.0, 1.0, 1.0, 1.0)
+    gamma: tuple = (0.6, 0.8, 1.0, 1.2, 1.4, 1.4, 1.4, 1.4)
+    normalize: bool = True
+
+
+def half_iteration(r_lines, w_lines, code, short, offset, patterns, rule, alpha, beta, gamma):
+    rp = r_lines + alpha * w_lines
+    out_w = np.empty_like(rp)
+    out_d = np.empty(rp.shape, dtype=np.uint8)
+    for start in range(0, len(rp), CHUNK):
+        part = slice(start, start + CHUNK)
+        cd, f, _ = chase(rp[part], code, offset, short, patterns, rule, beta, gamma, None)
+        out_w[part] = np.where(cd, -f, f) - rp[part]
+        out_d[part] = cd
+    return out_w, out_d
+
+
+def decode_blocks(y_grids, cfg, schedule=Schedule(), patterns=None, rule=RULE_COMPETITOR):
+    """Final decision grids of a stack of received grids, (N, rows, cols)."""
+    patterns = cfg.patterns if patterns is None else patterns
+    y = np.array(y_grids, dtype=np.float64)
+    empty = grid.empty_mask(cfg)
+    y[:, empty] = FULL_CONFIDENCE
+    w = np.zeros_like(y)
+    for stage in range(1, HALF_ITERATIONS + 1):
+        if grid.stage_is_row(stage):
+            code, short, offset, void = cfg.row_code, cfg.s2, grid.col_offset(cfg), grid.void_rows(cfg)
+        else:
+            code, short, offset, void = cfg.col_code, cfg.s1, grid.row_offset(cfg), grid.void_cols(cfg)
+        if schedule.normalize and stage > 1:
+            scale = np.abs(w[:, ~empty]).mean(axis=1)
+            w = w / np.maximum(scale, 1e-12)[:, None, None]
+        r_lines = grid.to_lines(y, stage)
+        w_lines = grid.to_lines(w, stage)
+        blocks, count, width = r_lines.shape
+        live = np.nonzero(~void)[0]
+        lines_w, lines_d = half_iteration(
+            r_lines[:, live].reshape(-1, width), w_lines[:, live].reshape(-1, width), code, short,
+            offset, patterns, rule, schedule.alpha[stage - 1], schedule.beta[stage - 1],
+            schedule.gamma[stage - 1])
+        new_w = np.full(r_lines.shape, FULL_CONFIDENCE)
+        new_d = np.zeros(r_lines.shape, dtype=np.uint8)
+        new_w[:, live] = lines_w.reshape(blocks, len(live), width)
+        new_d[:, live] = lines_d.reshape(blocks, len(live), width)
+        w = grid.from_lines(new_w, stage)
+        d = grid.from_lines(new_d, stage)
+        w[:, empty] = FULL_CONFIDENCE
+    return d
