@@ -1,0 +1,236 @@
+// =============================================================================
+// pz_fifo.sv : first-in first-out queue, flops or RAM
+// =============================================================================
+
+module pz_fifo #(
+    parameter  int WIDTH      = 32,
+    parameter  int DEPTH      = 16,
+    parameter  int MACRO_BITS = 4096,
+    localparam int COUNT_W    = $clog2(DEPTH + 1)
+) (
+    input logic clk,
+    // Assertions are disabled on rst_n, which lint counts as a synchronous use.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    input  logic               push,
+    input  logic [  WIDTH-1:0] push_data,
+    output logic               full,
+
+    output logic               head_valid,
+    output logic [  WIDTH-1:0] head_data,
+    input  logic               pop
+);
+
+  logic [COUNT_W-1:0] count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count <= '0;
+    end else begin
+      count <= count + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+  assign full = count == COUNT_W'(DEPTH);
+
+  if (WIDTH * DEPTH <= MACRO_BITS) begin : g_flops
+
+    // =========================================================================
+    // Flop array
+    // =========================================================================
+
+    localparam int PTR_W = $clog2(DEPTH);
+
+    logic [WIDTH-1:0] entries[DEPTH];
+    logic [PTR_W-1:0] write_ptr;
+    logic [PTR_W-1:0] read_ptr;
+
+    function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
+      return ptr == PTR_W'(DEPTH - 1) ? '0 : ptr + 1'b1;
+    endfunction
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_ptr <= '0;
+        read_ptr  <= '0;
+      end else begin
+        if (push) begin
+          write_ptr <= next_ptr(write_ptr);
+        end
+        if (pop) begin
+          read_ptr <= next_ptr(read_ptr);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (push) begin
+        entries[write_ptr] <= push_data;
+      end
+    end
+
+    assign head_valid = count != '0;
+    assign head_data  = entries[read_ptr];
+
+  end else begin : g_ram
+
+    // =========================================================================
+    // RAM with flop ends
+    // =========================================================================
+
+    // Entries move through the RAM two at a time, written in even slots and
+    // read in odd slots of its single port. Small queues at both ends carry
+    // the entries that have no partner yet, and a push goes straight to the
+    // output queue while the RAM is empty, so the latency stays one cycle.
+
+    localparam int PAIRS   = (DEPTH + 1) / 2;
+    localparam int ADDR_W  = $clog2(PAIRS);
+    localparam int END_N   = 4;
+    localparam int END_W   = $clog2(END_N);
+    localparam int PAIR_W  = 2 * WIDTH;
+
+    logic                 phase;
+    logic [  WIDTH-1:0]   in_queue [END_N];
+    logic [  WIDTH-1:0]   out_queue[END_N];
+    logic [  END_W-1:0]   in_head;
+    logic [  END_W-1:0]   in_tail;
+    logic [    END_W:0]   in_count;
+    logic [  END_W-1:0]   out_head;
+    logic [  END_W-1:0]   out_tail;
+    logic [    END_W:0]   out_count;
+    logic [ ADDR_W-1:0]   ram_write;
+    logic [ ADDR_W-1:0]   ram_read;
+    logic [   ADDR_W:0]   ram_pairs;
+    logic                 ram_pending;
+    logic                 ram_empty;
+    logic                 direct;
+    logic                 bypass;
+    logic                 ram_store;
+    logic                 ram_load;
+    logic [ PAIR_W-1:0]   ram_rdata;
+
+    function automatic logic [ADDR_W-1:0] next_addr(logic [ADDR_W-1:0] addr);
+      return addr == ADDR_W'(PAIRS - 1) ? '0 : addr + 1'b1;
+    endfunction
+
+    assign ram_empty = ram_pairs == '0 && !ram_pending;
+    assign direct    = push && in_count == '0 && ram_empty
+                       && out_count < (END_W + 1)'(END_N);
+    assign bypass    = in_count != '0 && ram_empty && out_count < (END_W + 1)'(END_N);
+    assign ram_store = !phase && !bypass && in_count >= (END_W + 1)'(2);
+    assign ram_load  = phase && ram_pairs != '0 && !ram_pending
+                       && out_count <= (END_W + 1)'(END_N - 2);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        phase       <= 1'b0;
+        in_head     <= '0;
+        in_tail     <= '0;
+        in_count    <= '0;
+        out_head    <= '0;
+        out_tail    <= '0;
+        out_count   <= '0;
+        ram_write   <= '0;
+        ram_read    <= '0;
+        ram_pairs   <= '0;
+        ram_pending <= 1'b0;
+      end else begin
+        phase       <= !phase;
+        ram_pending <= ram_load;
+
+        // input queue
+        if (push && !direct) begin
+          in_tail <= in_tail + 1'b1;
+        end
+        if (bypass) begin
+          in_head <= in_head + 1'b1;
+        end else if (ram_store) begin
+          in_head <= in_head + 2'd2;
+        end
+        in_count <= in_count + (END_W + 1)'(push && !direct)
+                    - (END_W + 1)'(bypass) - (ram_store ? (END_W + 1)'(2) : '0);
+
+        // RAM
+        if (ram_store) begin
+          ram_write <= next_addr(ram_write);
+        end
+        if (ram_load) begin
+          ram_read <= next_addr(ram_read);
+        end
+        ram_pairs <= ram_pairs + (ADDR_W + 1)'(ram_store) - (ADDR_W + 1)'(ram_load);
+
+        // output queue
+        if (ram_pending) begin
+          out_tail <= out_tail + 2'd2;
+        end else if (direct || bypass) begin
+          out_tail <= out_tail + 1'b1;
+        end
+        if (pop) begin
+          out_head <= out_head + 1'b1;
+        end
+        out_count <= out_count + (ram_pending ? (END_W + 1)'(2) : (END_W + 1)'(direct || bypass))
+                     - (END_W + 1)'(pop);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (push && !direct) begin
+        in_queue[in_tail] <= push_data;
+      end
+      if (ram_pending) begin
+        out_queue[out_tail]        <= ram_rdata[WIDTH-1:0];
+        out_queue[out_tail + 1'b1] <= ram_rdata[PAIR_W-1:WIDTH];
+      end else if (bypass) begin
+        out_queue[out_tail] <= in_queue[in_head];
+      end else if (direct) begin
+        out_queue[out_tail] <= push_data;
+      end
+    end
+
+    pz_ram_sp #(
+        .WIDTH     (PAIR_W),
+        .DEPTH     (PAIRS),
+        .MACRO_BITS(MACRO_BITS)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_store || ram_load),
+        .we   (ram_store),
+        .addr (ram_store ? ram_write : ram_read),
+        .wdata({in_queue[in_head+1'b1], in_queue[in_head]}),
+        .rdata(ram_rdata)
+    );
+
+    assign head_valid = out_count != '0;
+    assign head_data  = out_queue[out_head];
+
+    // =========================================================================
+    // Assertions
+    // =========================================================================
+
+    a_direct_and_bypass_exclusive :
+    assert property (@(posedge clk) disable iff (!rst_n) !(direct && bypass));
+
+    a_in_queue_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) in_count <= (END_W + 1)'(END_N));
+
+    a_out_queue_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) out_count <= (END_W + 1)'(END_N));
+
+    a_pairs_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) ram_pairs <= (ADDR_W + 1)'(PAIRS));
+
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full || pop);
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+
+endmodule

@@ -1,0 +1,332 @@
+// =============================================================================
+// pz_out_check.sv : final syndrome check and corrected-bit count
+// =============================================================================
+
+module pz_out_check
+  import pz_pkg::*;
+  import pz_out_pkg::*;
+#(
+    parameter int  N_MAX  = LINK_N_MAX,
+    parameter type rsp_t  = eng_rsp_t,
+    parameter type info_t = logic
+) (
+    input logic clk,
+    // Assertions are disabled on rst_n, which lint counts as a synchronous use.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    // E8 beats, in_first on the first beat of a block
+    input logic       in_valid,
+    input logic       in_first,
+    // verilator lint_off UNUSEDSIGNAL
+    input rsp_t       in_rsp,
+    // verilator lint_on UNUSEDSIGNAL
+    input out_shape_t in_shape,
+    input info_t      in_info,
+
+    // one pulse per block, after its last beat
+    output logic                  result_valid,
+    output logic                  result_pass,
+    output logic     [CORR_W-1:0] result_corrected,
+    output info_t                 result_info
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int B_MAX = b_max(N_MAX);
+  localparam int CODES = $clog2(B_MAX) + 1;
+  localparam int SYN_W = M_MAX;
+  localparam int POP_W = LANE_W + 1;
+
+  typedef logic [LANES-1:0][SYN_W-1:0] lane_table_t;
+  typedef logic [SYN_W-1:0][SYN_W-1:0] shift_table_t;
+
+  // lane i of a beat weighs a^(31-i)
+  function automatic lane_table_t lane_table(int code);
+    lane_table_t table_out;
+    for (int i = 0; i < LANES; i++) begin
+      table_out[i] = gf_pow(code, LANES - 1 - i);
+    end
+    return table_out;
+  endfunction
+
+  // images of the basis under multiplication by a^32
+  function automatic shift_table_t shift_table(int code);
+    shift_table_t table_out;
+    for (int j = 0; j < SYN_W; j++) begin
+      table_out[j] = gf_pow(code, LANES + j);
+      if (j >= M_MIN + code) begin
+        table_out[j] = '0;
+      end
+    end
+    return table_out;
+  endfunction
+
+  // ===========================================================================
+  // Stage 0: framing and masks
+  // ===========================================================================
+
+  logic       [ LINE_W-1:0] column_q;
+  logic       [ LINE_W-1:0] column;
+  out_shape_t               shape_q;
+  out_shape_t               shape;
+  info_t                    info_q;
+  info_t                    info_done;
+  logic       [  LANES-1:0] lane_live;
+  logic                     column_live;
+  logic                     last_column;
+
+  assign column = in_first ? '0 : column_q;
+  assign shape  = in_first ? in_shape : shape_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_q <= '0;
+      shape_q  <= '0;
+    end else if (in_valid) begin
+      shape_q <= shape;
+      if (in_rsp.eol) begin
+        column_q <= column + 1'b1;
+      end
+    end
+  end
+
+  // The next block may start in the cycle after this one's last beat, so the
+  // info is copied aside at the last beat and read two cycles later.
+  always_ff @(posedge clk) begin
+    if (in_valid && in_first) begin
+      info_q <= in_info;
+    end
+    if (in_valid && last_column && in_rsp.eol) begin
+      info_done <= info_q;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      lane_live[i] = in_rsp.beat != '0 || LANE_W'(i) >= shape.top_skip;
+    end
+  end
+
+  assign column_live = column >= LINE_W'(shape.left_skip);
+  assign last_column = column == {shape.row_beats_m1, {LANE_W{1'b1}}};
+
+  // ===========================================================================
+  // Stage 1: masked decisions
+  // ===========================================================================
+
+  logic                 s1_valid;
+  logic                 s1_block_first;
+  logic                 s1_block_last;
+  logic                 s1_first_column;
+  logic                 s1_last_column;
+  logic                 s1_eol;
+  logic [ BEAT_W-1:0]   s1_beat;
+  code_t                s1_col_code;
+  code_t                s1_row_code;
+  logic [  LANES-1:0]   s1_decision;
+  logic [  LANES-1:0]   s1_changed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      s1_block_first  <= in_first;
+      s1_block_last   <= last_column && in_rsp.eol;
+      s1_first_column <= column == '0;
+      s1_last_column  <= last_column;
+      s1_eol          <= in_rsp.eol;
+      s1_beat         <= in_rsp.beat;
+      s1_col_code     <= shape.col_code;
+      s1_row_code     <= shape.row_code;
+      for (int i = 0; i < LANES; i++) begin
+        s1_decision[i] <= in_rsp.d[i] && lane_live[i] && column_live;
+        s1_changed[i]  <= (in_rsp.d[i] ^ in_rsp.r[i][R_W-1]) && lane_live[i] && column_live;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: row accumulators, lane sum and count
+  // ===========================================================================
+
+  // one Horner accumulator per grid row: acc = acc*a + d over the columns
+  logic [B_MAX-1:0][LANES-1:0][SYN_W-1:0] row_syn;
+  logic [B_MAX-1:0][LANES-1:0]            row_par;
+  logic [  LANES-1:0]                     row_bad;
+  logic [SYN_W-1:0]                       lane_sum;
+  logic [POP_W-1:0]                       changed_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_syn <= '0;
+      row_par <= '0;
+    end else if (s1_valid) begin
+      for (int i = 0; i < LANES; i++) begin
+        logic [SYN_W-1:0] shifted;
+        shifted = '0;
+        for (int code = 0; code < CODES; code++) begin
+          if (s1_row_code == code_t'(code)) begin
+            shifted = gf_mul_a(code, row_syn[s1_beat][i]);
+          end
+        end
+        if (s1_first_column) begin
+          row_syn[s1_beat][i] <= {{(SYN_W - 1) {1'b0}}, s1_decision[i]};
+          row_par[s1_beat][i] <= s1_decision[i];
+        end else begin
+          row_syn[s1_beat][i] <= shifted ^ {{(SYN_W - 1) {1'b0}}, s1_decision[i]};
+          row_par[s1_beat][i] <= row_par[s1_beat][i] ^ s1_decision[i];
+        end
+      end
+    end
+  end
+
+  // The last column holds position n-1, whose H column is zero, so a row is a
+  // codeword when its accumulator is zero before the last column.
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      row_bad[i] = row_syn[s1_beat][i] != '0 || (row_par[s1_beat][i] ^ s1_decision[i]);
+    end
+  end
+
+  always_comb begin
+    lane_sum = '0;
+    for (int code = 0; code < CODES; code++) begin
+      if (s1_col_code == code_t'(code)) begin
+        for (int i = 0; i < LANES; i++) begin
+          if (s1_decision[i]) begin
+            lane_sum = lane_sum ^ lane_table(code)[i];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    changed_count = '0;
+    for (int i = 0; i < LANES; i++) begin
+      changed_count = changed_count + POP_W'(s1_changed[i]);
+    end
+  end
+
+  logic                 s2_valid;
+  logic                 s2_block_first;
+  logic                 s2_block_last;
+  logic                 s2_sol;
+  logic                 s2_eol;
+  logic                 s2_row_fail;
+  logic                 s2_last_lane;
+  logic                 s2_parity;
+  code_t                s2_col_code;
+  logic [  SYN_W-1:0]   s2_lane_sum;
+  logic [  POP_W-1:0]   s2_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_block_first <= s1_block_first;
+      s2_block_last  <= s1_block_last;
+      s2_sol         <= s1_beat == '0;
+      s2_eol         <= s1_eol;
+      s2_row_fail    <= s1_last_column && |row_bad;
+      s2_last_lane   <= s1_decision[LANES-1];
+      s2_parity      <= ^s1_decision;
+      s2_col_code    <= s1_col_code;
+      s2_lane_sum    <= lane_sum;
+      s2_count       <= changed_count;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: column syndromes and block result
+  // ===========================================================================
+
+  logic [ SYN_W-1:0] col_syn_q;
+  logic              col_par_q;
+  logic [ SYN_W-1:0] col_syn;
+  logic              col_par;
+  logic [ SYN_W-1:0] col_shifted;
+  logic              col_fail;
+  logic              fail_q;
+  logic              fail;
+  logic [CORR_W-1:0] count_q;
+  logic [CORR_W-1:0] count;
+
+  always_comb begin
+    col_shifted = '0;
+    for (int code = 0; code < CODES; code++) begin
+      if (s2_col_code == code_t'(code)) begin
+        for (int j = 0; j < SYN_W; j++) begin
+          if (col_syn_q[j]) begin
+            col_shifted = col_shifted ^ shift_table(code)[j];
+          end
+        end
+      end
+    end
+  end
+
+  assign col_syn  = (s2_sol ? '0 : col_shifted) ^ s2_lane_sum;
+  assign col_par  = (s2_sol ? 1'b0 : col_par_q) ^ s2_parity;
+  assign col_fail = s2_eol && (col_syn != {{(SYN_W - 1) {1'b0}}, s2_last_lane} || col_par);
+  assign fail     = (s2_block_first ? 1'b0 : fail_q) || col_fail || s2_row_fail;
+  assign count    = (s2_block_first ? '0 : count_q) + CORR_W'(s2_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_syn_q    <= '0;
+      col_par_q    <= 1'b0;
+      fail_q       <= 1'b0;
+      count_q      <= '0;
+      result_valid <= 1'b0;
+    end else begin
+      result_valid <= s2_valid && s2_block_last;
+      if (s2_valid) begin
+        col_syn_q <= col_syn;
+        col_par_q <= col_par;
+        fail_q    <= fail;
+        count_q   <= count;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid && s2_block_last) begin
+      result_pass      <= !fail;
+      result_corrected <= count;
+      result_info      <= info_done;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_first_is_sol :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_first |-> in_rsp.sol);
+
+  a_beat_in_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid |-> in_rsp.beat <= shape.col_beats_m1
+                   && in_rsp.eol == (in_rsp.beat == shape.col_beats_m1));
+
+  a_no_late_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_first |-> column_q <= {shape.row_beats_m1, {LANE_W{1'b1}}});
+
+endmodule

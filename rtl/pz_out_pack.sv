@@ -1,0 +1,143 @@
+// =============================================================================
+// pz_out_pack.sv : dense packing of information bits into beats
+// =============================================================================
+
+module pz_out_pack
+  import pz_pkg::*;
+(
+    input logic clk,
+    // Assertions are disabled on rst_n, which lint counts as a synchronous use.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    // row words, bits word_lo to word_hi hold information
+    input logic              word_valid,
+    input logic [ LANES-1:0] word,
+    input logic [LANE_W-1:0] word_lo,
+    input logic [LANE_W-1:0] word_hi,
+    input logic              word_first,
+    input logic              word_last,
+
+    // packed beats, the last of a block zero-padded
+    output logic             beat_valid,
+    output logic [LANES-1:0] beat_data,
+    output logic             beat_first,
+    output logic             beat_last
+);
+
+  localparam int FILL_W = LANE_W + 1;
+
+  // ===========================================================================
+  // Stage 1: alignment
+  // ===========================================================================
+
+  logic              aligned_valid;
+  logic [ LANES-1:0] aligned;
+  logic [FILL_W-1:0] aligned_count;
+  logic              aligned_first;
+  logic              aligned_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aligned_valid <= 1'b0;
+    end else begin
+      aligned_valid <= word_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_valid) begin
+      aligned       <= (word >> word_lo) & ({LANES{1'b1}} >> (LANE_W'(LANES - 1) - (word_hi - word_lo)));
+      aligned_count <= FILL_W'(word_hi - word_lo) + 1'b1;
+      aligned_first <= word_first;
+      aligned_last  <= word_last;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: accumulation
+  // ===========================================================================
+
+  logic [    LANES-1:0] held;
+  logic [   FILL_W-1:0] fill;
+  logic [  2*LANES-1:0] merged;
+  logic [     FILL_W:0] total;
+  logic                 first_pending;
+  logic                 flush;
+  logic [    LANES-1:0] flush_data;
+
+  assign merged = {{LANES{1'b0}}, held} | ({{LANES{1'b0}}, aligned} << fill);
+  assign total  = (FILL_W + 1)'(fill) + (FILL_W + 1)'(aligned_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held          <= '0;
+      fill          <= '0;
+      first_pending <= 1'b0;
+      flush         <= 1'b0;
+      flush_data    <= '0;
+      beat_valid    <= 1'b0;
+      beat_data     <= '0;
+      beat_first    <= 1'b0;
+      beat_last     <= 1'b0;
+    end else begin
+      flush      <= 1'b0;
+      beat_valid <= 1'b0;
+      beat_first <= 1'b0;
+      beat_last  <= 1'b0;
+
+      if (flush) begin
+        // remainder of a last word that filled one beat and spilled into another
+        beat_valid <= 1'b1;
+        beat_data  <= flush_data;
+        beat_last  <= 1'b1;
+      end
+
+      if (aligned_valid) begin
+        if (total >= (FILL_W + 1)'(LANES)) begin
+          beat_valid <= 1'b1;
+          beat_data  <= merged[LANES-1:0];
+          beat_first <= first_pending || aligned_first;
+          beat_last  <= aligned_last && total == (FILL_W + 1)'(LANES);
+          held       <= merged[2*LANES-1:LANES];
+          fill       <= FILL_W'(total - (FILL_W + 1)'(LANES));
+          first_pending <= 1'b0;
+          if (aligned_last && total != (FILL_W + 1)'(LANES)) begin
+            flush      <= 1'b1;
+            flush_data <= merged[2*LANES-1:LANES];
+          end
+        end else if (aligned_last) begin
+          beat_valid    <= 1'b1;
+          beat_data     <= merged[LANES-1:0];
+          beat_first    <= first_pending || aligned_first;
+          beat_last     <= 1'b1;
+          first_pending <= 1'b0;
+        end else begin
+          held          <= merged[LANES-1:0];
+          fill          <= FILL_W'(total);
+          first_pending <= first_pending || aligned_first;
+        end
+        if (aligned_last) begin
+          held <= '0;
+          fill <= '0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_flush_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !aligned_valid);
+
+  a_block_starts_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aligned_valid && aligned_first |-> fill == '0 && !first_pending);
+
+  a_word_range :
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> word_lo <= word_hi);
+
+endmodule

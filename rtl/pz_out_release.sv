@@ -1,0 +1,200 @@
+// =============================================================================
+// pz_out_release.sv : release buffer, due-cycle release and overrun cut
+// =============================================================================
+
+module pz_out_release
+  import pz_pkg::*;
+#(
+    parameter  int N_MAX      = LINK_N_MAX,
+    parameter  int L_OUT      = 176,
+    parameter  int P_MAX      = LINK_P_MAX,
+    parameter  int MACRO_BITS = 4096,
+    localparam int HEADER_W   = $bits(status_t) + TAG_W
+) (
+    input logic clk,
+    // Assertions are disabled on rst_n, which lint counts as a synchronous use.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    input logic [TIME_W-1:0] now,
+
+    // block result, before its first packed beat
+    input logic                     blk_valid,
+    input logic      [  TIME_W-1:0] blk_due,
+    input status_t                  blk_status,
+    input logic      [   TAG_W-1:0] blk_tag,
+
+    // packed beats
+    input logic             beat_valid,
+    input logic [LANES-1:0] beat_data,
+    input logic             beat_first,
+    input logic             beat_last,
+
+    // output FIFO
+    output logic                out_push,
+    output logic [   LANES-1:0] out_data,
+    output logic                out_first,
+    output logic                out_last,
+    output logic                out_mark_tail,
+    output logic                header_push,
+    output logic [HEADER_W-1:0] header,
+    input  logic                out_full,
+    input  logic                out_pop,
+
+    output logic overrun,
+    output logic fail
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  // A beat waits at most L_OUT + P_MAX cycles and beats are packed at no
+  // more than one per cycle. Blocks are at least 32 cycles apart.
+  localparam int BEATS  = L_OUT + P_MAX + 2 * LANES;
+  localparam int BLOCKS = (tp_lat(N_MAX) + L_OUT + P_MAX) / LANES + 2;
+
+  typedef struct packed {
+    logic [LANES-1:0] data;
+    logic             first;
+    logic             last;
+  } beat_t;
+
+  typedef struct packed {
+    logic [TIME_W-1:0] due;
+    status_t           status;
+    logic [TAG_W-1:0]  tag;
+  } blk_t;
+
+  typedef enum logic [1:0] {
+    REL_IDLE,
+    REL_STREAM,
+    REL_DISCARD
+  } rel_state_t;
+
+  // ===========================================================================
+  // Release buffer and block queue
+  // ===========================================================================
+
+  beat_t buffer_head;
+  logic  buffer_valid;
+  logic  buffer_pop;
+  logic  buffer_full;
+  blk_t  blk_head;
+  logic  blk_head_valid;
+  logic  blk_pop;
+  logic  queue_full;
+
+  pz_fifo #(
+      .WIDTH     ($bits(beat_t)),
+      .DEPTH     (BEATS),
+      .MACRO_BITS(MACRO_BITS)
+  ) u_buffer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (beat_valid),
+      .push_data (beat_t'{data: beat_data, first: beat_first, last: beat_last}),
+      .full      (buffer_full),
+      .head_valid(buffer_valid),
+      .head_data (buffer_head),
+      .pop       (buffer_pop)
+  );
+
+  pz_fifo #(
+      .WIDTH     ($bits(blk_t)),
+      .DEPTH     (BLOCKS),
+      .MACRO_BITS(MACRO_BITS)
+  ) u_blocks (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (blk_valid),
+      .push_data (blk_t'{due: blk_due, status: blk_status, tag: blk_tag}),
+      .full      (queue_full),
+      .head_valid(blk_head_valid),
+      .head_data (blk_head),
+      .pop       (blk_pop)
+  );
+
+  // ===========================================================================
+  // Release
+  // ===========================================================================
+
+  // A beat released in cycle t is valid on m_axis in cycle t + 1, so a block
+  // starts one cycle before its due cycle.
+
+  rel_state_t state;
+  logic       start;
+  logic       cut;
+
+  assign start = state == REL_IDLE && blk_head_valid && buffer_valid
+                 && $signed(now + 1'b1 - blk_head.due) >= 0;
+  assign cut   = out_full && !out_pop;
+
+  assign buffer_pop    = start || (state != REL_IDLE && buffer_valid);
+  assign blk_pop       = start;
+  assign out_push      = (start || (state == REL_STREAM && buffer_valid)) && !cut;
+  assign out_data      = buffer_head.data;
+  assign out_first     = start;
+  assign out_last      = buffer_head.last;
+  assign out_mark_tail = state == REL_STREAM && buffer_valid && cut;
+  assign header_push   = start && !cut;
+  assign header        = {blk_head.status, blk_head.tag};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state   <= REL_IDLE;
+      overrun <= 1'b0;
+      fail    <= 1'b0;
+    end else begin
+      overrun <= (start || (state == REL_STREAM && buffer_valid)) && cut;
+      fail    <= start && !cut && !blk_head.status.pass;
+      case (state)
+        REL_IDLE: begin
+          if (start && !buffer_head.last) begin
+            state <= cut ? REL_DISCARD : REL_STREAM;
+          end
+        end
+        REL_STREAM: begin
+          if (buffer_valid && buffer_head.last) begin
+            state <= REL_IDLE;
+          end else if (buffer_valid && cut) begin
+            state <= REL_DISCARD;
+          end
+        end
+        REL_DISCARD: begin
+          if (buffer_valid && buffer_head.last) begin
+            state <= REL_IDLE;
+          end
+        end
+        default: state <= REL_IDLE;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_buffer_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> !buffer_full);
+
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> !queue_full);
+
+  a_start_on_first :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> buffer_head.first);
+
+  // first beat exactly one cycle before due, and no gap inside a block
+  a_start_not_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == REL_IDLE && blk_head_valid |-> $signed(now + 1'b1 - blk_head.due) <= 0 || start);
+
+  a_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) state != REL_IDLE |-> buffer_valid);
+
+  a_stream_not_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state != REL_IDLE && buffer_valid |-> !buffer_head.first);
+
+endmodule

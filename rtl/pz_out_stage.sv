@@ -1,0 +1,327 @@
+// =============================================================================
+// pz_out_stage.sv : final check, output transpose, packing and release
+// =============================================================================
+
+module pz_out_stage
+  import pz_pkg::*;
+  import pz_out_pkg::*;
+#(
+    parameter int  N_MAX      = LINK_N_MAX,
+    parameter type rsp_t      = eng_rsp_t,
+    parameter int  L_OUT      = 176,
+    parameter int  P_MAX      = LINK_P_MAX,
+    parameter int  FIFO_DEPTH = 64,
+    parameter int  MACRO_BITS = 4096
+) (
+    input logic clk,
+    // Assertions are disabled on rst_n, which lint counts as a synchronous use.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    input logic [TIME_W-1:0] now,
+
+    // E8 output beats
+    input logic in_valid,
+    input rsp_t in_rsp,
+
+    // block descriptor, in the cycle of the block's first E8 beat
+    input logic                   desc_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input blk_desc_t              desc,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic      [TIME_W-1:0] due,
+
+    // hard output
+    output logic                m_axis_tvalid,
+    input  logic                m_axis_tready,
+    output logic [   LANES-1:0] m_axis_tdata,
+    output logic                m_axis_tlast,
+    output logic [M_USER_W-1:0] m_axis_tuser,
+
+    // events
+    output logic overrun,
+    output logic fail
+);
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  localparam int HEADER_W = $bits(status_t) + TAG_W;
+  localparam int TP_ADDR_W = pz_out_tp_addr_w(N_MAX);
+
+  function automatic int pz_out_tp_addr_w(int n_max);
+    return $clog2(LANES * (((tp_lat(n_max) + t_max(n_max)) / 2 + 2 * LANES - 1) / LANES));
+  endfunction
+
+  typedef struct packed {
+    logic [TIME_W-1:0]      due;
+    logic [TAG_W-1:0]       tag;
+    logic [CFG_INDEX_W-1:0] cfg_index;
+  } blk_info_t;
+
+  out_shape_t shape;
+  blk_info_t  info;
+
+  assign shape = out_shape(desc.cfg);
+  assign info  = '{due: due, tag: desc.tag, cfg_index: desc.cfg.cfg_index};
+
+  // ===========================================================================
+  // Final check
+  // ===========================================================================
+
+  logic                 result_valid;
+  logic                 result_pass;
+  logic    [CORR_W-1:0] result_corrected;
+  blk_info_t            result_info;
+  status_t              result_status;
+
+  pz_out_check #(
+      .N_MAX (N_MAX),
+      .rsp_t (rsp_t),
+      .info_t(blk_info_t)
+  ) u_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (in_valid),
+      .in_first        (desc_valid),
+      .in_rsp          (in_rsp),
+      .in_shape        (shape),
+      .in_info         (info),
+      .result_valid    (result_valid),
+      .result_pass     (result_pass),
+      .result_corrected(result_corrected),
+      .result_info     (result_info)
+  );
+
+  assign result_status = '{
+          cfg_index: result_info.cfg_index,
+          reserved: '0,
+          corrected: result_corrected,
+          pass: result_pass
+      };
+
+  // ===========================================================================
+  // Output transpose
+  // ===========================================================================
+
+  logic [TP_ADDR_W-1:0] wr_base;
+  logic                 read_slot;
+  logic                 rd_issue;
+  logic [   LINE_W-1:0] rd_row;
+  logic [   BEAT_W-1:0] rd_group;
+  logic [TP_ADDR_W-1:0] rd_base;
+  logic [   BEAT_W-1:0] rd_col_beats_m1;
+  logic                 rd_valid;
+  logic [    LANES-1:0] rd_even;
+  logic [    LANES-1:0] rd_odd;
+
+  pz_out_tp #(
+      .N_MAX     (N_MAX),
+      .MACRO_BITS(MACRO_BITS)
+  ) u_tp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wr_valid       (in_valid),
+      .wr_first       (desc_valid),
+      .wr_eol         (in_rsp.eol),
+      .wr_beat        (in_rsp.beat),
+      .wr_data        (in_rsp.d),
+      .wr_base        (wr_base),
+      .read_slot      (read_slot),
+      .rd_issue       (rd_issue),
+      .rd_row         (rd_row),
+      .rd_group       (rd_group),
+      .rd_base        (rd_base),
+      .rd_col_beats_m1(rd_col_beats_m1),
+      .rd_valid       (rd_valid),
+      .rd_even        (rd_even),
+      .rd_odd         (rd_odd)
+  );
+
+  // ===========================================================================
+  // Reader and packer
+  // ===========================================================================
+
+  logic              word_valid;
+  logic [ LANES-1:0] word;
+  logic [LANE_W-1:0] word_lo;
+  logic [LANE_W-1:0] word_hi;
+  logic              word_first;
+  logic              word_last;
+  logic              beat_valid;
+  logic [ LANES-1:0] beat_data;
+  logic              beat_first;
+  logic              beat_last;
+
+  pz_out_reader #(
+      .N_MAX (N_MAX),
+      .ADDR_W(TP_ADDR_W)
+  ) u_reader (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .blk_valid      (desc_valid),
+      .blk_base       (wr_base),
+      .blk_shape      (shape),
+      .read_slot      (read_slot),
+      .rd_issue       (rd_issue),
+      .rd_row         (rd_row),
+      .rd_group       (rd_group),
+      .rd_base        (rd_base),
+      .rd_col_beats_m1(rd_col_beats_m1),
+      .rd_valid       (rd_valid),
+      .rd_even        (rd_even),
+      .rd_odd         (rd_odd),
+      .word_valid     (word_valid),
+      .word           (word),
+      .word_lo        (word_lo),
+      .word_hi        (word_hi),
+      .word_first     (word_first),
+      .word_last      (word_last)
+  );
+
+  pz_out_pack u_pack (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .word_valid(word_valid),
+      .word      (word),
+      .word_lo   (word_lo),
+      .word_hi   (word_hi),
+      .word_first(word_first),
+      .word_last (word_last),
+      .beat_valid(beat_valid),
+      .beat_data (beat_data),
+      .beat_first(beat_first),
+      .beat_last (beat_last)
+  );
+
+  // ===========================================================================
+  // Release
+  // ===========================================================================
+
+  logic                out_push;
+  logic [   LANES-1:0] out_data;
+  logic                out_first;
+  logic                out_last;
+  logic                out_mark_tail;
+  logic                out_full;
+  logic                out_pop;
+  logic                header_push;
+  logic [HEADER_W-1:0] header;
+
+  pz_out_release #(
+      .N_MAX     (N_MAX),
+      .L_OUT     (L_OUT),
+      .P_MAX     (P_MAX),
+      .MACRO_BITS(MACRO_BITS)
+  ) u_release (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .blk_valid    (result_valid),
+      .blk_due      (result_info.due),
+      .blk_status   (result_status),
+      .blk_tag      (result_info.tag),
+      .beat_valid   (beat_valid),
+      .beat_data    (beat_data),
+      .beat_first   (beat_first),
+      .beat_last    (beat_last),
+      .out_push     (out_push),
+      .out_data     (out_data),
+      .out_first    (out_first),
+      .out_last     (out_last),
+      .out_mark_tail(out_mark_tail),
+      .header_push  (header_push),
+      .header       (header),
+      .out_full     (out_full),
+      .out_pop      (out_pop),
+      .overrun      (overrun),
+      .fail         (fail)
+  );
+
+  // ===========================================================================
+  // Output FIFO
+  // ===========================================================================
+
+  logic                head_first;
+  logic                head_truncated;
+  logic                header_valid;
+  logic [HEADER_W-1:0] header_head;
+  logic                headers_full;
+
+  pz_out_fifo #(
+      .DEPTH (FIFO_DEPTH),
+      .DATA_W(LANES)
+  ) u_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push          (out_push),
+      .push_data     (out_data),
+      .push_first    (out_first),
+      .push_last     (out_last),
+      .mark_tail     (out_mark_tail),
+      .full          (out_full),
+      .head_valid    (m_axis_tvalid),
+      .head_data     (m_axis_tdata),
+      .head_first    (head_first),
+      .head_last     (m_axis_tlast),
+      .head_truncated(head_truncated),
+      .pop           (out_pop)
+  );
+
+  // Every frame in the FIFO has its status and tag here, so a frame of one
+  // beat can follow another on every cycle.
+  pz_fifo #(
+      .WIDTH     (HEADER_W),
+      .DEPTH     (FIFO_DEPTH),
+      .MACRO_BITS(MACRO_BITS)
+  ) u_headers (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (header_push),
+      .push_data (header),
+      .full      (headers_full),
+      .head_valid(header_valid),
+      .head_data (header_head),
+      .pop       (out_pop && head_first)
+  );
+
+  assign out_pop      = m_axis_tvalid && m_axis_tready;
+  assign m_axis_tuser = {head_truncated, head_first ? header_head : '0};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_desc_with_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> in_valid);
+
+  // one header per frame held in the output FIFO
+  a_headers_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) header_push |-> !headers_full);
+
+  a_header_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && head_first |-> header_valid);
+
+  // AXI4-Stream: a beat offered is held until taken
+  a_axis_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid
+          && $stable(m_axis_tdata) && $stable(m_axis_tlast) && $stable(m_axis_tuser));
+
+  a_truncated_on_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tuser[M_USER_W-1] |-> m_axis_tlast);
+
+  a_user_zero_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !head_first |-> m_axis_tuser[HEADER_W-1:0] == '0);
+
+  // an uncongested block's first beat is valid exactly at its due cycle
+  a_first_at_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_push && out_first && !m_axis_tvalid |=> m_axis_tvalid && head_first);
+
+endmodule

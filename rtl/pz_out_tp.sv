@@ -1,0 +1,247 @@
+// =============================================================================
+// pz_out_tp.sv : output transpose of the final decisions
+// =============================================================================
+
+module pz_out_tp
+  import pz_pkg::*;
+#(
+    parameter  int N_MAX      = LINK_N_MAX,
+    parameter  int MACRO_BITS = 4096,
+    localparam int B_MAX      = b_max(N_MAX),
+    localparam int WORDS      = LANES * (((tp_lat(N_MAX) + t_max(N_MAX)) / 2 + 2 * LANES - 1) / LANES),
+    localparam int ADDR_W     = $clog2(WORDS)
+) (
+    input logic clk,
+    // Assertions are disabled on rst_n, which lint counts as a synchronous use.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    // column beats from E8
+    input  logic                    wr_valid,
+    input  logic                    wr_first,
+    input  logic                    wr_eol,
+    input  logic     [ BEAT_W-1:0]  wr_beat,
+    input  logic     [  LANES-1:0]  wr_data,
+    output logic     [ ADDR_W-1:0]  wr_base,
+
+    // row-pair reads, issued only in read slots
+    output logic                    read_slot,
+    input  logic                    rd_issue,
+    input  logic     [ LINE_W-1:0]  rd_row,
+    input  logic     [ BEAT_W-1:0]  rd_group,
+    input  logic     [ ADDR_W-1:0]  rd_base,
+    input  logic     [ BEAT_W-1:0]  rd_col_beats_m1,
+    output logic                    rd_valid,
+    output logic     [  LANES-1:0]  rd_even,
+    output logic     [  LANES-1:0]  rd_odd
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int PAIR_W   = 2;
+  localparam int QUEUE    = 4;
+  localparam int QUEUE_W  = $clog2(QUEUE);
+
+  typedef logic [LANES-1:0][PAIR_W-1:0] bank_word_t;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    bank_word_t        data;
+  } pair_write_t;
+
+  function automatic logic [ADDR_W-1:0] wrap_add(logic [ADDR_W-1:0] base, logic [ADDR_W:0] offset);
+    logic [ADDR_W:0] sum;
+    sum = {1'b0, base} + offset;
+    if (sum >= (ADDR_W + 1)'(WORDS)) begin
+      sum = sum - (ADDR_W + 1)'(WORDS);
+    end
+    return sum[ADDR_W-1:0];
+  endfunction
+
+  // ===========================================================================
+  // Slot phase
+  // ===========================================================================
+
+  // Banks are written in even slots and read in odd slots, so one port serves both.
+  logic phase;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= 1'b0;
+    end else begin
+      phase <= !phase;
+    end
+  end
+
+  assign read_slot = phase;
+
+  // ===========================================================================
+  // Write staging
+  // ===========================================================================
+
+  logic [ LINE_W-1:0]            column_q;
+  logic [ LINE_W-1:0]            column;
+  logic [B_MAX-1:0][LANES-1:0]   even_column;
+  logic [ ADDR_W-1:0]            wr_next;
+  logic                          pair_push;
+  pair_write_t                   pair;
+
+  assign column    = wr_first ? '0 : column_q;
+  assign pair_push = wr_valid && column[0];
+  assign wr_base   = wr_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_q <= '0;
+      wr_next  <= '0;
+    end else begin
+      if (wr_valid && wr_eol) begin
+        column_q <= column + 1'b1;
+      end
+      if (pair_push) begin
+        wr_next <= wrap_add(wr_next, (ADDR_W + 1)'(1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_valid && !column[0]) begin
+      even_column[wr_beat] <= wr_data;
+    end
+  end
+
+  // Word (p, g) holds columns 2p and 2p+1 of grid row g and lives in bank
+  // (g + 2p) mod 32, so a write of 32 rows and a read of two rows over 32
+  // columns each touch every bank once.
+  always_comb begin
+    pair.addr = wr_next;
+    for (int k = 0; k < LANES; k++) begin
+      logic [LANE_W-1:0] lane;
+      lane = LANE_W'(k) - {column[LANE_W-1:1], 1'b0};
+      pair.data[k] = {wr_data[lane], even_column[wr_beat][lane]};
+    end
+  end
+
+  // ===========================================================================
+  // Write queue
+  // ===========================================================================
+
+  pair_write_t [QUEUE-1:0] queue;
+  logic        [QUEUE_W-1:0] queue_head;
+  logic        [QUEUE_W-1:0] queue_tail;
+  logic        [  QUEUE_W:0] queue_count;
+  logic                      queue_pop;
+
+  assign queue_pop = !phase && queue_count != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_count <= '0;
+    end else begin
+      if (pair_push) begin
+        queue_tail <= queue_tail + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_head <= queue_head + 1'b1;
+      end
+      queue_count <= queue_count + (QUEUE_W + 1)'(pair_push) - (QUEUE_W + 1)'(queue_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_push) begin
+      queue[queue_tail] <= pair;
+    end
+  end
+
+  // ===========================================================================
+  // Read addresses
+  // ===========================================================================
+
+  logic [LANES-1:0][ADDR_W-1:0] read_addr;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      logic [LANE_W-1:0] distance;
+      logic [LINE_W-1:0] pair_index;
+      logic [ADDR_W:0]   offset;
+      distance     = (LANE_W'(k) - rd_row[LANE_W-1:0]) >> 1;
+      pair_index   = LINE_W'({rd_group, distance[LANE_W-2:0]});
+      offset       = (ADDR_W + 1)'(rd_row[LINE_W-1:LANE_W])
+                   + (ADDR_W + 1)'(pair_index) * (ADDR_W + 1)'({1'b0, rd_col_beats_m1} + 1'b1);
+      read_addr[k] = wrap_add(rd_base, offset);
+    end
+  end
+
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+
+  bank_word_t bank_rdata;
+
+  for (genvar k = 0; k < LANES; k++) begin : g_bank
+    pz_ram_sp #(
+        .WIDTH     (PAIR_W),
+        .DEPTH     (WORDS),
+        .MACRO_BITS(MACRO_BITS)
+    ) u_bank (
+        .clk  (clk),
+        .en   (queue_pop || rd_issue),
+        .we   (!phase),
+        .addr (phase ? read_addr[k] : queue[queue_head].addr),
+        .wdata(queue[queue_head].data[k]),
+        .rdata(bank_rdata[k])
+    );
+  end
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+
+  logic                 read_pending;
+  logic [LANE_W-1:0]    read_rotation;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pending <= 1'b0;
+      rd_valid     <= 1'b0;
+    end else begin
+      read_pending <= rd_issue;
+      rd_valid     <= read_pending;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_issue) begin
+      read_rotation <= rd_row[LANE_W-1:0];
+    end
+    if (read_pending) begin
+      for (int j = 0; j < LANES / 2; j++) begin
+        for (int e = 0; e < PAIR_W; e++) begin
+          rd_even[2*j+e] <= bank_rdata[LANE_W'(read_rotation + LANE_W'(2 * j))][e];
+          rd_odd[2*j+e] <= bank_rdata[LANE_W'(read_rotation + LANE_W'(2 * j + 1))][e];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_read_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> phase);
+
+  a_read_row_even :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_row[0]);
+
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_push |-> queue_count < (QUEUE_W + 1)'(QUEUE) || queue_pop);
+
+endmodule
