@@ -1,0 +1,674 @@
+// =============================================================================
+// pz_hi_engine.sv : Chase-Pyndiah half-iteration engine
+// =============================================================================
+
+module pz_hi_engine
+  import pz_pkg::*;
+  import pz_eng_pkg::*;
+#(
+    parameter int  N_MAX = LINK_N_MAX,
+    parameter type req_t = eng_req_t,
+    parameter type rsp_t = eng_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic in_valid,
+    input req_t in_req,
+
+    input logic             abort_valid,
+    input logic [SEQ_W-1:0] abort_seq,
+
+    output logic out_valid,
+    output rsp_t out_rsp
+);
+
+  // ===========================================================================
+  // Timing
+  // ===========================================================================
+
+  // A beat presented at cycle c sits in the register of age a at cycle c + a.
+  // Every line is timed from its sol beat, as if it had B_MAX beats, so the
+  // decision reaches pz_rel in the cycle that the sol beat does.
+  localparam int B_MAX = b_max(N_MAX);
+  localparam int L_ENG = eng_lat(N_MAX);
+  localparam int CODES = $clog2(N_MAX) - LANE_W + 1;
+  localparam int LINE_AGE = 3;  // line buffer input
+  localparam int REL_AGE = L_ENG - REL_OUT_LAT;  // beat enters pz_rel
+  localparam int SCAN_AGE = REL_AGE - B_MAX - LRP_LAT - TPD_LAT - REL_LAT;
+  localparam int MAG_AGE = SCAN_AGE + LRP_LAT + B_MAX;  // beat 0 when pz_tp_dec starts
+  localparam int DEPTH = REL_AGE - LINE_AGE + 1;
+  localparam int SCAN_IDX = SCAN_AGE - LINE_AGE;
+  localparam int MAG_IDX = MAG_AGE - LINE_AGE;
+  localparam int ALIGN_MAX = B_MAX - 1;
+  localparam int ALIGN_W = $clog2(ALIGN_MAX + 1);
+  localparam int PROD_W = ALPHA_W + W_W + 1;
+
+  // ===========================================================================
+  // Field constants
+  // ===========================================================================
+
+  typedef logic [LANES-1:0][M_MAX-1:0] lane_columns_t;
+  typedef logic [M_MAX-1:0][M_MAX-1:0] step_columns_t;
+
+  function automatic logic [M_MAX-1:0] alpha_power(input int code, input int exponent);
+    logic [M_MAX-1:0] poly;
+    logic [M_MAX-1:0] value;
+    logic             carry;
+    int               m;
+    int               order;
+    m     = M_MIN + code;
+    order = (1 << m) - 1;
+    case (code)
+      0:       poly = POLY_M5;
+      1:       poly = POLY_M6;
+      2:       poly = POLY_M7;
+      default: poly = POLY_M8;
+    endcase
+    value = M_MAX'(1);
+    for (int k = 0; k < ((exponent % order) + order) % order; k++) begin
+      carry = value[m-1];
+      value = (value << 1) & M_MAX'(order);
+      value = carry ? value ^ poly : value;
+    end
+    return value;
+  endfunction
+
+  // Lane i of a beat weighs alpha^(30 - i). Accumulating beat by beat with a
+  // factor alpha^32 gives position j its column alpha^(n - 2 - j).
+  function automatic lane_columns_t lane_columns(input int code);
+    lane_columns_t columns;
+    for (int lane = 0; lane < LANES; lane++) begin
+      columns[lane] = alpha_power(code, LANES - 2 - lane);
+    end
+    return columns;
+  endfunction
+
+  function automatic step_columns_t step_columns(input int code);
+    step_columns_t columns;
+    columns = '0;
+    for (int bit_index = 0; bit_index < M_MIN + code; bit_index++) begin
+      columns[bit_index] = alpha_power(code, bit_index + LANES);
+    end
+    return columns;
+  endfunction
+
+  function automatic logic kills(input logic [SEQ_W-1:0] seq);
+    return abort_valid && seq == abort_seq;
+  endfunction
+
+  function automatic logic [LANES-1:0] short_mask(input logic [SHORT_LANES_W-1:0] count);
+    logic [LANES-1:0] mask;
+    for (int lane = 0; lane < LANES; lane++) begin
+      mask[lane] = SHORT_LANES_W'(lane) < count;
+    end
+    return mask;
+  endfunction
+
+  // ===========================================================================
+  // Age 1: input register
+  // ===========================================================================
+
+  logic                           a1_valid;
+  logic                           a1_sol;
+  logic                           a1_eol;
+  logic     [BEAT_W-1:0]          a1_beat;
+  eng_ctx_t                       a1_ctx;
+  logic     [ LANES-1:0][R_W-1:0] a1_r;
+  logic     [ LANES-1:0][W_W-1:0] a1_w;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a1_valid <= 1'b0;
+    end else begin
+      a1_valid <= in_valid && !kills(in_req.ctx.seq);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    a1_sol  <= in_req.sol;
+    a1_eol  <= in_req.eol;
+    a1_beat <= in_req.beat;
+    a1_ctx  <= in_req.ctx;
+    a1_r    <= in_req.r;
+    a1_w    <= in_req.w;
+  end
+
+  // ===========================================================================
+  // Age 2: alpha*W and shortened lanes
+  // ===========================================================================
+
+  logic [        LANES-1:0][RP_W-1:0] scaled_w;
+  logic [SHORT_LANES_W-1:0]           short_lanes;
+
+  // aw = (alpha*W + 8) >>> 4, rounding half up
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic signed [PROD_W-1:0] product;
+      product        = $signed({1'b0, a1_ctx.hi.alpha}) * $signed(a1_w[lane]);
+      product        = product + PROD_W'(1 << (ALPHA_FRAC - 1));
+      scaled_w[lane] = RP_W'(product >>> ALPHA_FRAC);
+    end
+  end
+
+  // Shortened grid positions of the line are s - (n - 32*B). Beat b holds
+  // that count minus 32*b of them, clamped to 0..32.
+  always_comb begin
+    int shortened;
+    shortened = int'(a1_ctx.short_len) + LANES * (int'(a1_ctx.beats_m1) + 1) - code_n(a1_ctx.code) -
+        LANES * int'(a1_beat);
+    short_lanes = shortened <= 0 ? '0 :
+                  shortened >= LANES ? SHORT_LANES_W'(LANES) : SHORT_LANES_W'(shortened);
+  end
+
+  logic                                   a2_valid;
+  logic                                   a2_sol;
+  logic                                   a2_eol;
+  logic     [       BEAT_W-1:0]           a2_beat;
+  eng_ctx_t                               a2_ctx;
+  logic     [SHORT_LANES_W-1:0]           a2_short_lanes;
+  logic     [        LANES-1:0][ R_W-1:0] a2_r;
+  logic     [        LANES-1:0][RP_W-1:0] a2_scaled_w;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a2_valid <= 1'b0;
+    end else begin
+      a2_valid <= a1_valid && !kills(a1_ctx.seq);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    a2_sol         <= a1_sol;
+    a2_eol         <= a1_eol;
+    a2_beat        <= a1_beat;
+    a2_ctx         <= a1_ctx;
+    a2_short_lanes <= short_lanes;
+    a2_r           <= a1_r;
+    a2_scaled_w    <= scaled_w;
+  end
+
+  // ===========================================================================
+  // Age 3: R', hard decision and reliability
+  // ===========================================================================
+
+  eng_beat_t line_in;
+
+  always_comb begin
+    logic [LANES-1:0] shortened;
+    shortened           = short_mask(a2_short_lanes);
+
+    line_in.sol         = a2_sol;
+    line_in.eol         = a2_eol;
+    line_in.beat        = a2_beat;
+    line_in.ctx         = a2_ctx;
+    line_in.short_lanes = a2_short_lanes;
+    line_in.r           = a2_r;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic signed [SUM_W-1:0] r_value;
+      logic signed [SUM_W-1:0] sum;
+      logic signed [SUM_W-1:0] r_prime;
+      // an input of -16 is read as -15
+      r_value = a2_r[lane] == R_W'(1 << (R_W - 1)) ? -SUM_W'(R_MAX) : SUM_W'($signed(a2_r[lane]));
+      sum = r_value + SUM_W'($signed(a2_scaled_w[lane]));
+      r_prime = sum > SUM_W'(RP_MAX) ? SUM_W'(RP_MAX) :
+                sum < -SUM_W'(RP_MAX) ? -SUM_W'(RP_MAX) : sum;
+      line_in.y[lane] = r_prime < 0 && !shortened[lane];
+      line_in.mag[lane] = r_prime < 0 ? MAG_W'(-r_prime) : MAG_W'(r_prime);
+    end
+  end
+
+  // ===========================================================================
+  // Line buffer, ages 3 to REL_AGE
+  // ===========================================================================
+
+  logic      [DEPTH-1:0] line_valid;
+  eng_beat_t             line_beat  [DEPTH];
+
+  pz_eng_delay #(
+      .DEPTH (DEPTH),
+      .data_t(eng_beat_t)
+  ) u_line_buffer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (a2_valid),
+      .in_seq     (a2_ctx.seq),
+      .in_data    (line_in),
+      .abort_valid(abort_valid),
+      .abort_seq  (abort_seq),
+      .stage_valid(line_valid),
+      .stage_data (line_beat)
+  );
+
+  // ===========================================================================
+  // Line scan: framing, syndrome and parity
+  // ===========================================================================
+
+  // R passes the scan point untouched.
+  /* verilator lint_off UNUSEDSIGNAL */
+  eng_beat_t             scan;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  scan_live;
+  logic                  scan_end;
+  logic                  line_open;
+  logic      [SEQ_W-1:0] open_seq;
+
+  assign scan      = line_beat[SCAN_IDX];
+  assign scan_live = line_valid[SCAN_IDX] && !kills(scan.ctx.seq);
+  assign scan_end  = scan_live && scan.eol && (scan.sol || line_open);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_open <= 1'b0;
+      open_seq  <= '0;
+    end else if (scan_live) begin
+      line_open <= (scan.sol || line_open) && !scan.eol;
+      if (scan.sol) begin
+        open_seq <= scan.ctx.seq;
+      end
+    end else if (kills(open_seq)) begin
+      line_open <= 1'b0;
+    end
+  end
+
+  // The overall parity position n-1 is lane 31 of the last beat, and its
+  // column is zero.
+  logic [LANES-1:0]            scan_bits;
+  logic [CODES-1:0][M_MAX-1:0] syn_acc;
+  logic [CODES-1:0][M_MAX-1:0] syn_next;
+  logic                        par_acc;
+  logic                        par_next;
+
+  assign scan_bits = scan.y & ~(LANES'(scan.eol) << (LANES - 1));
+  assign par_next  = (scan.sol ? 1'b0 : par_acc) ^ (^scan.y);
+
+  for (genvar code = 0; code < CODES; code++) begin : g_code
+    localparam lane_columns_t LANE_COLUMNS = lane_columns(code);
+    localparam step_columns_t STEP_COLUMNS = step_columns(code);
+
+    always_comb begin
+      logic [M_MAX-1:0] beat_syn;
+      logic [M_MAX-1:0] stepped;
+      beat_syn = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        beat_syn = beat_syn ^ (scan_bits[lane] ? LANE_COLUMNS[lane] : '0);
+      end
+      stepped = '0;
+      for (int bit_index = 0; bit_index < M_MAX; bit_index++) begin
+        stepped = stepped ^ (syn_acc[code][bit_index] ? STEP_COLUMNS[bit_index] : '0);
+      end
+      syn_next[code] = (scan.sol ? '0 : stepped) ^ beat_syn;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_live) begin
+      syn_acc <= syn_next;
+      par_acc <= par_next;
+    end
+  end
+
+  // ===========================================================================
+  // Least reliable positions
+  // ===========================================================================
+
+  logic     lrp_valid;
+  lrp_set_t lrp_set;
+
+  pz_lrp_sel #(
+      .N_MAX(N_MAX)
+  ) u_lrp_sel (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (scan_live),
+      .in_sol   (scan.sol),
+      .in_eol   (scan.eol),
+      .in_beat  (scan.beat),
+      .in_mag   (scan.mag),
+      .in_excl  (short_mask(scan.short_lanes)),
+      .out_valid(lrp_valid),
+      .out_lrp  (lrp_set)
+  );
+
+  // ===========================================================================
+  // Line record, held until the selector answers
+  // ===========================================================================
+
+  typedef struct packed {
+    code_t              code;
+    logic [SHORT_W-1:0] short_len;
+    logic [BEAT_W-1:0]  beats_m1;
+    pat_t               patterns;
+    rule_t              rule;
+    logic [BETA_W-1:0]  beta;
+    logic [GAMMA_W-1:0] gamma;
+    logic [SEQ_W-1:0]   seq;
+    logic [M_MAX-1:0]   syn;
+    logic               par;
+  } record_t;
+
+  record_t               record_in;
+  logic    [LRP_LAT-1:0] record_valid;
+  record_t               record       [LRP_LAT];
+
+  always_comb begin
+    record_in.code      = scan.ctx.code;
+    record_in.short_len = scan.ctx.short_len;
+    record_in.beats_m1  = scan.ctx.beats_m1;
+    record_in.patterns  = scan.ctx.patterns;
+    record_in.rule      = scan.ctx.rule;
+    record_in.beta      = scan.ctx.hi.beta;
+    record_in.gamma     = scan.ctx.hi.gamma;
+    record_in.seq       = scan.ctx.seq;
+    record_in.syn       = int'(scan.ctx.code) < CODES ? syn_next[scan.ctx.code] : '0;
+    record_in.par       = par_next;
+  end
+
+  pz_eng_delay #(
+      .DEPTH (LRP_LAT),
+      .data_t(record_t)
+  ) u_record_pipe (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (scan_end),
+      .in_seq     (scan.ctx.seq),
+      .in_data    (record_in),
+      .abort_valid(abort_valid),
+      .abort_seq  (abort_seq),
+      .stage_valid(record_valid),
+      .stage_data (record)
+  );
+
+  // ===========================================================================
+  // Alignment to the line start
+  // ===========================================================================
+
+  typedef struct packed {
+    record_t  record;
+    lrp_set_t lrp;
+  } line_t;
+
+  line_t               line_done;
+  logic  [ALIGN_W-1:0] line_delay;
+  logic                aligned_valid;
+  line_t               aligned;
+
+  assign line_done.record = record[LRP_LAT-1];
+  assign line_done.lrp    = lrp_set;
+  assign line_delay       = ALIGN_W'(ALIGN_MAX - int'(line_done.record.beats_m1));
+
+  pz_eng_align #(
+      .MAX_DELAY(ALIGN_MAX),
+      .data_t   (line_t)
+  ) u_align (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (record_valid[LRP_LAT-1]),
+      .in_delay   (line_delay),
+      .in_seq     (line_done.record.seq),
+      .in_data    (line_done),
+      .abort_valid(abort_valid),
+      .abort_seq  (abort_seq),
+      .out_valid  (aligned_valid),
+      .out_data   (aligned)
+  );
+
+  // ===========================================================================
+  // Test patterns
+  // ===========================================================================
+
+  // Beat b of the line is B_MAX - 1 - b stages behind its last possible beat.
+  // Lanes past the line's own beats are zero.
+  logic [N_MAX-1:0][MAG_W-1:0] mag_line;
+
+  always_comb begin
+    for (int b = 0; b < B_MAX; b++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        mag_line[LANES*b+lane] = b <= int'(aligned.record.beats_m1) ?
+            line_beat[MAG_IDX-b].mag[lane] : '0;
+      end
+    end
+  end
+
+  logic                 cand_valid;
+  cand_t [PATTERNS-1:0] cand;
+
+  pz_tp_dec #(
+      .N_MAX(N_MAX)
+  ) u_tp_dec (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (aligned_valid),
+      .in_code    (aligned.record.code),
+      .in_short   (aligned.record.short_len),
+      .in_beats_m1(aligned.record.beats_m1),
+      .in_patterns(aligned.record.patterns),
+      .in_syn     (aligned.record.syn),
+      .in_par     (aligned.record.par),
+      .in_lrp     (aligned.lrp),
+      .in_mag_line(mag_line),
+      .out_valid  (cand_valid),
+      .out_cand   (cand)
+  );
+
+  // line context beside the pattern decoder
+  typedef struct packed {
+    logic [SEQ_W-1:0]   seq;
+    rule_t              rule;
+    logic [BETA_W-1:0]  beta;
+    logic [GAMMA_W-1:0] gamma;
+    logic               syn_zero;
+    lrp_set_t           lrp;
+  } side_t;
+
+  side_t               side_in;
+  logic  [TPD_LAT-1:0] side_valid;
+  side_t               side       [TPD_LAT];
+
+  always_comb begin
+    side_in.seq      = aligned.record.seq;
+    side_in.rule     = aligned.record.rule;
+    side_in.beta     = aligned.record.beta;
+    side_in.gamma    = aligned.record.gamma;
+    side_in.syn_zero = aligned.record.syn == '0 && !aligned.record.par;
+    side_in.lrp      = aligned.lrp;
+  end
+
+  pz_eng_delay #(
+      .DEPTH (TPD_LAT),
+      .data_t(side_t)
+  ) u_side_pipe (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (aligned_valid),
+      .in_seq     (side_in.seq),
+      .in_data    (side_in),
+      .abort_valid(abort_valid),
+      .abort_seq  (abort_seq),
+      .stage_valid(side_valid),
+      .stage_data (side)
+  );
+
+  // ===========================================================================
+  // Reliability and output
+  // ===========================================================================
+
+  rel_line_t rel_line;
+
+  always_comb begin
+    rel_line.seq      = side[TPD_LAT-1].seq;
+    rel_line.rule     = side[TPD_LAT-1].rule;
+    rel_line.beta     = side[TPD_LAT-1].beta;
+    rel_line.gamma    = side[TPD_LAT-1].gamma;
+    rel_line.syn_zero = side[TPD_LAT-1].syn_zero;
+    rel_line.lrp      = side[TPD_LAT-1].lrp;
+    rel_line.cand     = cand;
+  end
+
+  pz_rel #(
+      .line_t(rel_line_t),
+      .beat_t(eng_beat_t),
+      .rsp_t (rsp_t)
+  ) u_rel (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .line_valid (side_valid[TPD_LAT-1]),
+      .line_req   (rel_line),
+      .beat_valid (line_valid[DEPTH-1]),
+      .beat_req   (line_beat[DEPTH-1]),
+      .abort_valid(abort_valid),
+      .abort_seq  (abort_seq),
+      .out_valid  (out_valid),
+      .out_rsp    (out_rsp)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+
+  // The assertions sample rst_n through disable iff, which the linter reports
+  // as a synchronous use of the asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
+
+  initial begin
+    if (SCAN_AGE < LINE_AGE) $error("pz_hi_engine: pipeline does not fit in L_ENG");
+  end
+
+  default disable iff (!rst_n);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // ---------------------------------------------------------------------------
+  // Input framing
+  // ---------------------------------------------------------------------------
+
+  logic             in_accept;
+  logic             in_open;
+  logic [SEQ_W-1:0] in_open_seq;
+  logic             in_in_line;
+  logic             in_close;
+  logic             in_restart;
+
+  assign in_accept  = in_valid && !kills(in_req.ctx.seq);
+  assign in_in_line = in_accept && (in_req.sol || in_open);
+  assign in_close   = in_in_line && in_req.eol;
+  assign in_restart = in_accept && in_req.sol && in_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_open     <= 1'b0;
+      in_open_seq <= '0;
+    end else if (in_accept) begin
+      in_open <= in_in_line && !in_req.eol;
+      if (in_req.sol) begin
+        in_open_seq <= in_req.ctx.seq;
+      end
+    end else if (kills(in_open_seq)) begin
+      in_open <= 1'b0;
+    end
+  end
+
+  a_in_beats :
+  assert property (in_valid |-> int'(in_req.ctx.beats_m1) < B_MAX &&
+                   in_req.beat <= in_req.ctx.beats_m1);
+
+  a_in_sol_beat :
+  assert property (in_valid && in_req.sol |-> in_req.beat == '0);
+
+  a_in_eol_beat :
+  assert property (in_valid && in_req.eol |-> in_req.beat == in_req.ctx.beats_m1);
+
+  // the beats of a line are consecutive unless the line is aborted
+  a_in_consecutive :
+  assert property (in_in_line && !in_req.eol |=> in_valid || abort_valid);
+
+  // A sol may cut a line short, and the cut line is dropped.
+  a_in_next_beat :
+  assert property (in_in_line && !in_req.eol ##1 in_valid && !in_req.sol |-> in_req.beat == $past(
+      in_req.beat
+  ) + 1'b1);
+
+  // ---------------------------------------------------------------------------
+  // Unit alignment
+  // ---------------------------------------------------------------------------
+
+  a_lrp_in_time :
+  assert property (record_valid[LRP_LAT-1] |-> lrp_valid);
+
+  a_cand_in_time :
+  assert property (side_valid[TPD_LAT-1] |-> cand_valid);
+
+  // ---------------------------------------------------------------------------
+  // Fixed latency
+  // ---------------------------------------------------------------------------
+
+  // Shadow of every accepted beat, marked done once its line has closed. A
+  // beat of a closed line that no abort has touched must leave exactly L_ENG
+  // cycles after it entered, and nothing else may leave.
+  typedef struct packed {
+    logic                      valid;
+    logic                      open;
+    logic                      done;
+    logic                      sol;
+    logic                      eol;
+    logic [BEAT_W-1:0]         beat;
+    logic [SEQ_W-1:0]          seq;
+    logic [LANES-1:0][R_W-1:0] r;
+  } shadow_t;
+
+  function automatic shadow_t shadow_step(input shadow_t entry);
+    shadow_t next;
+    next       = entry;
+    next.valid = entry.valid && !kills(entry.seq);
+    next.done  = entry.done || entry.open && in_close;
+    next.open  = entry.open && !in_close && !in_restart;
+    return next;
+  endfunction
+
+  shadow_t shadow_in;
+  shadow_t shadow[1:L_ENG];
+
+  always_comb begin
+    shadow_in.valid = in_accept;
+    shadow_in.open  = in_in_line && !in_req.eol;
+    shadow_in.done  = in_close;
+    shadow_in.sol   = in_req.sol;
+    shadow_in.eol   = in_req.eol;
+    shadow_in.beat  = in_req.beat;
+    shadow_in.seq   = in_req.ctx.seq;
+    shadow_in.r     = in_req.r;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int age = 1; age <= L_ENG; age++) begin
+        shadow[age] <= '0;
+      end
+    end else begin
+      shadow[1] <= shadow_in;
+      for (int age = 2; age <= L_ENG; age++) begin
+        shadow[age] <= shadow_step(shadow[age-1]);
+      end
+    end
+  end
+
+  a_exact_latency :
+  assert property (shadow[L_ENG].valid && shadow[L_ENG].done |-> out_valid);
+
+  a_no_stray_beat :
+  assert property (out_valid |-> shadow[L_ENG].valid && shadow[L_ENG].done &&
+                   out_rsp.sol == shadow[L_ENG].sol && out_rsp.eol == shadow[L_ENG].eol &&
+                   out_rsp.beat == shadow[L_ENG].beat && out_rsp.seq == shadow[L_ENG].seq &&
+                   out_rsp.r == shadow[L_ENG].r);
+
+  a_out_sol_beat :
+  assert property (out_valid && out_rsp.sol |-> out_rsp.beat == '0);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+`endif
+
+endmodule

@@ -1,0 +1,582 @@
+// =============================================================================
+// pz_rel.sv : decision, reliability and extrinsic output
+// =============================================================================
+
+module pz_rel
+  import pz_pkg::*;
+  import pz_eng_pkg::*;
+#(
+    parameter type line_t = rel_line_t,
+    parameter type beat_t = eng_beat_t,
+    parameter type rsp_t  = eng_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // decoded line, REL_LAT cycles ahead of its sol beat
+    input logic  line_valid,
+    input line_t line_req,
+
+    // line buffer beat, response REL_OUT_LAT cycles later
+    input logic  beat_valid,
+    input beat_t beat_req,
+
+    input logic             abort_valid,
+    input logic [SEQ_W-1:0] abort_seq,
+
+    output logic out_valid,
+    output rsp_t out_rsp
+);
+
+  // ===========================================================================
+  // Types and helpers
+  // ===========================================================================
+
+  localparam int GROUP = 4;
+  localparam int GROUPS = PATTERNS / GROUP;
+  localparam int ENTRIES = LRPS + PATTERNS;
+
+  // A masked-out candidate ranks after every other. Trees that need no index
+  // give every candidate index zero, so their comparators shrink to the metric.
+  typedef struct packed {
+    logic             none;
+    logic [MET_W-1:0] metric;
+    logic [PAT_W-1:0] index;
+  } rank_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]   seq;
+    rule_t              rule;
+    logic [BETA_W-1:0]  beta;
+    logic [GAMMA_W-1:0] gamma;
+    logic               syn_zero;
+  } line_ctx_t;
+
+  // what the last three stages need of a line
+  typedef struct packed {
+    line_ctx_t                        ctx;
+    logic [LRPS-1:0]                  lrp_valid;
+    logic [LRPS-1:0][POS_W-1:0]       lrp_pos;
+    logic [PATTERNS-1:0]              extra;       // valid and with an extra flip
+    logic [PATTERNS-1:0][POS_W-1:0]   extra_pos;
+    rank_t                            best;        // Cd
+    logic [LRPS-1:0]                  best_flip;
+    logic                             best_extra;
+    logic [ENTRIES-1:0][PATTERNS-1:0] differ;      // candidate differs from Cd at entry
+  } carry_t;
+
+  function automatic rank_t least_of_four(input rank_t [GROUP-1:0] ranks);
+    rank_t low;
+    rank_t high;
+    low  = ranks[0] <= ranks[1] ? ranks[0] : ranks[1];
+    high = ranks[2] <= ranks[3] ? ranks[2] : ranks[3];
+    return low <= high ? low : high;
+  endfunction
+
+  function automatic logic [F_W-1:0] gap(input logic [MET_W-1:0] competitor,
+                                         input logic [MET_W-1:0] best);
+    logic [MET_W-1:0] diff;
+    diff = competitor - best;
+    return diff > MET_W'(F_MAX) ? F_W'(F_MAX) : diff[F_W-1:0];
+  endfunction
+
+  function automatic logic kills(input logic [SEQ_W-1:0] seq);
+    return abort_valid && seq == abort_seq;
+  endfunction
+
+  // ===========================================================================
+  // D1: Cd group winners, pairwise extra positions
+  // ===========================================================================
+
+  cand_t     [PATTERNS-1:0] in_cand;
+  line_ctx_t                in_ctx;
+
+  // Fields of a rejected pattern are forced to zero so that they never match.
+  always_comb begin
+    for (int t = 0; t < PATTERNS; t++) begin
+      in_cand[t] = line_req.cand[t].valid ? line_req.cand[t] : '0;
+    end
+    in_ctx.seq      = line_req.seq;
+    in_ctx.rule     = line_req.rule;
+    in_ctx.beta     = line_req.beta;
+    in_ctx.gamma    = line_req.gamma;
+    in_ctx.syn_zero = line_req.syn_zero;
+  end
+
+  logic                                   d1_valid;
+  line_ctx_t                              d1_ctx;
+  logic      [    LRPS-1:0]               d1_lrp_valid;
+  logic      [    LRPS-1:0][   POS_W-1:0] d1_lrp_pos;
+  cand_t     [PATTERNS-1:0]               d1_cand;
+  rank_t     [  GROUPS-1:0]               d1_group;
+  logic      [PATTERNS-1:0][PATTERNS-1:0] d1_same;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d1_valid <= 1'b0;
+    end else begin
+      d1_valid <= line_valid && !kills(line_req.seq);
+    end
+  end
+
+  rank_t [GROUPS-1:0][GROUP-1:0] best_ranks;
+
+  always_comb begin
+    for (int c = 0; c < PATTERNS; c++) begin
+      best_ranks[c/GROUP][c%GROUP].none   = !in_cand[c].valid;
+      best_ranks[c/GROUP][c%GROUP].metric = in_cand[c].metric;
+      best_ranks[c/GROUP][c%GROUP].index  = PAT_W'(c);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    d1_ctx       <= in_ctx;
+    d1_lrp_valid <= line_req.lrp.valid;
+    d1_lrp_pos   <= line_req.lrp.pos;
+    d1_cand      <= in_cand;
+    for (int g = 0; g < GROUPS; g++) begin
+      d1_group[g] <= least_of_four(best_ranks[g]);
+    end
+    for (int a = 0; a < PATTERNS; a++) begin
+      for (int b = 0; b < PATTERNS; b++) begin
+        d1_same[a][b] <= in_cand[a].extra && in_cand[b].extra &&
+            in_cand[a].extra_pos == in_cand[b].extra_pos;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // D2: Cd
+  // ===========================================================================
+
+  logic                                   d2_valid;
+  line_ctx_t                              d2_ctx;
+  logic      [    LRPS-1:0]               d2_lrp_valid;
+  logic      [    LRPS-1:0][   POS_W-1:0] d2_lrp_pos;
+  cand_t     [PATTERNS-1:0]               d2_cand;
+  rank_t                                  d2_best;
+  logic      [PATTERNS-1:0][PATTERNS-1:0] d2_same;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d2_valid <= 1'b0;
+    end else begin
+      d2_valid <= d1_valid && !kills(d1_ctx.seq);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    d2_ctx       <= d1_ctx;
+    d2_lrp_valid <= d1_lrp_valid;
+    d2_lrp_pos   <= d1_lrp_pos;
+    d2_cand      <= d1_cand;
+    d2_best      <= least_of_four(d1_group);
+    d2_same      <= d1_same;
+  end
+
+  // ===========================================================================
+  // D3: where each candidate differs from Cd
+  // ===========================================================================
+
+  logic   [    LRPS-1:0] best_flip;
+  logic                  best_extra;
+  logic   [PATTERNS-1:0] best_same;
+  carry_t                d3_next;
+
+  always_comb begin
+    best_flip          = d2_cand[d2_best.index].lrp_flip;
+    best_extra         = d2_cand[d2_best.index].extra;
+    best_same          = d2_same[d2_best.index];
+
+    d3_next.ctx        = d2_ctx;
+    d3_next.lrp_valid  = d2_lrp_valid;
+    d3_next.lrp_pos    = d2_lrp_pos;
+    d3_next.best       = d2_best;
+    d3_next.best_flip  = best_flip;
+    d3_next.best_extra = best_extra;
+    for (int t = 0; t < PATTERNS; t++) begin
+      d3_next.extra[t]     = d2_cand[t].valid && d2_cand[t].extra;
+      d3_next.extra_pos[t] = d2_cand[t].extra_pos;
+    end
+
+    // LRP i, then the extra position of each pattern t
+    for (int c = 0; c < PATTERNS; c++) begin
+      for (int i = 0; i < LRPS; i++) begin
+        d3_next.differ[i][c] = d2_cand[c].valid && (d2_cand[c].lrp_flip[i] ^ best_flip[i]);
+      end
+      for (int t = 0; t < PATTERNS; t++) begin
+        d3_next.differ[LRPS+t][c] = d2_cand[c].valid && (d2_same[c][t] ^ best_same[t]);
+      end
+    end
+  end
+
+  // Cc candidates: flip set differs from that of Cd
+  logic [PATTERNS-1:0] other_set;
+
+  always_comb begin
+    for (int c = 0; c < PATTERNS; c++) begin
+      other_set[c] = d2_cand[c].valid &&
+          (d2_cand[c].lrp_flip != best_flip ||
+           d2_cand[c].extra != best_extra ||
+           d2_cand[c].extra && !best_same[c]);
+    end
+  end
+
+  logic                             d3_valid;
+  carry_t                           d3_carry;
+  logic   [PATTERNS-1:0]            d3_other;
+  logic   [PATTERNS-1:0][MET_W-1:0] d3_metric;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d3_valid <= 1'b0;
+    end else begin
+      d3_valid <= d2_valid && !kills(d2_ctx.seq);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    d3_carry <= d3_next;
+    d3_other <= other_set;
+    for (int c = 0; c < PATTERNS; c++) begin
+      d3_metric[c] <= d2_cand[c].metric;
+    end
+  end
+
+  // ===========================================================================
+  // D4 and D5: smallest metric among the differing candidates
+  // ===========================================================================
+
+  logic                             d4_valid;
+  carry_t                           d4_carry;
+  rank_t  [ENTRIES-1:0][GROUPS-1:0] d4_group;
+  rank_t  [ GROUPS-1:0]             d4_other_group;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d4_valid <= 1'b0;
+    end else begin
+      d4_valid <= d3_valid && !kills(d3_carry.ctx.seq);
+    end
+  end
+
+  rank_t [ENTRIES-1:0][GROUPS-1:0][GROUP-1:0] entry_ranks;
+  rank_t [ GROUPS-1:0][ GROUP-1:0]            other_ranks;
+
+  always_comb begin
+    for (int c = 0; c < PATTERNS; c++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        entry_ranks[e][c/GROUP][c%GROUP].none   = !d3_carry.differ[e][c];
+        entry_ranks[e][c/GROUP][c%GROUP].metric = d3_metric[c];
+        entry_ranks[e][c/GROUP][c%GROUP].index  = '0;
+      end
+      other_ranks[c/GROUP][c%GROUP].none   = !d3_other[c];
+      other_ranks[c/GROUP][c%GROUP].metric = d3_metric[c];
+      other_ranks[c/GROUP][c%GROUP].index  = PAT_W'(c);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    d4_carry <= d3_carry;
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        d4_group[e][g] <= least_of_four(entry_ranks[e][g]);
+      end
+      d4_other_group[g] <= least_of_four(other_ranks[g]);
+    end
+  end
+
+  logic                 d5_valid;
+  carry_t               d5_carry;
+  rank_t  [ENTRIES-1:0] d5_least;
+  rank_t                d5_other;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d5_valid <= 1'b0;
+    end else begin
+      d5_valid <= d4_valid && !kills(d4_carry.ctx.seq);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    d5_carry <= d4_carry;
+    for (int e = 0; e < ENTRIES; e++) begin
+      d5_least[e] <= least_of_four(d4_group[e]);
+    end
+    d5_other <= least_of_four(d4_other_group);
+  end
+
+  // ===========================================================================
+  // D6: decision record
+  // ===========================================================================
+
+  rel_dec_t dec_next;
+
+  always_comb begin
+    logic                   codeword;
+    logic                   simplified;
+    logic       [  F_W-1:0] other_f;
+    logic       [PAT_W-1:0] other_index;
+    rel_entry_t             entry;
+
+    codeword = !d5_carry.best.none;
+    simplified = d5_carry.ctx.rule == RULE_SIMPLIFIED;
+    other_f = gap(d5_other.metric, d5_carry.best.metric);
+    other_index = d5_other.index;
+
+    dec_next.seq = d5_carry.ctx.seq;
+    dec_next.f_default = simplified && d5_carry.ctx.syn_zero ? d5_carry.ctx.gamma
+                                                              : d5_carry.ctx.beta;
+
+    for (int e = 0; e < ENTRIES; e++) begin
+      logic present;
+      entry.flip = 1'b0;
+      if (e < LRPS) begin
+        present    = d5_carry.lrp_valid[e];
+        entry.pos  = d5_carry.lrp_pos[e];
+        entry.flip = codeword && d5_carry.best_flip[e];
+      end else begin
+        present    = d5_carry.extra[e-LRPS];
+        entry.pos  = d5_carry.extra_pos[e-LRPS];
+        entry.flip = codeword && d5_carry.best_extra && d5_carry.best.index == PAT_W'(e - LRPS);
+      end
+
+      // With the simplified rule only Cc counts, and it is one of the
+      // candidates already marked as differing here.
+      if (simplified) begin
+        entry.on = present && !d5_other.none && d5_carry.differ[e][other_index];
+        entry.f  = other_f;
+      end else begin
+        entry.on = present && !d5_least[e].none;
+        entry.f  = gap(d5_least[e].metric, d5_carry.best.metric);
+      end
+      entry.on = entry.on && codeword && !(simplified && d5_carry.ctx.syn_zero);
+
+      if (e < LRPS) begin
+        dec_next.lrp[e] = entry;
+      end else begin
+        dec_next.extra[e-LRPS] = entry;
+      end
+    end
+  end
+
+  logic     d6_valid;
+  rel_dec_t d6_dec;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d6_valid <= 1'b0;
+    end else begin
+      d6_valid <= d5_valid && !kills(d5_carry.ctx.seq);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    d6_dec <= dec_next;
+  end
+
+  // ===========================================================================
+  // O1: F and Cd of each lane
+  // ===========================================================================
+
+  // The decision arrives with the sol beat and is held for the rest of the
+  // line. A line with no decision (unfinished or orphaned beats) is dropped.
+  rel_dec_t dec_held;
+  logic     alive_held;
+  rel_dec_t dec_now;
+  logic     alive_now;
+
+  assign dec_now   = beat_req.sol ? d6_dec : dec_held;
+  assign alive_now = beat_req.sol ? d6_valid : alive_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_held <= 1'b0;
+    end else if (beat_valid) begin
+      alive_held <= alive_now && !beat_req.eol;
+    end else if (kills(dec_held.seq)) begin
+      alive_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid && beat_req.sol) begin
+      dec_held <= d6_dec;
+    end
+  end
+
+  logic [LANES-1:0][F_W-1:0] lane_f;
+  logic [LANES-1:0]          lane_flip;
+  logic [LANES-1:0]          lane_fixed;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [POS_W-1:0] pos;
+      logic [  F_W-1:0] f_or;
+      logic             f_hit;
+      pos             = {beat_req.beat, LANE_W'(lane)};
+      f_or            = '0;
+      f_hit           = 1'b0;
+      lane_flip[lane] = 1'b0;
+      for (int i = 0; i < LRPS; i++) begin
+        if (dec_now.lrp[i].pos == pos) begin
+          f_hit           = f_hit | dec_now.lrp[i].on;
+          f_or            = f_or | (dec_now.lrp[i].on ? dec_now.lrp[i].f : '0);
+          lane_flip[lane] = lane_flip[lane] | dec_now.lrp[i].flip;
+        end
+      end
+      // Entries on one position always carry the same f, so OR merges them.
+      for (int t = 0; t < PATTERNS; t++) begin
+        if (dec_now.extra[t].pos == pos) begin
+          f_hit           = f_hit | dec_now.extra[t].on;
+          f_or            = f_or | (dec_now.extra[t].on ? dec_now.extra[t].f : '0);
+          lane_flip[lane] = lane_flip[lane] | dec_now.extra[t].flip;
+        end
+      end
+      lane_f[lane]     = f_hit ? f_or : dec_now.f_default;
+      lane_fixed[lane] = beat_req.ctx.void_line || SHORT_LANES_W'(lane) < beat_req.short_lanes;
+    end
+  end
+
+  logic                         o2_valid;
+  logic                         o2_sol;
+  logic                         o2_eol;
+  logic [BEAT_W-1:0]            o2_beat;
+  logic [ SEQ_W-1:0]            o2_seq;
+  logic [ LANES-1:0][  R_W-1:0] o2_r;
+  logic [ LANES-1:0][  F_W-1:0] o2_f;
+  logic [ LANES-1:0]            o2_d;
+  logic [ LANES-1:0]            o2_y;
+  logic [ LANES-1:0][MAG_W-1:0] o2_mag;
+  logic [ LANES-1:0]            o2_fixed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      o2_valid <= 1'b0;
+    end else begin
+      o2_valid <= beat_valid && alive_now && !kills(beat_req.ctx.seq);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    o2_sol   <= beat_req.sol;
+    o2_eol   <= beat_req.eol;
+    o2_beat  <= beat_req.beat;
+    o2_seq   <= beat_req.ctx.seq;
+    o2_r     <= beat_req.r;
+    o2_f     <= lane_f;
+    o2_d     <= beat_req.y ^ lane_flip;
+    o2_y     <= beat_req.y;
+    o2_mag   <= beat_req.mag;
+    o2_fixed <= lane_fixed;
+  end
+
+  // ===========================================================================
+  // O2: W = sat31(F*(1 - 2*Cd) - R')
+  // ===========================================================================
+
+  logic [LANES-1:0][W_W-1:0] lane_w;
+  logic [LANES-1:0]          lane_d;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic signed [SUM_W-1:0] signed_f;
+      logic signed [SUM_W-1:0] signed_rp;
+      logic signed [SUM_W-1:0] sum;
+      signed_f  = o2_d[lane] ? -SUM_W'(o2_f[lane]) : SUM_W'(o2_f[lane]);
+      signed_rp = o2_y[lane] ? -SUM_W'(o2_mag[lane]) : SUM_W'(o2_mag[lane]);
+      sum       = signed_f - signed_rp;
+      if (o2_fixed[lane]) begin
+        lane_w[lane] = W_W'(W_MAX);
+        lane_d[lane] = 1'b0;
+      end else begin
+        lane_w[lane] = sum > SUM_W'(W_MAX) ? W_W'(W_MAX) :
+                       sum < -SUM_W'(W_MAX) ? W_W'(-W_MAX) : sum[W_W-1:0];
+        lane_d[lane] = o2_d[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= o2_valid && !kills(o2_seq);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_rsp.sol  <= o2_sol;
+    out_rsp.eol  <= o2_eol;
+    out_rsp.beat <= o2_beat;
+    out_rsp.seq  <= o2_seq;
+    out_rsp.r    <= o2_r;
+    out_rsp.w    <= lane_w;
+    out_rsp.d    <= lane_d;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+
+  // The assertions sample rst_n through disable iff, which the linter reports
+  // as a synchronous use of the asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
+
+  function automatic logic entries_agree(input rel_entry_t [ENTRIES-1:0] all);
+    for (int a = 0; a < ENTRIES; a++) begin
+      for (int b = a + 1; b < ENTRIES; b++) begin
+        if (all[a].on && all[b].on && all[a].pos == all[b].pos && all[a].f != all[b].f) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  default disable iff (!rst_n);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // every decision meets the sol beat of its own line
+  a_dec_meets_sol :
+  assert property (d6_valid |-> beat_valid && beat_req.sol && beat_req.ctx.seq == d6_dec.seq);
+
+  a_entries_agree :
+  assert property (d6_valid |-> entries_agree({d6_dec.extra, d6_dec.lrp}));
+
+  // the held decision belongs to the line of the beat
+  a_dec_held_line :
+  assert property (beat_valid && alive_now |-> beat_req.ctx.seq == dec_now.seq);
+
+  // a shortened position never flips
+  a_short_kept :
+  assert property (beat_valid && alive_now |-> (lane_flip & lane_fixed) == '0 ||
+                   beat_req.ctx.void_line);
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_gap
+    a_gap_positive :
+    assert property (d5_valid && !d5_least[e].none |-> d5_least[e].metric >= d5_carry.best.metric);
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_w
+    a_w_range :
+    assert property (out_valid |-> out_rsp.w[lane] != W_W'(-(W_MAX + 1)));
+  end
+
+  a_out_framing :
+  assert property (out_valid && !out_rsp.sol |-> $past(
+      out_valid && !out_rsp.eol
+  ) && out_rsp.seq == $past(
+      out_rsp.seq
+  ));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+`endif
+
+endmodule
