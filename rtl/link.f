@@ -2,3 +2,7 @@ rtl/pz_pkg.sv
 rtl/pz_lat_ctrl.sv
 rtl/pz_regs.sv
 rtl/pz_in_fmt.sv
+rtl/pz_seq_next.sv
+rtl/pz_seq_stage.sv
+rtl/pz_seq_store.sv
+rtl/pz_iter_seq.sv
