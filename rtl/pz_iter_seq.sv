@@ -158,7 +158,7 @@ module pz_iter_seq
       if (blk_start) begin
         open_valid <= 1'b1;
         open_entry <= start_entry;
-      end else if (store_write || (blk_abort && blk_abort_seq == open_entry.desc.seq)) begin
+      end else if (store_write) begin
         open_valid <= 1'b0;
       end
     end

@@ -206,6 +206,12 @@ module tb_iter_seq;
       add_random(n % 3 == 0 ? $urandom_range(40) : 0);
     end
 
+    // random traffic with short gaps, so that store reads meet its writes
+    for (int n = 0; n < 300; n++) begin
+      add_random($urandom_range(3) == 0 ? $urandom_range(7) : 0, $urandom_range(9
+                 ) == 0 ? $urandom_range(31, 1) : 0, $urandom_range(1) == 1);
+    end
+
     // smallest blocks back to back fill the store deepest
     for (int n = 0; n < 200; n++) begin
       add_block(1, 1, 0, 0, 0);
