@@ -1,0 +1,101 @@
+// =============================================================================
+// pz_ram_sp.sv : single-port RAM wrapper, macros or flops
+// =============================================================================
+
+module pz_ram_sp #(
+    parameter  int WIDTH      = 22,
+    parameter  int DEPTH      = 576,
+    parameter  int MACRO_BITS = 4096,
+    localparam int ADDR_W     = $clog2(DEPTH)
+) (
+    input  logic              clk,
+    input  logic              en,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
+);
+
+  // ===========================================================================
+  // Macro tiling
+  // ===========================================================================
+
+  localparam int TILE_DEPTH = 256;
+  localparam int TILE_WIDTH = 32;
+  localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
+  localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+  localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
+  localparam int PAD_W = COLS * TILE_WIDTH;
+
+  if (WIDTH * DEPTH > MACRO_BITS) begin : g_macro
+
+    logic [PAD_W-1:0]            wdata_pad;
+    logic [ ROWS-1:0][PAD_W-1:0] row_rdata;
+    logic [ROW_W-1:0]            row;
+    logic [ROW_W-1:0]            row_q;
+
+    assign wdata_pad = PAD_W'(wdata);
+
+    if (ROWS > 1) begin : g_rows
+      assign row = addr[ADDR_W-1:TILE_ADDR_W];
+    end else begin : g_one_row
+      assign row = '0;
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        fakeram7_256x32 u_macro (
+            .clk    (clk),
+            .ce_in  (en && row == ROW_W'(r)),
+            .we_in  (we),
+            .addr_in(addr[TILE_ADDR_W-1:0]),
+            .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end
+    end
+
+    // row of the last read selects the output
+    always_ff @(posedge clk) begin
+      if (en && !we) begin
+        row_q <= row;
+      end
+    end
+
+    // pad bits above WIDTH are never read
+    // verilator lint_off UNUSEDSIGNAL
+    logic [PAD_W-1:0] rdata_pad;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign rdata_pad = row_rdata[row_q];
+    assign rdata     = rdata_pad[WIDTH-1:0];
+
+  end else begin : g_flops
+
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (we) begin
+          mem[addr] <= wdata;
+        end else begin
+          rdata <= mem[addr];
+        end
+      end
+    end
+
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  a_addr_range :
+  assert property (@(posedge clk) en |-> 32'(addr) < DEPTH);
+
+  if (DEPTH < 2 || WIDTH < 1) begin : g_bad_size
+    $error("pz_ram_sp: DEPTH must exceed 1 and WIDTH must be positive");
+  end
+
+endmodule
