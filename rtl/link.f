@@ -6,3 +6,8 @@ rtl/pz_seq_next.sv
 rtl/pz_seq_stage.sv
 rtl/pz_seq_store.sv
 rtl/pz_iter_seq.sv
+rtl/pz_ram_sp.sv
+rtl/pz_tmem_wstage.sv
+rtl/pz_tmem_rdgen.sv
+rtl/pz_tmem_reorder.sv
+rtl/pz_tmem.sv

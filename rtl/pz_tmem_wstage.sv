@@ -1,0 +1,234 @@
+// =============================================================================
+// pz_tmem_wstage.sv : transpose write staging and pair scheduling
+// =============================================================================
+
+module pz_tmem_wstage
+  import pz_pkg::*;
+#(
+    parameter  int B_MAX  = 4,
+    parameter  int SYM_W  = 11,
+    localparam int WORD_W = 2 * SYM_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [TIME_W-1:0] now,
+
+    // write beats
+    input logic                         wr_valid,
+    input logic                         wr_sob,
+    input logic [BEAT_W-1:0]            wr_bw_m1,
+    input logic [BEAT_W-1:0]            wr_rb_m1,
+    input logic [ SEQ_W-1:0]            wr_seq,
+    input logic [ LANES-1:0][SYM_W-1:0] wr_data,
+    input logic                         abort_valid,
+    input logic [ SEQ_W-1:0]            abort_seq,
+
+    // pair-beat for the write slot of the next cycle, by bank
+    output logic                         slot_write,
+    output logic [LANES-1:0][WORD_W-1:0] slot_words
+);
+
+  localparam int ENTRIES = 4;
+  localparam int PTR_W = $clog2(ENTRIES);
+  localparam int COUNT_W = $clog2(ENTRIES + 1);
+  localparam int TARGET_W = $clog2(B_MAX) + 4;
+  localparam int ROT_W = LANE_W - 1;
+  localparam int LEAD = B_MAX + 2;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]             seq;
+    logic [TARGET_W-1:0]          target;
+    logic [LANES-1:0][WORD_W-1:0] words;
+  } entry_t;
+
+  // ===========================================================================
+  // Block framing
+  // ===========================================================================
+
+  logic                active;
+  logic                dead;
+  logic [   SEQ_W-1:0] seq;
+  logic [  BEAT_W-1:0] bw_m1;
+  logic [  BEAT_W-1:0] rb_m1;
+  logic [  BEAT_W-1:0] beat;
+  logic [  LINE_W-1:0] line;
+  logic [TARGET_W-1:0] target;
+
+  logic                accept;
+  logic [  BEAT_W-1:0] cur_beat;
+  logic [  LINE_W-1:0] cur_line;
+  logic [  BEAT_W-1:0] cur_bw_m1;
+  logic [  BEAT_W-1:0] cur_rb_m1;
+  logic [   SEQ_W-1:0] cur_seq;
+  logic                cur_dead;
+  logic                line_end;
+  logic                block_end;
+  logic                push;
+
+  assign accept    = wr_valid && (wr_sob || active);
+  assign cur_beat  = wr_sob ? '0 : beat;
+  assign cur_line  = wr_sob ? '0 : line;
+  assign cur_bw_m1 = wr_sob ? wr_bw_m1 : bw_m1;
+  assign cur_rb_m1 = wr_sob ? wr_rb_m1 : rb_m1;
+  assign cur_seq   = wr_sob ? wr_seq : seq;
+  assign cur_dead  = (!wr_sob && dead) || (abort_valid && abort_seq == cur_seq);
+  assign line_end  = cur_beat == cur_bw_m1;
+  assign block_end = line_end && cur_line == {cur_rb_m1, 5'h1f};
+  assign push      = accept && cur_line[0] && !cur_dead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+      dead   <= 1'b0;
+      seq    <= '0;
+      bw_m1  <= '0;
+      rb_m1  <= '0;
+      beat   <= '0;
+      line   <= '0;
+      target <= '0;
+    end else begin
+      if (abort_valid && abort_seq == seq) begin
+        dead <= 1'b1;
+      end
+
+      if (accept) begin
+        if (wr_sob) begin
+          dead <= 1'b0;
+          seq <= wr_seq;
+          bw_m1 <= wr_bw_m1;
+          rb_m1 <= wr_rb_m1;
+          // first write slot at or after w0 + B_MAX + 2, on an even cycle
+          target <= TARGET_W'(now + TIME_W'(LEAD) + TIME_W'(now[0] ^ LEAD[0]));
+        end
+
+        active <= !block_end;
+        beat   <= line_end ? '0 : cur_beat + 1'b1;
+        line   <= line_end ? cur_line + 1'b1 : cur_line;
+      end
+
+      if (push) begin
+        target <= target + TARGET_W'(2);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Even line buffer
+  // ===========================================================================
+
+  logic [B_MAX-1:0][LANES-1:0][SYM_W-1:0] even_line;
+
+  always_ff @(posedge clk) begin
+    if (accept && !cur_line[0]) begin
+      even_line[cur_beat] <= wr_data;
+    end
+  end
+
+  // ===========================================================================
+  // Pair words, rotated onto banks
+  // ===========================================================================
+
+  // word (p, x) goes to bank (x + 2p) mod 32
+  logic [LANES-1:0][WORD_W-1:0] pair_words;
+  logic [LANES-1:0][WORD_W-1:0] bank_words;
+  logic [ROT_W-1:0]             pair_rot;
+
+  assign pair_rot = cur_line[ROT_W:1];
+
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      pair_words[j] = {wr_data[j], even_line[cur_beat][j]};
+    end
+    for (int g = 0; g < LANES; g++) begin
+      bank_words[g] = pair_words[LANE_W'(unsigned'(g-2*int'(pair_rot)))];
+    end
+  end
+
+  // ===========================================================================
+  // Pair FIFO
+  // ===========================================================================
+
+  entry_t [ ENTRIES-1:0] entry;
+  logic   [ ENTRIES-1:0] live;
+  logic   [   PTR_W-1:0] head;
+  logic   [   PTR_W-1:0] tail;
+  logic   [ COUNT_W-1:0] count;
+  logic                  pop;
+  logic   [TARGET_W-1:0] now_next;
+
+  // a write slot is an even cycle, so the head leaves in the odd cycle before it
+  assign now_next   = TARGET_W'(now) + 1'b1;
+  assign pop        = count != '0 && now[0] && entry[head].target == now_next;
+  assign slot_write = pop && live[head];
+  assign slot_words = entry[head].words;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head  <= '0;
+      tail  <= '0;
+      count <= '0;
+      live  <= '0;
+    end else begin
+      if (abort_valid) begin
+        for (int e = 0; e < ENTRIES; e++) begin
+          if (entry[e].seq == abort_seq) begin
+            live[e] <= 1'b0;
+          end
+        end
+      end
+
+      if (push) begin
+        live[tail] <= 1'b1;
+        tail       <= tail + 1'b1;
+      end
+
+      if (pop) begin
+        head <= head + 1'b1;
+      end
+
+      count <= count + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      entry[tail].seq    <= cur_seq;
+      entry[tail].target <= target;
+      entry[tail].words  <= bank_words;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  logic signed [TARGET_W-1:0] head_lead;
+
+  assign head_lead = $signed(entry[head].target - TARGET_W'(now));
+
+  a_sob_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_sob |-> wr_valid);
+
+  a_beat_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_sob || active);
+
+  a_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_sob |-> 32'(wr_bw_m1) < B_MAX && 32'(wr_rb_m1) < B_MAX);
+
+  a_abort_not_new :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_sob && abort_valid |-> abort_seq != wr_seq);
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> count < COUNT_W'(ENTRIES) || pop);
+
+  // the head is never behind its slot
+  a_head_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) count != '0 |-> head_lead > 0);
+
+  a_target_even :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !target[0]);
+
+endmodule
