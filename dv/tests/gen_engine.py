@@ -1,0 +1,539 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_engine.py : half-iteration engine vectors from the model
+# =============================================================================
+"""Writes the cycle-by-cycle stimulus and expected output of the engine
+testbench. Every line of the file is one clock cycle:
+
+    rst_n valid sol eol beat code short beats_m1 void patterns rule alpha
+    beta gamma seq r w abort_valid abort_seq expect exp_w exp_d case
+
+in hexadecimal. ``expect`` is 1 on a beat of a whole line, whose output W and
+D follow. Beats of a line cut short by a new start or an abort carry 0. The
+testbench applies the abort rule and the engine latency itself. A legend
+file beside the vectors names every case number.
+"""
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from pzmodel import channel, engine  # noqa: E402
+from pzmodel import code as codes  # noqa: E402
+from pzmodel.config import (LANES, PATTERN_FIELD, RP_MAX, W_MAX, LineContext,  # noqa: E402
+                            code_k, code_n)
+
+SEQ_MODULO = 256
+R_BITS = 5
+W_BITS = 6
+
+# -----------------------------------------------------------------------------
+# Lines
+# -----------------------------------------------------------------------------
+
+
+def short_range(code, b):
+    """Shortenings of ``code`` that give ``b`` beats per line."""
+    low = max(code_n(code) - LANES * b, 0)
+    high = min(code_n(code) - LANES * (b - 1) - 1, code_k(code) - 1)
+    return low, high
+
+
+def beat_choices(code):
+    return [b for b in range(1, code_n(code) // LANES + 1)
+            if short_range(code, b)[0] <= short_range(code, b)[1]]
+
+
+def make_ctx(rng, code, b=None, short=None, **fields):
+    if short is None:
+        b = int(rng.choice(beat_choices(code))) if b is None else b
+        low, high = short_range(code, b)
+        short = int(rng.integers(low, high + 1))
+    values = dict(patterns=int(rng.choice([4, 8, 16])), rule=int(rng.integers(0, 2)),
+                  alpha=int(rng.integers(0, 32)), beta=int(rng.integers(0, 64)),
+                  gamma=int(rng.integers(0, 64)), seq=0)
+    values.update(fields)
+    return LineContext(code=code, short=short, beats=-(-(code_n(code) - short) // LANES),
+                       **values)
+
+
+def grid_short(ctx):
+    return max(ctx.short - ctx.offset, 0)
+
+
+def noisy_line(rng, ctx, ebn0_db, w_mode=None):
+    """R of a noisy codeword on the line's window, with W of a previous pass."""
+    k = code_k(ctx.code)
+    word = codes.encode(rng.integers(0, 2, k - ctx.short), ctx.code, ctx.short)[ctx.offset:]
+    word = word.astype(np.int64)
+    rate = (k - ctx.short) / (ctx.n - ctx.short)
+    y = channel.awgn(channel.modulate(word), ebn0_db, rate, rng)
+    r = channel.quantize(y)
+    r[(r == -15) & (rng.random(ctx.width) < 0.5)] = -16
+    w_mode = w_mode or rng.choice(["zero", "soft", "random"])
+    if w_mode == "zero":
+        w = np.zeros(ctx.width, dtype=np.int64)
+    elif w_mode == "soft":
+        sign = 1 - 2 * (word ^ (rng.random(ctx.width) < 0.15).astype(np.int64))
+        w = sign * rng.integers(0, 32, ctx.width)
+    else:
+        w = rng.integers(-31, 32, ctx.width)
+
+    # shortened lanes carry junk that the engine must ignore
+    cut = grid_short(ctx)
+    r[:cut] = rng.integers(-16, 16, cut)
+    w[:cut] = rng.integers(-31, 32, cut)
+    return r.astype(np.int64), w.astype(np.int64)
+
+
+def junk_line(rng, ctx):
+    return rng.integers(-16, 16, ctx.width), rng.integers(-31, 32, ctx.width)
+
+
+# -----------------------------------------------------------------------------
+# Cycle stream
+# -----------------------------------------------------------------------------
+
+
+class Stream:
+    """Cycle records of the engine input, with the lines they carry."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.records = []
+        self.lines = []
+        self.aborts = {}
+        self.cases = []
+        self.case = 0
+        self.seq = 0
+
+    def start_case(self, name):
+        self.cases.append(name)
+        self.case = len(self.cases) - 1
+
+    def next_seq(self):
+        self.seq = (self.seq + 1) % SEQ_MODULO
+        return self.seq
+
+    def _record(self, **fields):
+        record = dict(rst_n=1, valid=0, sol=0, eol=0, beat=0, code=0, short=0, beats_m1=0,
+                      void=0, patterns=0, rule=0, alpha=0, beta=0, gamma=0, seq=0,
+                      r=self.rng.integers(-16, 16, LANES), w=self.rng.integers(-32, 32, LANES),
+                      expect=0, line=-1, case=self.case)
+        if not fields.get("valid"):
+            # junk control fields on idle cycles
+            record.update(sol=int(self.rng.integers(0, 2)), eol=int(self.rng.integers(0, 2)),
+                          beat=int(self.rng.integers(0, 4)), seq=int(self.rng.integers(0, 256)),
+                          void=int(self.rng.integers(0, 2)), alpha=int(self.rng.integers(0, 32)))
+        record.update(fields)
+        self.records.append(record)
+        return len(self.records) - 1
+
+    def idle(self, count=1):
+        for _ in range(count):
+            self._record()
+
+    def reset(self, count):
+        for _ in range(count):
+            self._record(rst_n=0)
+
+    def line(self, ctx, r, w, sent=None):
+        """Beats of one line; ``sent`` below B cuts it short. Returns record indices."""
+        r = np.asarray(r, dtype=np.int64)
+        w = np.asarray(w, dtype=np.int64)
+        if r.min() < -16 or r.max() > 15 or np.abs(w).max() > W_MAX:
+            raise ValueError("R or W outside its format")
+        b = ctx.beats
+        sent = b if sent is None else sent
+        whole = sent == b
+        index = len(self.lines)
+        self.lines.append(dict(ctx=ctx, r=np.asarray(r), w=np.asarray(w), whole=whole,
+                               records=[]))
+        for beat in range(sent):
+            lanes = slice(LANES * beat, LANES * (beat + 1))
+            position = self._record(
+                valid=1, sol=int(beat == 0), eol=int(beat == b - 1), beat=beat, code=ctx.code,
+                short=ctx.short, beats_m1=b - 1, void=int(ctx.void),
+                patterns=PATTERN_FIELD[ctx.patterns], rule=ctx.rule, alpha=ctx.alpha,
+                beta=ctx.beta, gamma=ctx.gamma, seq=ctx.seq, r=np.asarray(r)[lanes],
+                w=np.asarray(w)[lanes], expect=int(whole), line=index)
+            self.lines[index]["records"].append(position)
+        return self.lines[index]["records"]
+
+    def abort(self, seq, at=None):
+        """Abort ``seq`` in the cycle of record ``at`` (the next record by default)."""
+        at = len(self.records) if at is None else at
+        if at in self.aborts:
+            raise ValueError(f"two aborts in cycle {at}")
+        self.aborts[at] = seq
+
+    # Expected values
+    def solve(self):
+        whole = [line for line in self.lines if line["whole"]]
+        out_w, out_d, details = engine.decode_lines([line["r"] for line in whole],
+                                                    [line["w"] for line in whole],
+                                                    [line["ctx"] for line in whole],
+                                                    detail=True)
+        for line, w, d in zip(whole, out_w, out_d):
+            for beat, position in enumerate(line["records"]):
+                lanes = slice(LANES * beat, LANES * (beat + 1))
+                self.records[position]["exp_w"] = w[lanes]
+                self.records[position]["exp_d"] = d[lanes]
+        return whole, out_w, details
+
+    def write(self, path):
+        last = max(self.aborts, default=-1)
+        while len(self.records) <= last:
+            self.idle()
+        with open(path, "w") as out:
+            for index, rec in enumerate(self.records):
+                abort_seq = self.aborts.get(index)
+                exp_w = rec.get("exp_w", np.zeros(LANES, dtype=np.int64))
+                exp_d = rec.get("exp_d", np.zeros(LANES, dtype=np.int64))
+                fields = [rec["rst_n"], rec["valid"], rec["sol"], rec["eol"], rec["beat"],
+                          rec["code"], rec["short"], rec["beats_m1"], rec["void"],
+                          rec["patterns"], rec["rule"], rec["alpha"], rec["beta"], rec["gamma"],
+                          rec["seq"]]
+                words = [f"{value:x}" for value in fields]
+                words.append(f"{pack(rec['r'], R_BITS):040x}")
+                words.append(f"{pack(rec['w'], W_BITS):048x}")
+                words.append(f"{int(abort_seq is not None):x}")
+                words.append(f"{(abort_seq or 0):x}")
+                words.append(f"{rec['expect']:x}")
+                words.append(f"{pack(exp_w, W_BITS):048x}")
+                words.append(f"{pack(exp_d, 1):08x}")
+                words.append(f"{rec['case']:x}")
+                out.write(" ".join(words) + "\n")
+
+
+def pack(lanes, width):
+    value = 0
+    mask = (1 << width) - 1
+    for i, lane in enumerate(np.asarray(lanes).tolist()):
+        value |= (int(lane) & mask) << (width * i)
+    return value
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+
+
+def add_groups(stream, rng, spec):
+    """Every code, pattern count, rule and noise level, lines back to back."""
+    for code in spec["codes"]:
+        for patterns in spec["patterns"]:
+            for rule in spec["rules"]:
+                stream.start_case(f"random code {code} P={patterns} rule {rule}")
+                for ebn0 in spec["noise_db"]:
+                    seq = stream.next_seq()
+                    for _ in range(spec["lines_per_group"]):
+                        ctx = make_ctx(rng, code, patterns=patterns, rule=rule, seq=seq)
+                        stream.line(ctx, *noisy_line(rng, ctx, ebn0))
+
+
+def add_void(stream, rng):
+    stream.start_case("void lines between decoded lines")
+    for code in (0, 1, 2, 2, 1):
+        seq = stream.next_seq()
+        for void in (True, False, True):
+            ctx = make_ctx(rng, code, void=void, seq=seq)
+            stream.line(ctx, *junk_line(rng, ctx) if void else noisy_line(rng, ctx, 4.0))
+
+
+def add_ties(stream, rng, count):
+    stream.start_case("tied least reliable values")
+    for code in (0, 1, 2):
+        for b in beat_choices(code):
+            seq = stream.next_seq()
+            for trial in range(count):
+                ctx = make_ctx(rng, code, b=b, seq=seq, alpha=0)
+                cut = grid_short(ctx)
+                if trial == 0:
+                    # every unshortened value equal
+                    r = 3 * (1 - 2 * rng.integers(0, 2, ctx.width))
+                else:
+                    # equal values around the fourth and fifth LRP, some in other beats
+                    r = 9 * (1 - 2 * rng.integers(0, 2, ctx.width))
+                    spots = rng.choice(np.arange(cut, ctx.width), size=min(6, ctx.width - cut),
+                                       replace=False)
+                    r[spots] = rng.choice([-2, 2], size=len(spots))
+                    r[spots[:2]] = rng.choice([-1, 1], size=2)
+                r[:cut] = rng.integers(-16, 16, cut)
+                stream.line(ctx, r, np.zeros(ctx.width, dtype=np.int64))
+
+
+def add_no_codeword(stream, rng, count):
+    stream.start_case("lines where no pattern yields a codeword")
+    for code in (0, 1, 2):
+        for patterns in (4, 8, 16):
+            for rule in (0, 1):
+                seq = stream.next_seq()
+                found = 0
+                # Only heavy shortening can reject every odd-weight pattern, whose
+                # single correction is otherwise always valid.
+                for _ in range(4000):
+                    short = int(rng.integers(code_k(code) // 2, code_k(code)))
+                    ctx = make_ctx(rng, code, short=short, patterns=patterns, rule=rule, seq=seq)
+                    r, w = noisy_line(rng, ctx, -2.0, "zero")
+                    _, _, detail = engine.decode_lines(r[None], w[None], ctx, detail=True)
+                    if detail.decision[0] < 0:
+                        stream.line(ctx, r, w)
+                        found += 1
+                        if found == count:
+                            break
+                if found < count:
+                    raise SystemExit(f"no line without a codeword found for code {code}, "
+                                     f"P={patterns}")
+
+
+def add_max_short(stream, rng):
+    stream.start_case("maximum shortening s = k-1, junk on shortened lanes")
+    for code in (0, 1, 2):
+        for rule in (0, 1):
+            for patterns in (4, 16):
+                seq = stream.next_seq()
+                ctx = make_ctx(rng, code, short=code_k(code) - 1, rule=rule, patterns=patterns,
+                               alpha=int(rng.integers(16, 32)), seq=seq)
+                r, w = noisy_line(rng, ctx, 2.0)
+                cut = grid_short(ctx)
+                r[:cut] = -16
+                w[:cut] = -31
+                stream.line(ctx, r, w)
+
+
+def add_saturation(stream, rng):
+    """R' at +-63 on every symbol from R and W at full scale.
+
+    Lines whose signs form a codeword under the simplified rule take F = gamma
+    below 32, so their output W saturates on every symbol too.
+    """
+    stream.start_case("R' and W saturated on every symbol")
+    chosen = []
+    for code in (0, 1, 2):
+        for rule in (0, 1):
+            seq = stream.next_seq()
+            for b in beat_choices(code):
+                ctx = make_ctx(rng, code, b=b, rule=rule, alpha=31,
+                               beta=int(rng.integers(0, 20)), gamma=int(rng.integers(0, 20)),
+                               seq=seq)
+                for codeword in (False, True):
+                    if codeword:
+                        info = rng.integers(0, 2, code_k(code) - ctx.short)
+                        bits = codes.encode(info, code, ctx.short)[ctx.offset:]
+                        sign = 1 - 2 * bits.astype(np.int64)
+                    else:
+                        sign = 1 - 2 * rng.integers(0, 2, ctx.width)
+                    r = np.where(sign > 0, 15, rng.choice([-15, -16], size=ctx.width))
+                    w = 31 * sign
+                    stream.line(ctx, r, w)
+                    chosen.append((ctx, r, w, codeword))
+    whole_w = 0
+    for ctx, r, w, codeword in chosen:
+        out_w, _, detail = engine.decode_lines(r[None], w[None], ctx, detail=True)
+        live = slice(grid_short(ctx), None)
+        if not np.all(np.abs(detail.rp[0, live]) == RP_MAX):
+            raise SystemExit("saturation case leaves R' below full scale")
+        full = bool(np.all(np.abs(out_w[0, live]) == W_MAX))
+        if codeword and ctx.rule == 1 and not full:
+            raise SystemExit("saturation case leaves W below full scale")
+        whole_w += int(full)
+    if whole_w == 0:
+        raise SystemExit("no saturation line with W at full scale")
+
+
+def add_beat_mix(stream, rng):
+    stream.start_case("back-to-back lines of changing B and context")
+    order = [1, 4, 2, 3, 1, 1, 4, 4, 2, 1, 3, 3, 2, 2, 4, 1, 2, 4, 3, 1]
+    for b in order:
+        code = int(rng.choice([code for code in (0, 1, 2) if b in beat_choices(code)]))
+        ctx = make_ctx(rng, code, b=b, seq=stream.next_seq())
+        stream.line(ctx, *noisy_line(rng, ctx, float(rng.choice([2.0, 5.0]))))
+
+
+def context_for_b(rng, b, seq, **fields):
+    code = 0 if b == 1 else 2 if b > 2 else 1
+    return make_ctx(rng, code, b=b, seq=seq, **fields)
+
+
+def add_aborts(stream, rng):
+    """Aborts at every beat position, after the line, and of older blocks."""
+    for b in (1, 2, 3, 4):
+        stream.start_case(f"abort at each beat of a B={b} line, next line at once")
+        for p in range(b):
+            seq = stream.next_seq()
+            ctx = context_for_b(rng, b, seq)
+            stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+            records = stream.line(ctx, *noisy_line(rng, ctx, 4.0), sent=p + 1)
+            stream.abort(seq, at=records[-1])
+            ctx = context_for_b(rng, 5 - b, stream.next_seq())
+            stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+
+        stream.start_case(f"abort at each beat of a B={b} line, then idle")
+        for p in range(b):
+            seq = stream.next_seq()
+            ctx = context_for_b(rng, b, seq)
+            records = stream.line(ctx, *noisy_line(rng, ctx, 4.0), sent=p + 1)
+            stream.abort(seq, at=records[-1])
+            stream.idle(34)
+
+        stream.start_case(f"abort in the cycle after a whole B={b} line")
+        seq = stream.next_seq()
+        ctx = context_for_b(rng, b, seq)
+        stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+        stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+        stream.abort(seq)
+        ctx = context_for_b(rng, b, stream.next_seq())
+        stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+        stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+
+        if b > 1:
+            stream.start_case(f"new start of line cuts a B={b} line")
+        for p in range(b - 1):
+            seq = stream.next_seq()
+            ctx = context_for_b(rng, b, seq)
+            stream.line(ctx, *noisy_line(rng, ctx, 4.0), sent=p + 1)
+            stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+            ctx = context_for_b(rng, b, seq)
+            stream.line(ctx, *noisy_line(rng, ctx, 4.0), sent=p + 1)
+            ctx = context_for_b(rng, 1 + (b % 4), stream.next_seq())
+            stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+
+    # Older block aborted while a newer one streams. Its lines that already
+    # left stay, and the beat leaving in the abort cycle is either way.
+    stream.start_case("abort of an older block, newer block untouched")
+    for delay in (0, 5, 20, 27, 28, 29, 31, 40):
+        old = stream.next_seq()
+        for _ in range(6):
+            ctx = context_for_b(rng, int(rng.integers(1, 5)), old)
+            stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+        new = stream.next_seq()
+        abort_at = len(stream.records) + delay
+        while len(stream.records) < abort_at + 8:
+            ctx = context_for_b(rng, int(rng.integers(1, 5)), new)
+            stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+        stream.abort(old, at=abort_at)
+        stream.abort((new + 17) % SEQ_MODULO, at=abort_at + 3)
+
+    stream.start_case("abort of the current block in the cycle a newer line starts")
+    for b in (1, 2, 4):
+        old = stream.next_seq()
+        ctx = context_for_b(rng, b, old)
+        stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+        ctx = context_for_b(rng, 5 - b if b > 1 else 3, stream.next_seq())
+        records = stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+        stream.abort(old, at=records[0])
+        stream.abort(ctx.seq, at=records[-1] + 2)
+
+
+def add_mixed(stream, rng, spec):
+    """Blocks of lines sharing a context, cut by aborts or new starts at random."""
+    stream.start_case("mixed blocks with random aborts and gaps")
+    low, high = spec["mixed_lines_per_block"]
+    for _ in range(spec["mixed_blocks"]):
+        seq = stream.next_seq()
+        base = make_ctx(rng, int(rng.choice([0, 1, 2])), seq=seq)
+        ebn0 = float(rng.choice(spec["noise_db"]))
+        lines = int(rng.integers(low, high + 1))
+        for index in range(lines):
+            ctx = LineContext(**{**base.__dict__, "void": bool(rng.random() < 0.1)})
+            r, w = junk_line(rng, ctx) if ctx.void else noisy_line(rng, ctx, ebn0)
+            if index == lines - 1 and rng.random() < spec["mixed_abort_chance"]:
+                sent = int(rng.integers(1, ctx.beats + 1))
+                records = stream.line(ctx, r, w, sent=sent)
+                at = records[-1] + int(rng.integers(0, 2))
+                if rng.random() < 0.7 and at not in stream.aborts:
+                    stream.abort(seq, at=at)
+                break
+            stream.line(ctx, r, w)
+            if rng.random() < spec["mixed_gap_chance"]:
+                stream.idle(int(rng.integers(1, 6)))
+
+
+def add_reset(stream, rng, count):
+    stream.start_case("reset with lines in flight, a line in the first cycle after")
+    for cycles in (1, 3):
+        seq = stream.next_seq()
+        for _ in range(count):
+            ctx = make_ctx(rng, int(rng.choice([0, 1, 2])), seq=seq)
+            stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+        stream.reset(cycles)
+        ctx = make_ctx(rng, 2, b=4, seq=stream.next_seq())
+        stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+        stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+    stream.idle(40)
+
+
+# -----------------------------------------------------------------------------
+# Coverage of the outcomes
+# -----------------------------------------------------------------------------
+
+def tally(lines, details):
+    seen = dict(no_codeword=0, corrected=0, zero_syndrome=0, beta_position=0, competitor=0,
+                void=0, shortened=0)
+    for line, detail in zip(lines, details):
+        ctx = line["ctx"]
+        if detail is None:
+            seen["void"] += 1
+            continue
+        seen["shortened"] += int(grid_short(ctx) > 0)
+        if detail.decision < 0:
+            seen["no_codeword"] += 1
+            continue
+        seen["zero_syndrome"] += int(detail.s == 0 and detail.q == 0)
+        flips = detail.cand_lrp_flip[detail.decision].any() or detail.cand_extra[detail.decision]
+        seen["corrected"] += int(bool(flips))
+        f = detail.f[grid_short(ctx):]
+        seen["beta_position"] += int(np.any(f == ctx.beta))
+        seen["competitor"] += int(np.any(f != ctx.beta))
+    return seen
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--cases", default=str(Path(__file__).parent / "cases" / "hi_engine.json"))
+    parser.add_argument("--out", required=True, help="vector file")
+    args = parser.parse_args()
+
+    spec = json.loads(Path(args.cases).read_text())
+    rng = channel.generator(spec["seed"])
+    stream = Stream(rng)
+    stream.start_case("start")
+    stream.idle(2)
+    add_groups(stream, rng, spec)
+    add_void(stream, rng)
+    add_ties(stream, rng, spec["tie_lines"])
+    add_no_codeword(stream, rng, spec["no_codeword_lines"])
+    add_max_short(stream, rng)
+    add_saturation(stream, rng)
+    add_beat_mix(stream, rng)
+    add_aborts(stream, rng)
+    add_mixed(stream, rng, spec)
+    add_reset(stream, rng, spec["reset_lines"])
+
+    lines, _, details = stream.solve()
+    seen = tally(lines, details)
+    missing = [name for name, count in seen.items() if count == 0]
+    if missing:
+        raise SystemExit(f"vectors miss outcomes: {', '.join(missing)}")
+
+    out = Path(args.out)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    stream.write(out)
+    legend = out.with_suffix(".cases")
+    legend.write_text("".join(f"{index} {name}\n" for index, name in enumerate(stream.cases)))
+    print(f"{out}: {len(stream.records)} cycles, {len(stream.lines)} lines, "
+          + ", ".join(f"{name} {count}" for name, count in seen.items()))
+
+
+if __name__ == "__main__":
+    main()
