@@ -33,6 +33,7 @@ module pz_hi_engine
   localparam int B_MAX = b_max(N_MAX);
   localparam int L_ENG = eng_lat(N_MAX);
   localparam int CODES = $clog2(N_MAX) - LANE_W + 1;
+  localparam int CODE_VALUES = 1 << $bits(code_t);
   localparam int LINE_AGE = 3;  // line buffer input
   localparam int REL_AGE = L_ENG - REL_OUT_LAT;  // beat enters pz_rel
   localparam int SCAN_AGE = REL_AGE - B_MAX - LRP_LAT - TPD_LAT - REL_LAT;
@@ -93,10 +94,6 @@ module pz_hi_engine
     return columns;
   endfunction
 
-  function automatic logic kills(input logic [SEQ_W-1:0] seq);
-    return abort_valid && seq == abort_seq;
-  endfunction
-
   function automatic logic [LANES-1:0] short_mask(input logic [SHORT_LANES_W-1:0] count);
     logic [LANES-1:0] mask;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -121,7 +118,7 @@ module pz_hi_engine
     if (!rst_n) begin
       a1_valid <= 1'b0;
     end else begin
-      a1_valid <= in_valid && !kills(in_req.ctx.seq);
+      a1_valid <= in_valid && !(abort_valid && in_req.ctx.seq == abort_seq);
     end
   end
 
@@ -174,7 +171,7 @@ module pz_hi_engine
     if (!rst_n) begin
       a2_valid <= 1'b0;
     end else begin
-      a2_valid <= a1_valid && !kills(a1_ctx.seq);
+      a2_valid <= a1_valid && !(abort_valid && a1_ctx.seq == abort_seq);
     end
   end
 
@@ -254,7 +251,7 @@ module pz_hi_engine
   logic      [SEQ_W-1:0] open_seq;
 
   assign scan      = line_beat[SCAN_IDX];
-  assign scan_live = line_valid[SCAN_IDX] && !kills(scan.ctx.seq);
+  assign scan_live = line_valid[SCAN_IDX] && !(abort_valid && scan.ctx.seq == abort_seq);
   assign scan_end  = scan_live && scan.eol && (scan.sol || line_open);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -266,7 +263,7 @@ module pz_hi_engine
       if (scan.sol) begin
         open_seq <= scan.ctx.seq;
       end
-    end else if (kills(open_seq)) begin
+    end else if (abort_valid && open_seq == abort_seq) begin
       line_open <= 1'b0;
     end
   end
@@ -298,6 +295,16 @@ module pz_hi_engine
         stepped = stepped ^ (syn_acc[code][bit_index] ? STEP_COLUMNS[bit_index] : '0);
       end
       syn_next[code] = (scan.sol ? '0 : stepped) ^ beat_syn;
+    end
+  end
+
+  // codes past the build read a zero syndrome
+  logic [CODE_VALUES-1:0][M_MAX-1:0] syn_by_code;
+
+  always_comb begin
+    syn_by_code = '0;
+    for (int code = 0; code < CODES; code++) begin
+      syn_by_code[code] = syn_next[code];
     end
   end
 
@@ -360,7 +367,7 @@ module pz_hi_engine
     record_in.beta      = scan.ctx.hi.beta;
     record_in.gamma     = scan.ctx.hi.gamma;
     record_in.seq       = scan.ctx.seq;
-    record_in.syn       = int'(scan.ctx.code) < CODES ? syn_next[scan.ctx.code] : '0;
+    record_in.syn       = syn_by_code[scan.ctx.code];
     record_in.par       = par_next;
   end
 
@@ -552,7 +559,7 @@ module pz_hi_engine
   logic             in_close;
   logic             in_restart;
 
-  assign in_accept  = in_valid && !kills(in_req.ctx.seq);
+  assign in_accept  = in_valid && !(abort_valid && in_req.ctx.seq == abort_seq);
   assign in_in_line = in_accept && (in_req.sol || in_open);
   assign in_close   = in_in_line && in_req.eol;
   assign in_restart = in_accept && in_req.sol && in_open;
@@ -566,7 +573,7 @@ module pz_hi_engine
       if (in_req.sol) begin
         in_open_seq <= in_req.ctx.seq;
       end
-    end else if (kills(in_open_seq)) begin
+    end else if (abort_valid && in_open_seq == abort_seq) begin
       in_open <= 1'b0;
     end
   end
@@ -619,12 +626,13 @@ module pz_hi_engine
     logic [LANES-1:0][R_W-1:0] r;
   } shadow_t;
 
-  function automatic shadow_t shadow_step(input shadow_t entry);
+  function automatic shadow_t shadow_step(input shadow_t entry, input logic close,
+                                          input logic restart, input logic kill);
     shadow_t next;
     next       = entry;
-    next.valid = entry.valid && !kills(entry.seq);
-    next.done  = entry.done || entry.open && in_close;
-    next.open  = entry.open && !in_close && !in_restart;
+    next.valid = entry.valid && !kill;
+    next.done  = entry.done || entry.open && close;
+    next.open  = entry.open && !close && !restart;
     return next;
   endfunction
 
@@ -650,7 +658,8 @@ module pz_hi_engine
     end else begin
       shadow[1] <= shadow_in;
       for (int age = 2; age <= L_ENG; age++) begin
-        shadow[age] <= shadow_step(shadow[age-1]);
+        shadow[age] <= shadow_step(shadow[age-1], in_close, in_restart,
+                                   abort_valid && shadow[age-1].seq == abort_seq);
       end
     end
   end

@@ -80,10 +80,6 @@ module pz_rel
     return diff > MET_W'(F_MAX) ? F_W'(F_MAX) : diff[F_W-1:0];
   endfunction
 
-  function automatic logic kills(input logic [SEQ_W-1:0] seq);
-    return abort_valid && seq == abort_seq;
-  endfunction
-
   // ===========================================================================
   // D1: Cd group winners, pairwise extra positions
   // ===========================================================================
@@ -115,7 +111,7 @@ module pz_rel
     if (!rst_n) begin
       d1_valid <= 1'b0;
     end else begin
-      d1_valid <= line_valid && !kills(line_req.seq);
+      d1_valid <= line_valid && !(abort_valid && line_req.seq == abort_seq);
     end
   end
 
@@ -161,7 +157,7 @@ module pz_rel
     if (!rst_n) begin
       d2_valid <= 1'b0;
     end else begin
-      d2_valid <= d1_valid && !kills(d1_ctx.seq);
+      d2_valid <= d1_valid && !(abort_valid && d1_ctx.seq == abort_seq);
     end
   end
 
@@ -231,7 +227,7 @@ module pz_rel
     if (!rst_n) begin
       d3_valid <= 1'b0;
     end else begin
-      d3_valid <= d2_valid && !kills(d2_ctx.seq);
+      d3_valid <= d2_valid && !(abort_valid && d2_ctx.seq == abort_seq);
     end
   end
 
@@ -256,7 +252,7 @@ module pz_rel
     if (!rst_n) begin
       d4_valid <= 1'b0;
     end else begin
-      d4_valid <= d3_valid && !kills(d3_carry.ctx.seq);
+      d4_valid <= d3_valid && !(abort_valid && d3_carry.ctx.seq == abort_seq);
     end
   end
 
@@ -295,7 +291,7 @@ module pz_rel
     if (!rst_n) begin
       d5_valid <= 1'b0;
     end else begin
-      d5_valid <= d4_valid && !kills(d4_carry.ctx.seq);
+      d5_valid <= d4_valid && !(abort_valid && d4_carry.ctx.seq == abort_seq);
     end
   end
 
@@ -368,7 +364,7 @@ module pz_rel
     if (!rst_n) begin
       d6_valid <= 1'b0;
     end else begin
-      d6_valid <= d5_valid && !kills(d5_carry.ctx.seq);
+      d6_valid <= d5_valid && !(abort_valid && d5_carry.ctx.seq == abort_seq);
     end
   end
 
@@ -395,7 +391,7 @@ module pz_rel
       alive_held <= 1'b0;
     end else if (beat_valid) begin
       alive_held <= alive_now && !beat_req.eol;
-    end else if (kills(dec_held.seq)) begin
+    end else if (abort_valid && dec_held.seq == abort_seq) begin
       alive_held <= 1'b0;
     end
   end
@@ -455,7 +451,7 @@ module pz_rel
     if (!rst_n) begin
       o2_valid <= 1'b0;
     end else begin
-      o2_valid <= beat_valid && alive_now && !kills(beat_req.ctx.seq);
+      o2_valid <= beat_valid && alive_now && !(abort_valid && beat_req.ctx.seq == abort_seq);
     end
   end
 
@@ -502,7 +498,7 @@ module pz_rel
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= o2_valid && !kills(o2_seq);
+      out_valid <= o2_valid && !(abort_valid && o2_seq == abort_seq);
     end
   end
 
