@@ -68,8 +68,14 @@ module pz_ram_sp #(
     logic [PAD_W-1:0] rdata_pad;
     // verilator lint_on UNUSEDSIGNAL
 
-    assign rdata_pad = row_rdata[row_q];
-    assign rdata     = rdata_pad[WIDTH-1:0];
+    // and-or select, so a row index past ROWS reads zero in every model
+    always_comb begin
+      rdata_pad = '0;
+      for (int r = 0; r < ROWS; r++) begin
+        rdata_pad |= row_rdata[r] & {PAD_W{row_q == ROW_W'(r)}};
+      end
+    end
+    assign rdata = rdata_pad[WIDTH-1:0];
 
   end else begin : g_flops
 

@@ -53,16 +53,16 @@ module pz_tmem_reorder
   } beat_t;
 
   // ===========================================================================
-  // Access and data stages
+  // Access and fetch stages
   // ===========================================================================
 
   meta_t access;
-  meta_t data;
+  meta_t fetched;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      access <= '0;
-      data   <= '0;
+      access  <= '0;
+      fetched <= '0;
     end else begin
       access <= '{
           valid: issue,
@@ -72,7 +72,7 @@ module pz_tmem_reorder
           due_even: issue_due_even,
           due_odd: issue_due_odd
       };
-      data <= access;
+      fetched <= access;
     end
   end
 
@@ -88,7 +88,7 @@ module pz_tmem_reorder
 
   always_comb begin
     for (int m = 0; m < LANES; m++) begin
-      aligned[m] = bank_rdata[LANE_W'(unsigned'(m+int'(data.rot)))];
+      aligned[m] = bank_rdata[LANE_W'(unsigned'(m+int'(fetched.rot)))];
     end
     for (int i = 0; i < LANES; i += 2) begin
       even_data[i]   = aligned[i][SYM_W-1:0];
@@ -114,8 +114,8 @@ module pz_tmem_reorder
     return sum >= (SLOT_W + 1)'(SLOTS) ? SLOT_W'(sum - (SLOT_W + 1)'(SLOTS)) : SLOT_W'(sum);
   endfunction
 
-  assign even_slot = slot_after(out_ptr, data.due_even);
-  assign odd_slot  = slot_after(out_ptr, data.due_odd);
+  assign even_slot = slot_after(out_ptr, fetched.due_even);
+  assign odd_slot  = slot_after(out_ptr, fetched.due_odd);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,7 +124,7 @@ module pz_tmem_reorder
     end else begin
       out_ptr             <= out_ptr == SLOT_W'(SLOTS - 1) ? '0 : out_ptr + 1'b1;
       slot_valid[out_ptr] <= 1'b0;
-      if (data.valid) begin
+      if (fetched.valid) begin
         slot_valid[even_slot] <= 1'b1;
         slot_valid[odd_slot]  <= 1'b1;
       end
@@ -132,17 +132,37 @@ module pz_tmem_reorder
   end
 
   always_ff @(posedge clk) begin
-    if (data.valid) begin
-      slot[even_slot] <= '{sol: data.beat == '0, eol: data.eol, beat: data.beat, data: even_data};
-      slot[odd_slot]  <= '{sol: data.beat == '0, eol: data.eol, beat: data.beat, data: odd_data};
+    if (fetched.valid) begin
+      slot[even_slot] <= '{
+          sol: fetched.beat == '0,
+          eol: fetched.eol,
+          beat: fetched.beat,
+          data: even_data
+      };
+      slot[odd_slot] <= '{
+          sol: fetched.beat == '0,
+          eol: fetched.eol,
+          beat: fetched.beat,
+          data: odd_data
+      };
     end
   end
 
-  assign rd_valid = slot_valid[out_ptr];
-  assign rd_sol   = slot[out_ptr].sol;
-  assign rd_eol   = slot[out_ptr].eol;
-  assign rd_beat  = slot[out_ptr].beat;
-  assign rd_data  = slot[out_ptr].data;
+  beat_t out_beat;
+
+  always_comb begin
+    rd_valid = 1'b0;
+    out_beat = '0;
+    for (int r = 0; r < SLOTS; r++) begin
+      rd_valid |= slot_valid[r] && out_ptr == SLOT_W'(r);
+      out_beat |= slot[r] & {$bits(beat_t) {out_ptr == SLOT_W'(r)}};
+    end
+  end
+
+  assign rd_sol  = out_beat.sol;
+  assign rd_eol  = out_beat.eol;
+  assign rd_beat = out_beat.beat;
+  assign rd_data = out_beat.data;
 
   // ===========================================================================
   // Assertions
@@ -150,12 +170,12 @@ module pz_tmem_reorder
 
   a_due_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      data.valid |-> data.due_even != '0 && data.due_even < data.due_odd
-                     && 32'(data.due_odd) < SLOTS);
+      fetched.valid |-> fetched.due_even != '0 && fetched.due_even < fetched.due_odd
+                     && 32'(fetched.due_odd) < SLOTS);
 
   a_no_slot_overrun :
   assert property (@(posedge clk) disable iff (!rst_n)
-      data.valid |-> !slot_valid[even_slot] && !slot_valid[odd_slot]);
+      fetched.valid |-> !slot_valid[even_slot] && !slot_valid[odd_slot]);
 
   a_sol_first :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_sol == (rd_beat == '0));

@@ -136,9 +136,15 @@ module pz_tmem_wstage
 
   assign pair_rot = cur_line[ROT_W:1];
 
+  logic [LANES-1:0][SYM_W-1:0] even_beat;
+
   always_comb begin
+    even_beat = '0;
+    for (int b = 0; b < B_MAX; b++) begin
+      even_beat |= even_line[b] & {(LANES * SYM_W) {cur_beat == BEAT_W'(b)}};
+    end
     for (int j = 0; j < LANES; j++) begin
-      pair_words[j] = {wr_data[j], even_line[cur_beat][j]};
+      pair_words[j] = {wr_data[j], even_beat[j]};
     end
     for (int g = 0; g < LANES; g++) begin
       bank_words[g] = pair_words[LANE_W'(unsigned'(g-2*int'(pair_rot)))];
