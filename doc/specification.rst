@@ -338,10 +338,12 @@ word is 22 bits.
   arrives. Pair-beat k = p*Bw + b of a block is written at the first even
   cycle at or after w0 + 2k + B_MAX + 2, where w0 is the cycle of the
   block's first write beat.
-* **Time-based allocation.** Every bank writes address (cycle/2) mod DEPTH
-  at every write cycle. A block's words therefore sit at addresses that
-  follow from its start cycle, and an aborted block or an idle gap needs no
-  bookkeeping.
+* **Time-based allocation.** A slot counter steps once per write cycle,
+  modulo DEPTH, and every bank writes that address in its write cycle. A
+  block's words therefore sit at addresses that follow from its start cycle,
+  and an aborted block or an idle gap needs no bookkeeping. The reader finds
+  a block's base by counting back from the current slot, because 2^24 is not
+  a multiple of 2*DEPTH and ``now`` alone cannot give the address.
 * **Reads** take the pair (x, x+1) beat b' on an odd cycle, return line x
   over its B beats and then line x+1 from the reorder buffer. Every block is
   read at the lead that the largest B needs, so any block size can follow
