@@ -2,6 +2,10 @@ rtl/pz_pkg.sv
 rtl/pz_lat_ctrl.sv
 rtl/pz_regs.sv
 rtl/pz_in_fmt.sv
+rtl/pz_tpd_hcol_rom.sv
+rtl/pz_tpd_locate_rom.sv
+rtl/pz_lrp_sel.sv
+rtl/pz_tp_dec.sv
 rtl/pz_seq_next.sv
 rtl/pz_seq_stage.sv
 rtl/pz_seq_store.sv

@@ -1,0 +1,4 @@
+rtl/pz_pkg.sv
+rtl/pz_lrp_sel.sv
+dv/tb/lrp_sel/lrp_sel_bench.sv
+dv/tb/lrp_sel/tb_lrp_sel.sv

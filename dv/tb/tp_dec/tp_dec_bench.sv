@@ -1,0 +1,529 @@
+// =============================================================================
+// tp_dec_bench.sv : pattern decoder stimulus, reference decoder and checks
+// =============================================================================
+
+module tp_dec_bench
+  import pz_pkg::*;
+#(
+    parameter int N_MAX        = LINK_N_MAX,
+    parameter int RANDOM_LINES = 3000
+) (
+    input  logic clk,
+    output logic done,
+    output int   checks,
+    output int   errors
+);
+
+  localparam int CODES = $clog2(N_MAX) - M_MIN + 1;
+
+  // Field values of the component codes, polynomial with its x^m term
+  localparam int FIELD_POLY[4] = '{'h25, 'h5B, 'h83, 'h11D};
+
+  typedef logic [N_MAX-1:0][MAG_W-1:0] mag_line_t;
+
+  typedef enum int {
+    SYN_RANDOM,
+    SYN_NEAR
+  } syn_mode_t;
+
+  typedef struct {
+    bit               reset;
+    bit               valid;
+    code_t            code;
+    int               short_len;
+    int               beats;
+    pat_t             patterns;
+    logic [M_MAX-1:0] syn;
+    logic             par;
+    lrp_set_t         lrp;
+    mag_line_t        mag_line;
+  } line_t;
+
+  typedef struct {
+    longint               due;
+    cand_t [PATTERNS-1:0] cand;
+  } expect_t;
+
+  line_t                    stimulus    [$];
+  expect_t                  expected    [$];
+
+  // ===========================================================================
+  // Unit under test
+  // ===========================================================================
+
+  logic                     rst_n;
+  logic                     in_valid;
+  code_t                    in_code;
+  logic      [ SHORT_W-1:0] in_short;
+  logic      [  BEAT_W-1:0] in_beats_m1;
+  pat_t                     in_patterns;
+  logic      [   M_MAX-1:0] in_syn;
+  logic                     in_par;
+  lrp_set_t                 in_lrp;
+  mag_line_t                in_mag_line;
+  logic                     out_valid;
+  cand_t     [PATTERNS-1:0] out_cand;
+
+  pz_tp_dec #(
+      .N_MAX(N_MAX)
+  ) u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid),
+      .in_code    (in_code),
+      .in_short   (in_short),
+      .in_beats_m1(in_beats_m1),
+      .in_patterns(in_patterns),
+      .in_syn     (in_syn),
+      .in_par     (in_par),
+      .in_lrp     (in_lrp),
+      .in_mag_line(in_mag_line),
+      .out_valid  (out_valid),
+      .out_cand   (out_cand)
+  );
+
+  // ===========================================================================
+  // Field tables, built here from the polynomials
+  // ===========================================================================
+
+  int field_power[4][256];
+  int field_log  [4][256];
+
+  function automatic void build_field();
+    for (int code = 0; code < 4; code++) begin
+      int m;
+      int value;
+      m     = M_MIN + code;
+      value = 1;
+      for (int e = 0; e < (1 << m) - 1; e++) begin
+        field_power[code][e] = value;
+        field_log[code][value] = e;
+        value = value << 1;
+        if ((value >> m) != 0) value = value ^ FIELD_POLY[code];
+      end
+    end
+  endfunction
+
+  // column of H at code position j
+  function automatic int column(int code, int j);
+    int n;
+    n = 32 << code;
+    return (j == n - 1) ? 0 : field_power[code][n-2-j];
+  endfunction
+
+  // ===========================================================================
+  // Reference decoder
+  // ===========================================================================
+
+  // outcome counts, each of which must be reached
+  int count_plain;
+  int count_fix_on_flipped;
+  int count_fix_on_unflipped;
+  int count_fix_extra;
+  int count_fix_last;
+  int count_reject_short;
+  int count_reject_parity;
+  int count_reject_invalid;
+  int count_no_codeword;
+  int count_pattern[3];
+  int count_code[4];
+
+  function automatic cand_t [PATTERNS-1:0] reference(line_t line, bit count);
+    cand_t [PATTERNS-1:0] cand;
+    int code;
+    int n;
+    int m;
+    int offset;
+    int syn;
+    int limit;
+    int kept;
+    code   = int'(line.code);
+    n      = 32 << code;
+    m      = M_MIN + code;
+    offset = n - LANES * line.beats;
+    syn    = int'(line.syn) & ((1 << m) - 1);
+    limit  = 4 << int'(line.patterns);
+    cand   = '0;
+    kept   = 0;
+    for (int t = 0; t < limit; t++) begin
+      int pattern_syn;
+      bit pattern_par;
+      bit uses_invalid;
+      int corrected;
+      int hit;
+      pattern_syn  = syn;
+      pattern_par  = line.par;
+      uses_invalid = 0;
+      for (int i = 0; i < LRPS; i++) begin
+        if (t[i]) begin
+          if (!line.lrp.valid[i]) uses_invalid = 1;
+          pattern_syn = pattern_syn ^ column(code, offset + int'(line.lrp.pos[i]));
+          pattern_par = !pattern_par;
+        end
+      end
+      if (uses_invalid) begin
+        if (count) count_reject_invalid++;
+        continue;
+      end
+      if (pattern_syn == 0 && !pattern_par) begin
+        cand[t].valid    = 1'b1;
+        cand[t].lrp_flip = LRPS'(t);
+        if (count) count_plain++;
+      end else if (pattern_par) begin
+        corrected = (pattern_syn == 0) ? n - 1 : n - 2 - field_log[code][pattern_syn];
+        if (corrected < line.short_len) begin
+          if (count) count_reject_short++;
+          continue;
+        end
+        hit = -1;
+        for (int i = 0; i < LRPS; i++) begin
+          if (line.lrp.valid[i] && offset + int'(line.lrp.pos[i]) == corrected) hit = i;
+        end
+        cand[t].valid    = 1'b1;
+        cand[t].lrp_flip = LRPS'(t);
+        if (hit >= 0) begin
+          cand[t].lrp_flip[hit] = !cand[t].lrp_flip[hit];
+          if (count && t[hit]) count_fix_on_flipped++;
+          if (count && !t[hit]) count_fix_on_unflipped++;
+        end else begin
+          cand[t].extra     = 1'b1;
+          cand[t].extra_pos = POS_W'(corrected - offset);
+          if (count) count_fix_extra++;
+        end
+        if (count && corrected == n - 1) count_fix_last++;
+      end else begin
+        if (count) count_reject_parity++;
+        continue;
+      end
+      for (int i = 0; i < LRPS; i++) begin
+        if (cand[t].lrp_flip[i]) cand[t].metric += MET_W'(line.lrp.mag[i]);
+      end
+      if (cand[t].extra) cand[t].metric += MET_W'(line.mag_line[cand[t].extra_pos]);
+      kept++;
+    end
+    if (count) begin
+      if (kept == 0) count_no_codeword++;
+      count_pattern[line.patterns]++;
+      count_code[code]++;
+    end
+    return cand;
+  endfunction
+
+  // ===========================================================================
+  // Line generation
+  // ===========================================================================
+
+  function automatic int code_k(int code);
+    return (32 << code) - (M_MIN + code) - 1;
+  endfunction
+
+  // lrp_count < 0 draws it, and last_lrp puts LRP0 on position n-1.
+  function automatic line_t random_line(int code, int short_len, pat_t patterns, int lrp_count,
+                                        syn_mode_t syn_mode, bit last_lrp = 0);
+    line_t line;
+    int    n;
+    int    m;
+    int    offset;
+    int    first;
+    int    unshortened;
+    int    syn;
+    int    parity;
+    int    extra_flips;
+    line.reset     = 0;
+    line.valid     = 1;
+    line.code      = code_t'(code);
+    line.short_len = short_len;
+    line.patterns  = patterns;
+    n              = 32 << code;
+    m              = M_MIN + code;
+    line.beats     = (n - short_len + LANES - 1) / LANES;
+    offset         = n - LANES * line.beats;
+    first          = short_len - offset;
+    unshortened    = n - short_len;
+
+    for (int p = 0; p < N_MAX; p++) line.mag_line[p] = MAG_W'($urandom_range(63));
+
+    // LRPs on distinct unshortened positions, garbage in invalid entries
+    if (lrp_count < 0) lrp_count = ($urandom_range(3) == 0) ? $urandom_range(3) : LRPS;
+    if (lrp_count > unshortened) lrp_count = unshortened;
+    line.lrp = '0;
+    for (int i = 0; i < LRPS; i++) begin
+      line.lrp.pos[i] = POS_W'($urandom_range(255));
+      line.lrp.mag[i] = MAG_W'($urandom_range(63));
+    end
+    for (int i = 0; i < lrp_count; i++) begin
+      bit taken;
+      do begin
+        line.lrp.pos[i] = POS_W'($urandom_range(LANES * line.beats - 1, first));
+        if (i == 0 && last_lrp) line.lrp.pos[i] = POS_W'(LANES * line.beats - 1);
+        taken = 0;
+        for (int k = 0; k < i; k++) taken |= line.lrp.pos[k] == line.lrp.pos[i];
+      end while (taken);
+      line.lrp.valid[i] = 1'b1;
+      line.mag_line[line.lrp.pos[i]] = line.lrp.mag[i];
+    end
+
+    // Near syndromes lie a few flips from a codeword, so that corrections
+    // land on LRPs, on other positions and on shortened ones.
+    if (syn_mode == SYN_NEAR) begin
+      syn    = 0;
+      parity = 0;
+      for (int i = 0; i < lrp_count; i++) begin
+        if ($urandom_range(1) != 0) begin
+          syn ^= column(code, offset + int'(line.lrp.pos[i]));
+          parity ^= 1;
+        end
+      end
+      extra_flips = $urandom_range(2);
+      for (int e = 0; e < extra_flips; e++) begin
+        int j;
+        j = ($urandom_range(5) == 0) ? n - 1 : $urandom_range(n - 1);
+        syn ^= column(code, j);
+        parity ^= 1;
+      end
+      if ($urandom_range(5) == 0) parity ^= 1;
+    end else begin
+      syn    = $urandom_range((1 << m) - 1);
+      parity = $urandom_range(1);
+    end
+    line.syn = M_MAX'(syn | ((m < M_MAX) ? ($urandom_range(255) << m) & 255 : 0));
+    line.par = parity[0];
+    return line;
+  endfunction
+
+  function automatic int random_short(int code);
+    case ($urandom_range(
+        3
+    ))
+      0: return 0;
+      1: return code_k(code) - 1;
+      default: return $urandom_range(code_k(code) - 1);
+    endcase
+  endfunction
+
+  function automatic pat_t random_patterns();
+    return pat_t'($urandom_range(2));
+  endfunction
+
+  function automatic line_t idle_line();
+    line_t line;
+    line = '{default: 0, code: CODE_32, patterns: PAT_4};
+    return line;
+  endfunction
+
+  task automatic push_reset();
+    line_t line;
+    line       = idle_line();
+    line.reset = 1;
+    stimulus.push_back(line);
+  endtask
+
+  task automatic push_idle(int cycles);
+    repeat (cycles) stimulus.push_back(idle_line());
+  endtask
+
+  // ===========================================================================
+  // Scenario
+  // ===========================================================================
+
+  task automatic build_scenario();
+    line_t line;
+    int    found;
+
+    // every code, pattern count and LRP count
+    for (int code = 0; code < CODES; code++) begin
+      for (int patterns = 0; patterns < 3; patterns++) begin
+        for (int lrps = 0; lrps <= LRPS; lrps++) begin
+          repeat (6) begin
+            stimulus.push_back(random_line(
+                               code, random_short(code), pat_t'(patterns), lrps, SYN_NEAR));
+          end
+        end
+        stimulus.push_back(random_line(code, 0, pat_t'(patterns), LRPS, SYN_NEAR, 1));
+        stimulus.push_back(random_line(
+                           code, random_short(code), pat_t'(patterns), LRPS, SYN_RANDOM, 1));
+      end
+    end
+
+    // lines where no pattern yields a codeword
+    found = 0;
+    for (int tries = 0; tries < 20000 && found < 8; tries++) begin
+      int code;
+      bit any;
+      cand_t [PATTERNS-1:0] cand;
+      code = $urandom_range(CODES - 1);
+      line = random_line(code, code_k(code) - 1 - $urandom_range(3), PAT_16, LRPS, SYN_RANDOM);
+      cand = reference(line, 0);
+      any  = 0;
+      for (int t = 0; t < PATTERNS; t++) any |= cand[t].valid;
+      if (!any) begin
+        stimulus.push_back(line);
+        found++;
+      end
+    end
+    if (found == 0) begin
+      errors++;
+      $error("N_MAX=%0d: no line without a codeword was found", N_MAX);
+    end
+
+    // reset in mid-traffic, with a line in the first cycle after it
+    repeat (4) stimulus.push_back(random_line(CODES - 1, 0, PAT_16, LRPS, SYN_NEAR));
+    push_reset();
+    stimulus.push_back(random_line(0, 0, PAT_8, LRPS, SYN_NEAR));
+    push_reset();
+    push_reset();
+    stimulus.push_back(random_line(0, 0, PAT_4, LRPS, SYN_NEAR));
+
+    // random lines, mostly back to back
+    for (int count = 0; count < RANDOM_LINES; count++) begin
+      int code;
+      code = $urandom_range(CODES - 1);
+      stimulus.push_back(
+          random_line(
+          code, random_short(code), random_patterns(), -1, syn_mode_t'($urandom_range(3) != 0)));
+      if ($urandom_range(7) == 0) push_idle($urandom_range(3, 1));
+      if (count == RANDOM_LINES / 2) push_reset();
+    end
+  endtask
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  longint edge_count;
+
+  task automatic check_outputs();
+    bit      due;
+    expect_t result;
+    due = expected.size() > 0 && expected[0].due == edge_count;
+    if (out_valid !== due) begin
+      errors++;
+      $error("N_MAX=%0d edge %0d: out_valid %b, expected %b", N_MAX, edge_count, out_valid, due);
+    end
+    if (!due) return;
+    result = expected.pop_front();
+    if (!out_valid) return;
+    for (int t = 0; t < PATTERNS; t++) begin
+      checks++;
+      if (out_cand[t] !== result.cand[t]) begin
+        errors++;
+        $error("N_MAX=%0d edge %0d: pattern %0d got %p, expected %p", N_MAX, edge_count, t,
+               out_cand[t], result.cand[t]);
+      end
+    end
+  endtask
+
+  task automatic check_coverage();
+    int counts[$];
+    counts = '{
+        count_plain,
+        count_fix_on_flipped,
+        count_fix_on_unflipped,
+        count_fix_extra,
+        count_fix_last,
+        count_reject_short,
+        count_reject_parity,
+        count_reject_invalid,
+        count_no_codeword,
+        count_pattern[0],
+        count_pattern[1],
+        count_pattern[2]
+    };
+    foreach (counts[i]) begin
+      if (counts[i] == 0) begin
+        errors++;
+        $error("N_MAX=%0d: outcome %0d was never reached", N_MAX, i);
+      end
+    end
+    for (int code = 0; code < CODES; code++) begin
+      if (count_code[code] == 0) begin
+        errors++;
+        $error("N_MAX=%0d: code %0d was never sent", N_MAX, code);
+      end
+    end
+    $display("N_MAX=%0d: plain %0d, fix on flipped %0d, on unflipped %0d, extra %0d, at n-1 %0d",
+             N_MAX, count_plain, count_fix_on_flipped, count_fix_on_unflipped, count_fix_extra,
+             count_fix_last);
+    $display("N_MAX=%0d: rejected shortened %0d, parity %0d, invalid LRP %0d, no codeword %0d",
+             N_MAX, count_reject_short, count_reject_parity, count_reject_invalid,
+             count_no_codeword);
+  endtask
+
+  // ===========================================================================
+  // Driver
+  // ===========================================================================
+
+  task automatic drive(line_t line);
+    rst_n       <= !line.reset;
+    in_valid    <= line.valid;
+    in_code     <= line.code;
+    in_short    <= SHORT_W'(line.short_len);
+    in_beats_m1 <= BEAT_W'(line.beats - 1);
+    in_patterns <= line.patterns;
+    in_syn      <= line.syn;
+    in_par      <= line.par;
+    in_lrp      <= line.lrp;
+    in_mag_line <= line.mag_line;
+  endtask
+
+  // Model of a line sampled at edge `sample`. A reset loses every line in
+  // flight.
+  task automatic model_line(line_t line, longint sample);
+    expect_t result;
+    if (line.reset) begin
+      expected.delete();
+      return;
+    end
+    if (!line.valid) return;
+    result.due  = sample + longint'(TPD_LAT);
+    result.cand = reference(line, 1);
+    expected.push_back(result);
+  endtask
+
+  initial begin
+    line_t line;
+    done                   = 1'b0;
+    checks                 = 0;
+    errors                 = 0;
+    edge_count             = 0;
+    count_plain            = 0;
+    count_fix_on_flipped   = 0;
+    count_fix_on_unflipped = 0;
+    count_fix_extra        = 0;
+    count_fix_last         = 0;
+    count_reject_short     = 0;
+    count_reject_parity    = 0;
+    count_reject_invalid   = 0;
+    count_no_codeword      = 0;
+    count_pattern          = '{default: 0};
+    count_code             = '{default: 0};
+    build_field();
+    line       = idle_line();
+    line.reset = 1;
+    drive(line);
+    repeat (3) @(posedge clk);
+
+    build_scenario();
+    while (stimulus.size() > 0 || expected.size() > 0) begin
+      @(posedge clk);
+      edge_count++;
+      check_outputs();
+      if (stimulus.size() > 0) begin
+        line = stimulus.pop_front();
+      end else begin
+        line = idle_line();
+      end
+      drive(line);
+      model_line(line, edge_count + 1);
+    end
+
+    repeat (TPD_LAT + 2) begin
+      @(posedge clk);
+      edge_count++;
+      check_outputs();
+    end
+    check_coverage();
+    done = 1'b1;
+  end
+
+endmodule
