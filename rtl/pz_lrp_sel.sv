@@ -239,7 +239,8 @@ module pz_lrp_sel
   end
 
   // A sol beat replaces the accumulator, which also drops an unfinished line.
-  // Earlier beats hold lower positions, so the accumulator wins any tie.
+  // The accumulator holds through idle cycles, so a line may also arrive with
+  // gaps between its beats.
   always_ff @(posedge clk) begin
     if (s3_valid) begin
       line_best <= s3_sol ? s3_best : merge_best(line_best, s3_best);
