@@ -631,7 +631,8 @@ module pz_hi_engine
     shadow_t next;
     next       = entry;
     next.valid = entry.valid && !kill;
-    next.done  = entry.done || entry.open && close;
+    // a restart with a one-beat line closes only that new line
+    next.done  = entry.done || entry.open && close && !restart;
     next.open  = entry.open && !close && !restart;
     return next;
   endfunction
