@@ -87,7 +87,7 @@ module pz_fifo #(
 
     localparam int PAIRS   = (DEPTH + 1) / 2;
     localparam int ADDR_W  = $clog2(PAIRS);
-    localparam int END_N   = 4;
+    localparam int END_N   = 8;
     localparam int END_W   = $clog2(END_N);
     localparam int PAIR_W  = 2 * WIDTH;
 
@@ -147,7 +147,7 @@ module pz_fifo #(
         if (bypass) begin
           in_head <= in_head + 1'b1;
         end else if (ram_store) begin
-          in_head <= in_head + 2'd2;
+          in_head <= in_head + END_W'(2);
         end
         in_count <= in_count + (END_W + 1)'(push && !direct)
                     - (END_W + 1)'(bypass) - (ram_store ? (END_W + 1)'(2) : '0);
@@ -163,7 +163,7 @@ module pz_fifo #(
 
         // output queue
         if (ram_pending) begin
-          out_tail <= out_tail + 2'd2;
+          out_tail <= out_tail + END_W'(2);
         end else if (direct || bypass) begin
           out_tail <= out_tail + 1'b1;
         end

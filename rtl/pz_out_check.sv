@@ -87,10 +87,8 @@ module pz_out_check
       column_q <= '0;
       shape_q  <= '0;
     end else if (in_valid) begin
-      shape_q <= shape;
-      if (in_rsp.eol) begin
-        column_q <= column + 1'b1;
-      end
+      shape_q  <= shape;
+      column_q <= in_rsp.eol ? column + 1'b1 : column;
     end
   end
 

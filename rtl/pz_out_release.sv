@@ -139,7 +139,7 @@ module pz_out_release
   assign out_last      = buffer_head.last;
   assign out_mark_tail = state == REL_STREAM && buffer_valid && cut;
   assign header_push   = start && !cut;
-  assign header        = {blk_head.status, blk_head.tag};
+  assign header        = {blk_head.tag, blk_head.status};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

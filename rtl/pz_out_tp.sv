@@ -98,8 +98,8 @@ module pz_out_tp
       column_q <= '0;
       wr_next  <= '0;
     end else begin
-      if (wr_valid && wr_eol) begin
-        column_q <= column + 1'b1;
+      if (wr_valid) begin
+        column_q <= wr_eol ? column + 1'b1 : column;
       end
       if (pair_push) begin
         wr_next <= wrap_add(wr_next, (ADDR_W + 1)'(1));
@@ -167,11 +167,11 @@ module pz_out_tp
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      logic [LANE_W-1:0] distance;
+      logic [LANE_W-2:0] half;
       logic [LINE_W-1:0] pair_index;
       logic [ADDR_W:0]   offset;
-      distance     = (LANE_W'(k) - rd_row[LANE_W-1:0]) >> 1;
-      pair_index   = LINE_W'({rd_group, distance[LANE_W-2:0]});
+      half         = (LANE_W - 1)'((LANE_W'(k) - rd_row[LANE_W-1:0]) >> 1);
+      pair_index   = LINE_W'({rd_group, half});
       offset       = (ADDR_W + 1)'(rd_row[LINE_W-1:LANE_W])
                    + (ADDR_W + 1)'(pair_index) * (ADDR_W + 1)'({1'b0, rd_col_beats_m1} + 1'b1);
       read_addr[k] = wrap_add(rd_base, offset);
