@@ -15,3 +15,8 @@ rtl/pz_tmem_wstage.sv
 rtl/pz_tmem_rdgen.sv
 rtl/pz_tmem_reorder.sv
 rtl/pz_tmem.sv
+rtl/pz_eng_pkg.sv
+rtl/pz_eng_delay.sv
+rtl/pz_eng_align.sv
+rtl/pz_rel.sv
+rtl/pz_hi_engine.sv

@@ -6,6 +6,9 @@ package pz_eng_pkg;
 
   import pz_pkg::*;
 
+  // Lint runs with another unit as top read this package without using it.
+  /* verilator lint_off UNUSEDPARAM */
+
   // ===========================================================================
   // Timing
   // ===========================================================================
@@ -61,5 +64,7 @@ package pz_eng_pkg;
     rel_entry_t [LRPS-1:0]     lrp;
     rel_entry_t [PATTERNS-1:0] extra;      // correction position of each pattern
   } rel_dec_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
