@@ -27,7 +27,7 @@ import numpy as np
 from . import code, grid
 from .config import R_MAX
 
-QUANT_SCALE = 4.0
+QUANT_SCALE = 12.0
 
 
 def seed(name):

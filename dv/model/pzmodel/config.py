@@ -53,7 +53,8 @@ HALF_ITERATIONS = 8
 # Half-iteration parameters
 # -----------------------------------------------------------------------------
 
-# (alpha, beta, gamma) of HI0 to HI7, the register reset values
+# (alpha, beta, gamma) of HI0 to HI7, the register reset values of the
+# Penzance-TPC interface, section 4.2
 HI_RESET = (
     (0,  4,  12),
     (4,  6,  16),
@@ -63,6 +64,20 @@ HI_RESET = (
     (14, 18, 32),
     (16, 21, 36),
     (16, 24, 40),
+)
+
+# Values at which the model meets its accuracy target, with QUANT_SCALE in
+# the channel. The reset values above decode a noiseless block wrongly,
+# because their alpha of 1 lets W swing R' past zero on strong inputs.
+HI_TUNED = (
+    (0,  10, 12),
+    (4,  15, 16),
+    (8,  18, 20),
+    (8,  18, 24),
+    (10, 18, 28),
+    (8,  18, 32),
+    (10, 18, 36),
+    (8,  18, 40),
 )
 
 

@@ -125,10 +125,11 @@ def release(blocks, ready=None, horizon=None):
     """Release buffer and output FIFO for the complete blocks.
 
     ``ready`` is the ``m_axis_tready`` trace per cycle (missing cycles read
-    as ready). Frames whose release windows overlap are refused, because the
-    specification keeps the blocks of one stream apart.
+    as ready). A block due before the previous block's last beat is released
+    is refused, because the specification keeps frames in input order and
+    apart.
     """
-    blocks = sorted((block for block in blocks if block.complete), key=lambda block: block.due)
+    blocks = sorted((block for block in blocks if block.complete), key=lambda block: block.start)
     frames = [Frame(block=block, beats=block.cfg.frame_beats, kept=0, cut=False)
               for block in blocks]
     for earlier, later in zip(frames, frames[1:]):
@@ -136,6 +137,9 @@ def release(blocks, ready=None, horizon=None):
             raise ValueError(f"block {later.block.seq} is due before block {earlier.block.seq} ends")
     if not frames:
         return Output(frames=[], overruns=0, transfers=[])
+    if horizon is None:
+        horizon = frames[-1].block.due + frames[-1].beats + len(frames) * FIFO_DEPTH + (
+            0 if ready is None else len(ready))
 
     def is_ready(cycle):
         return ready is None or cycle >= len(ready) or bool(ready[cycle])
@@ -148,10 +152,7 @@ def release(blocks, ready=None, horizon=None):
     transfers = []
     overruns = 0
     cycle = frames[0].block.due
-    end = horizon if horizon is not None else None
-    while arrivals or fifo:
-        if end is not None and cycle >= end:
-            break
+    while (arrivals or fifo) and cycle < horizon:
         arrival = arrivals.pop(cycle, None)
         if arrival is not None:
             index, beat = arrival
