@@ -251,6 +251,34 @@ The engine is a streaming pipeline built from three units.
 R' and mag of every position are held in a line buffer from input to output.
 No stage holds more than one 32-bit add at 480 MHz on the slow corner.
 
+Every line is timed from its sol beat as though it had B_MAX beats. The
+line's results wait B_MAX - B cycles after its last beat in an alignment
+stage, so the decision of every line reaches ``pz_rel`` in the cycle that its
+sol beat does. The stages are listed below. A beat stage is given as the age
+of the beat, the cycles since it was presented at the input. A line stage is
+given from the cycle s0 of the sol beat or the cycle e of the eol beat at
+the input.
+
+======================  ===========================================================
+Cycle                   Stage
+======================  ===========================================================
+age 1                   input register
+age 2                   alpha*W rounded, shortened lanes of the beat
+age 3                   R', y and mag, written to the line buffer
+age 6                   line scan: framing, syndrome of every code, parity,
+                        ``pz_lrp_sel`` input
+e + 10                  LRP set and line record meet, alignment starts
+s0 + B_MAX + 10         ``pz_tp_dec`` input, mags of the line read from the buffer
+s0 + B_MAX + 16         candidates enter ``pz_rel``
+s0 + B_MAX + 17 to 22   Cd, differing candidates, competitor metrics, F per entry
+age L_ENG - 2           decision meets the beat, F and Cd of every lane
+age L_ENG - 1           W and D
+age L_ENG               output register
+======================  ===========================================================
+
+Ages 4 and 5 are spare, so the pipeline has three cycles of margin within
+L_ENG.
+
 5.3 Abort
 ---------
 
@@ -258,7 +286,12 @@ The engine has an abort input with a sequence number. In the cycle it is
 asserted, every beat in the engine whose ``seq`` matches, and a beat of that
 sequence presented in the same cycle, is dropped. A dropped line gives no
 output beats. Lines of other blocks in the pipeline are not touched and leave
-at their normal time.
+at their normal time. A beat that is in the output register in the abort
+cycle has already left the engine and is delivered.
+
+A sol that arrives while a line is still open at the engine input ends that
+line, which is dropped like an aborted one. Beats that follow no sol are
+dropped too.
 
 6 Link build
 ============
