@@ -165,6 +165,18 @@ class Stream:
             self.lines[index]["records"].append(position)
         return self.lines[index]["records"]
 
+    def orphans(self, ctx, r, w, first):
+        """Beats ``first`` to B-1 of a line whose sol is not sent, so none is expected."""
+        index = len(self.lines)
+        self.lines.append(dict(ctx=ctx, r=r, w=w, whole=False, records=[]))
+        for beat in range(first, ctx.beats):
+            lanes = slice(LANES * beat, LANES * (beat + 1))
+            self._record(valid=1, sol=0, eol=int(beat == ctx.beats - 1), beat=beat,
+                         code=ctx.code, short=ctx.short, beats_m1=ctx.beats - 1,
+                         void=int(ctx.void), patterns=PATTERN_FIELD[ctx.patterns], rule=ctx.rule,
+                         alpha=ctx.alpha, beta=ctx.beta, gamma=ctx.gamma, seq=ctx.seq,
+                         r=r[lanes], w=w[lanes], expect=0, line=index)
+
     def abort(self, seq, at=None):
         """Abort ``seq`` in the cycle of record ``at`` (the next record by default)."""
         at = len(self.records) if at is None else at
@@ -381,6 +393,19 @@ def add_aborts(stream, rng):
             records = stream.line(ctx, *noisy_line(rng, ctx, 4.0), sent=p + 1)
             stream.abort(seq, at=records[-1])
             stream.idle(34)
+
+        stream.start_case(f"beats of a B={b} line after its abort, with no sol")
+        for p in range(b - 1):
+            seq = stream.next_seq()
+            ctx = context_for_b(rng, b, seq)
+            r, w = noisy_line(rng, ctx, 4.0)
+            records = stream.line(ctx, r, w, sent=p + 1)
+            stream.abort(seq, at=records[-1])
+            stream.orphans(ctx, r, w, first=p + 1)
+            stream.idle(int(rng.integers(0, 3)))
+            ctx = context_for_b(rng, b, stream.next_seq())
+            stream.line(ctx, *noisy_line(rng, ctx, 4.0))
+            stream.orphans(ctx, *noisy_line(rng, ctx, 4.0), first=1)
 
         stream.start_case(f"abort in the cycle after a whole B={b} line")
         seq = stream.next_seq()

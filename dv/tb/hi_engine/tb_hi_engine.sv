@@ -111,12 +111,10 @@ module tb_hi_engine;
   // Expected beats by output cycle
   // ===========================================================================
 
-  // A beat that leaves in the very cycle of an abort of its block is either
-  // way, because the specification does not say whether the output register
-  // counts as inside the engine.
+  // A beat in the output register in the abort cycle has left the engine and
+  // is still delivered.
   typedef struct {
     bit                        present;
-    bit                        either;
     eng_rsp_t                  rsp;
     int                        case_id;
     int                        record;
@@ -129,8 +127,6 @@ module tb_hi_engine;
   int      quiet_checks;
   int      errors;
   int      dropped_beats;
-  int      either_left;
-  int      either_dropped;
   int      reset_cycles;
 
   task automatic fail(string text);
@@ -152,21 +148,16 @@ module tb_hi_engine;
     end
 
     if (rec.abort_valid) begin
-      for (int out = now; out < now + L_ENG; out++) begin
+      for (int out = now + 1; out < now + L_ENG; out++) begin
         if (ring[out%RING].present && ring[out%RING].rsp.seq == rec.abort_seq) begin
-          if (out == now) begin
-            ring[out%RING].either = 1'b1;
-          end else begin
-            ring[out%RING].present = 1'b0;
-            dropped_beats++;
-          end
+          ring[out%RING].present = 1'b0;
+          dropped_beats++;
         end
       end
     end
 
     if (rec.valid && rec.expect_out && !(rec.abort_valid && rec.req.ctx.seq == rec.abort_seq)) begin
       entry.present  = 1'b1;
-      entry.either   = 1'b0;
       entry.rsp.sol  = rec.req.sol;
       entry.rsp.eol  = rec.req.eol;
       entry.rsp.beat = rec.req.beat;
@@ -228,21 +219,12 @@ module tb_hi_engine;
       expect_t entry;
       entry = ring[cycle%RING];
       ring[cycle%RING].present = 1'b0;
-      if (entry.present && !entry.either) begin
+      if (entry.present) begin
         if (out_valid !== 1'b1) begin
           fail($sformatf("case %0d record %0d: beat %0d of seq %0d missing", entry.case_id,
                          entry.record, entry.rsp.beat, entry.rsp.seq));
         end else begin
           compare(entry);
-        end
-      end else if (entry.present) begin
-        if (out_valid === 1'b1) begin
-          either_left++;
-          compare(entry);
-        end else if (out_valid === 1'b0) begin
-          either_dropped++;
-        end else begin
-          fail("out_valid unknown");
         end
       end else if (out_valid !== 1'b0) begin
         fail($sformatf("unexpected output beat (out_valid %b, seq %0d, beat %0d)", out_valid,
@@ -309,8 +291,6 @@ module tb_hi_engine;
 
     $display("tb_hi_engine: %0d records, %0d beats checked, %0d quiet cycles, %0d beats dropped",
              records, checks, quiet_checks, dropped_beats);
-    $display("tb_hi_engine: beats leaving in their abort cycle: %0d left, %0d dropped",
-             either_left, either_dropped);
     if (records == 0 || reset_cycles == 0) $fatal(1, "tb_hi_engine: vector file is incomplete");
     if (errors != 0) $fatal(1, "tb_hi_engine: %0d errors", errors);
     $display("PASS hi_engine checks=%0d", checks);
