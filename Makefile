@@ -24,7 +24,7 @@ MODULES   := $(shell sed -n -E 's/^\s*module\s+(\w+).*/\1/p' $(LINK_FILES))
 LINK_TOPS := $(strip $(if $(filter pz_link_top,$(MODULES)),pz_link_top,\
                $(foreach m,$(MODULES),$(if $(shell grep -l -E '^\s*$(m)(\s|\#|$$)' $(LINK_FILES)),,$(m)))))
 
-.PHONY: ci lint lint-link lint-term test elab mutants mutants-draw synth pnr clean
+.PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw synth pnr clean
 
 ci: lint test elab mutants
 
@@ -70,7 +70,14 @@ endif
 
 export SIM_CMD
 
-test:
+# Test vectors from the reference model, at the paths the test list names
+VECTORS := build/vectors
+
+vectors:
+	$(PYTHON) dv/tests/gen_engine.py --out $(VECTORS)/hi_engine.vec
+	$(PYTHON) dv/tests/gen_link.py --out $(VECTORS)/link
+
+test: vectors
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/tests $(TESTS)
 
 mutants:
@@ -88,4 +95,4 @@ synth pnr:
 	@false
 
 clean:
-	rm -rf $(BUILD)/tests $(BUILD)/mutants
+	rm -rf $(BUILD)/tests $(BUILD)/mutants $(VECTORS)

@@ -1,0 +1,606 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_link.py : link top stimulus and expected frames from the model
+# =============================================================================
+"""Writes one case of the link top testbench as two files.
+
+``<case>.stim`` holds one line per clock cycle, in hexadecimal:
+
+    rst_n tvalid tuser tdata tready apb_op paddr pwdata rdata mask irq
+
+``apb_op`` is 0 (none), 1 (write) or 2 (read) and starts the setup phase of
+an APB access in that cycle, whose access phase follows in the next cycle.
+A read checks ``prdata & mask`` against ``rdata``. ``irq`` is 0 (not
+checked), 1 (low expected) or 2 (high expected).
+
+``<case>.exp`` holds one line per expected m_axis transfer:
+
+    cycle tdata tlast tuser
+
+where cycle counts stimulus lines from 0. Blocks are QPSK/AWGN blocks drawn
+and decoded by the reference model, and release times come from its output
+FIFO model.
+"""
+
+import argparse
+import json
+import sys
+from dataclasses import replace
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from pzmodel import channel, decoder, grid, timing  # noqa: E402
+from pzmodel.config import (HI_RESET, L_LINK, PATTERN_FIELD, BlockConfig,  # noqa: E402
+                            code_k)
+
+# -----------------------------------------------------------------------------
+# Registers
+# -----------------------------------------------------------------------------
+
+ID, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE = 0x000, 0x004, 0x008, 0x00C, 0x010
+CODE, DECODE, TOTAL, HI = 0x014, 0x018, 0x01C, 0x040
+BLOCKS, ABORTS, OVERRUNS, DISCARDS, FAILS = 0x080, 0x084, 0x088, 0x08C, 0x090
+ABORT_TAG_LO, ABORT_TAG_HI, LATENCY, ACTIVE_TOTAL = 0x0A0, 0x0A4, 0x0B0, 0x0B4
+
+COMMIT = 1
+IRQ_ABORT, IRQ_OVERRUN, IRQ_CFG_ERROR, IRQ_DISCARD, IRQ_FAIL, IRQ_APPLIED = (
+    1, 2, 4, 8, 16, 32)
+IRQ_ALL = 0x3F
+BUILD_LINK = 1
+LINK_N_CODES = (0, 1, 2)
+
+RESET_DECODE = PATTERN_FIELD[16] | 4 << 8
+
+
+def code_word(cfg):
+    return cfg.row_code | cfg.s2 << 8 | cfg.col_code << 16 | cfg.s1 << 24
+
+
+def decode_word(cfg):
+    return PATTERN_FIELD[cfg.patterns] | cfg.rule << 4 | 4 << 8 | int(cfg.const_delay) << 16
+
+
+def hi_word(alpha, beta, gamma):
+    return alpha | beta << 8 | gamma << 16
+
+
+class Registers:
+    """Shadow, pending and active configuration of the register block."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.shadow = {CODE: 0, DECODE: RESET_DECODE, TOTAL: L_LINK}
+        for index, values in enumerate(HI_RESET):
+            self.shadow[HI + 4 * index] = hi_word(*values)
+        self.pending = None
+        self.index = 0
+        self.active = self.config()
+        self.applied = 0
+        self.refused = 0
+
+    def config(self):
+        code, decode = self.shadow[CODE], self.shadow[DECODE]
+        hi = []
+        for index in range(8):
+            word = self.shadow[HI + 4 * index]
+            hi.append((word & 0x1F, word >> 8 & 0x3F, word >> 16 & 0x3F))
+        patterns = {value: key for key, value in PATTERN_FIELD.items()}.get(decode & 3)
+        return dict(row_code=code & 3, row_short=code >> 8 & 0xFF, col_code=code >> 16 & 3,
+                    col_short=code >> 24 & 0xFF, patterns=patterns, rule=decode >> 4 & 1,
+                    hi=tuple(hi), const_delay=bool(decode >> 16 & 1),
+                    total=self.shadow[TOTAL] & 0xFFFFF)
+
+    def write(self, addr, value):
+        if addr == CTRL and value & COMMIT:
+            fields = self.config()
+            valid = (fields["row_code"] in LINK_N_CODES and fields["col_code"] in LINK_N_CODES
+                     and fields["patterns"] is not None and not fields["const_delay"]
+                     and fields["row_short"] <= code_k(fields["row_code"]) - 1
+                     and fields["col_short"] <= code_k(fields["col_code"]) - 1)
+            if valid:
+                self.pending = fields
+            else:
+                self.refused += 1
+        elif addr in self.shadow:
+            self.shadow[addr] = value
+
+    def start(self):
+        """Configuration of a block accepted now."""
+        if self.pending is not None:
+            self.active = self.pending
+            self.pending = None
+            self.index = (self.index + 1) % 256
+            self.applied += 1
+        return BlockConfig(cfg_index=self.index, **self.active)
+
+
+# -----------------------------------------------------------------------------
+# Cycle trace
+# -----------------------------------------------------------------------------
+
+class Trace:
+    """Per-cycle stimulus with the blocks and register accesses it carries."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.length = 0
+        self.rst = {}
+        self.valid = {}
+        self.sob = {}
+        self.tag = {}
+        self.data = {}
+        self.ready = {}
+        self.apb = {}
+        self.irq = {}
+        self.starts = {}     # block start cycle -> (intended config, R grid, tag)
+        self.ignored_sob = set()
+        self.reset_at = []   # first cycle of each reset
+        self.writes = []     # (access cycle, address, value)
+
+    def grow(self, cycle):
+        self.length = max(self.length, cycle + 1)
+
+    # Stream
+    def block(self, start, cfg, ebn0_db, sent=None, tag=None, last_sob=False):
+        """Beats of one block from ``start``; ``sent`` below T stops it early."""
+        _, _, y = channel.random_blocks(cfg, 1, ebn0_db, self.rng)
+        r = grid.fill_empty(channel.quantize(y[0]), cfg, self.rng)
+        beats = grid.input_beats(r, cfg)
+        tag = int(self.rng.integers(0, 1 << 63)) << 1 | int(self.rng.integers(0, 2)) \
+            if tag is None else tag
+        sent = len(beats) if sent is None else sent
+        for q in range(sent):
+            self.beat(start + q, grid.pack_lanes(beats[q]), sob=q == 0, tag=tag)
+        if last_sob and sent == len(beats):
+            self.sob[start + sent - 1] = 1
+            self.ignored_sob.add(start + sent - 1)
+        self.starts[start] = (cfg, r, tag)
+        return start + sent
+
+    def beat(self, cycle, data, sob=False, tag=0):
+        if self.valid.get(cycle):
+            raise ValueError(f"two beats in cycle {cycle}")
+        self.valid[cycle] = 1
+        self.sob[cycle] = int(sob)
+        self.tag[cycle] = tag if sob else int(self.rng.integers(0, 1 << 63))
+        self.data[cycle] = data
+        self.grow(cycle)
+
+    def bare_sob(self, cycle, tag):
+        """A start-of-block beat whose block is cut before it completes."""
+        self.beat(cycle, int(self.rng.integers(0, 1 << 62)) << 98, sob=True, tag=tag)
+        self.starts[cycle] = (None, None, tag)
+
+    # Registers
+    def free(self, cycle):
+        return all(c not in self.apb for c in (cycle - 1, cycle, cycle + 1))
+
+    def apb_write(self, cycle, addr, value):
+        if not self.free(cycle):
+            raise ValueError(f"APB accesses overlap at cycle {cycle}")
+        self.apb[cycle] = (1, addr, value, 0, 0)
+        self.writes.append((cycle + 1, addr, value))
+        self.grow(cycle + 1)
+        return cycle + 2
+
+    def apb_read(self, cycle, addr, expect, mask=0xFFFFFFFF):
+        if not self.free(cycle):
+            raise ValueError(f"APB accesses overlap at cycle {cycle}")
+        self.apb[cycle] = (2, addr, 0, expect & mask, mask)
+        self.grow(cycle + 1)
+        return cycle + 2
+
+    def writes_from(self, cycle, pairs):
+        for addr, value in pairs:
+            cycle = self.apb_write(cycle, addr, value)
+        return cycle
+
+    def config_writes(self, cfg):
+        pairs = [(CODE, code_word(cfg)), (DECODE, decode_word(cfg))]
+        pairs += [(HI + 4 * index, hi_word(*values)) for index, values in enumerate(cfg.hi)]
+        return pairs
+
+    # Sink and reset
+    def stall(self, first, last):
+        for cycle in range(first, last + 1):
+            self.ready[cycle] = 0
+        self.grow(last)
+
+    def reset(self, cycle, count):
+        for offset in range(count):
+            self.rst[cycle + offset] = 0
+        self.reset_at.append(cycle)
+        self.grow(cycle + count)
+
+    def expect_irq(self, cycle, high):
+        self.irq[cycle] = 2 if high else 1
+        self.grow(cycle)
+
+
+# -----------------------------------------------------------------------------
+# Model run
+# -----------------------------------------------------------------------------
+
+class Result:
+    def __init__(self):
+        self.transfers = []
+        self.counters = {}
+        self.irq_status = 0
+        self.index = 0
+
+
+def solve(trace):
+    """Configurations, framing, decoding and release of a trace."""
+    registers = Registers()
+    events = [(cycle, 0, "start") for cycle in trace.starts]
+    events += [(cycle, 1, "write", addr, value) for cycle, addr, value in trace.writes]
+    events += [(cycle, -1, "reset") for cycle in trace.reset_at]
+    configs = {}
+    for event in sorted(events, key=lambda event: (event[0], event[1])):
+        if event[2] == "reset":
+            registers.reset()
+        elif event[2] == "start":
+            configs[event[0]] = registers.start()
+        else:
+            registers.write(event[3], event[4])
+
+    # every intended configuration must be the one the registers give
+    for cycle, (intended, _, _) in trace.starts.items():
+        if intended is not None and replace(intended, cfg_index=0) != replace(configs[cycle],
+                                                                                cfg_index=0):
+            raise SystemExit(f"block at cycle {cycle} would run with {configs[cycle]}")
+
+    # segments between resets
+    bounds = [0] + [cycle for cycle in sorted(trace.reset_at)] + [trace.length]
+    result = Result()
+    ready = [trace.ready.get(cycle, 1) for cycle in range(trace.length + 20000)]
+    segment_blocks = []
+    for first, end in zip(bounds, bounds[1:]):
+        cycles = range(first, end)
+        valid = [trace.valid.get(c, 0) if trace.rst.get(c, 1) else 0 for c in cycles]
+        sob = [trace.sob.get(c, 0) for c in cycles]
+        tags = [trace.tag.get(c, 0) for c in cycles]
+        starts = sorted(c for c in trace.starts if first <= c < end)
+        framing = timing.frame_input(valid, sob, tags, [configs[c] for c in starts])
+        for block in framing.blocks:
+            block.start += first
+            block.beats = [c + first for c in block.beats]
+            block.end += first
+        if [block.start for block in framing.blocks] != starts:
+            raise SystemExit("framing does not follow the intended block starts")
+        segment_blocks.append((first, end, framing))
+
+    # blocks cut by a reset are lost, so only the last segment leaves frames
+    for first, end, framing in segment_blocks[:-1]:
+        if any(block.due < end for block in framing.complete):
+            raise SystemExit("a reset falls after an output became due")
+    _, _, framing = segment_blocks[-1]
+    decoded = {}
+    for block in framing.complete:
+        _, r, _ = trace.starts[block.start]
+        decoded[block.start] = decoder.decode_block(r, block.cfg, block.tag)
+    output = timing.release(framing.complete, ready)
+    fails = 0
+    for frame in output.frames:
+        result_block = decoded[frame.block.start]
+        if not result_block.passed and frame.kept > 0:
+            fails += 1
+    for cycle, index, beat, last, truncated in output.transfers:
+        frame = output.frames[index]
+        word = decoded[frame.block.start].beats[beat]
+        user = word.user | int(truncated) << decoder.TRUNCATED_BIT
+        result.transfers.append((cycle, word.data, int(last), user))
+
+    aborted = [block for block in framing.blocks if not block.complete]
+    result.counters = {BLOCKS: len(framing.complete), ABORTS: framing.aborts,
+                       OVERRUNS: output.overruns, DISCARDS: framing.discards, FAILS: fails}
+    result.abort_tag = aborted[-1].tag if aborted else None
+    result.irq_status = ((IRQ_ABORT if framing.aborts else 0)
+                         | (IRQ_OVERRUN if output.overruns else 0)
+                         | (IRQ_CFG_ERROR if registers.refused else 0)
+                         | (IRQ_DISCARD if framing.discards else 0)
+                         | (IRQ_FAIL if fails else 0)
+                         | (IRQ_APPLIED if registers.applied else 0))
+    result.index = registers.index
+    last_reset = max(trace.reset_at, default=0)
+    enables = [value for cycle, addr, value in sorted(trace.writes)
+               if addr == IRQ_ENABLE and cycle > last_reset]
+    result.irq_enable = enables[-1] if enables else 0
+    result.decoded = decoded
+    result.frames = output.frames
+    return result
+
+
+def closing_reads(trace, result, cycle):
+    """Counters, tags, identity and interrupt state after the last frame."""
+    cycle = max(cycle, max((t[0] for t in result.transfers), default=0) + 8)
+    for addr, value in result.counters.items():
+        cycle = trace.apb_read(cycle, addr, value)
+    if result.abort_tag is not None:
+        cycle = trace.apb_read(cycle, ABORT_TAG_LO, result.abort_tag & 0xFFFFFFFF)
+        cycle = trace.apb_read(cycle, ABORT_TAG_HI, result.abort_tag >> 32)
+    cycle = trace.apb_read(cycle, LATENCY, L_LINK, 0xFFFFF)
+    cycle = trace.apb_read(cycle, ACTIVE_TOTAL, L_LINK, 0xFFFFF)
+    cycle = trace.apb_read(cycle, ID, BUILD_LINK << 16, 0xFFFF0000)
+    cycle = trace.apb_read(cycle, STATUS, result.index << 8, 0xFF07)
+    cycle = trace.apb_read(cycle, IRQ_STATUS, result.irq_status, IRQ_ALL)
+    trace.expect_irq(cycle + 2, result.irq_status & result.irq_enable != 0)
+    cycle = trace.apb_write(cycle + 4, IRQ_STATUS, IRQ_ALL)
+    cycle = trace.apb_read(cycle + 2, IRQ_STATUS, 0, IRQ_ALL)
+    trace.expect_irq(cycle + 2, False)
+    return cycle + 8
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+
+START = 6          # first cycle after the opening reset in which a beat is accepted
+OPEN_RESET = 5
+SMALL = BlockConfig()
+LARGE = BlockConfig(row_code=2, col_code=2)
+
+
+def random_hi(rng):
+    return tuple((int(rng.integers(0, 32)), int(rng.integers(0, 64)), int(rng.integers(0, 64)))
+                 for _ in range(8))
+
+
+def opening(trace):
+    trace.reset(0, OPEN_RESET)
+    return trace.apb_write(START, IRQ_ENABLE, IRQ_ALL)
+
+
+def case_b2b(trace, spec, rng):
+    """Back-to-back (32,26)^2 blocks, each with its own committed parameters."""
+    cycle = opening(trace)
+    first = cycle + 60
+    blocks = spec["blocks"]
+    for index in range(blocks):
+        cfg = SMALL.with_(patterns=int(rng.choice([4, 8, 16])), rule=int(rng.integers(0, 2)),
+                          hi=random_hi(rng))
+        start = first + 32 * index
+        setup = start - 30 if index else start - 50
+        setup = trace.writes_from(setup, trace.config_writes(cfg) + [(CTRL, COMMIT)])
+        if setup > start:
+            raise SystemExit("register writes do not fit in one block time")
+        ebn0 = (spec["failing_ebn0_db"] if index == spec["failing_block"]
+                else spec["ebn0_db"][index % len(spec["ebn0_db"])])
+        trace.block(start, cfg, ebn0)
+    return first + 32 * blocks
+
+
+def pushes_of(trace, cfg_frame_beats, starts):
+    return sorted(start + L_LINK + beat for start in starts for beat in range(cfg_frame_beats))
+
+
+def case_backpressure(trace, spec, rng):
+    """Random sink ready, an absorbed 64-beat stall, and cuts at chosen beats."""
+    cycle = opening(trace)
+    start = cycle + 20
+    beats = SMALL.frame_beats
+
+    # random ready
+    starts = [start + 32 * index for index in range(spec["random_blocks"])]
+    for block_start in starts:
+        trace.block(block_start, SMALL, spec["ebn0_db"])
+    pushes = pushes_of(trace, beats, starts)
+    for c in range(pushes[0], pushes[-1] + 200):
+        if rng.random() > spec["ready_chance"]:
+            trace.stall(c, c)
+    start = starts[-1] + 32 + 600
+    plans = [("absorbed", None)] + [("cut", where) for where in spec["cut_beats"]]
+    intended = []
+    for kind, where in plans:
+        starts = [start + 32 * index for index in range(5)]
+        for block_start in starts:
+            trace.block(block_start, SMALL, spec["ebn0_db"])
+        pushes = pushes_of(trace, beats, starts)
+        if kind == "absorbed":
+            # 64 beats held, the last of them a frame's last beat, then one pop
+            last = 3 * beats - 1
+            trace.stall(pushes[last - 63], pushes[last])
+            intended.append(None)
+        else:
+            beat = {"first": 0, "middle": beats // 2, "last": beats - 1}[where]
+            target = 3 * beats + beat
+            trace.stall(pushes[target - 64], pushes[target])
+            intended.append((starts[3], beat))
+        start = starts[-1] + 32 + 600
+    trace.backpressure_plan = intended
+    return start
+
+
+def check_backpressure(trace, result):
+    cuts = {(frame.block.start, frame.kept) for frame in result.frames if frame.cut}
+    for plan in trace.backpressure_plan:
+        if plan is not None and plan not in cuts:
+            raise SystemExit(f"overrun plan {plan} not met by the model: {sorted(cuts)}")
+    if len(cuts) < len([plan for plan in trace.backpressure_plan if plan]):
+        raise SystemExit("fewer cuts than planned")
+
+
+def case_abort(trace, spec, rng):
+    """Aborts at every beat position, each followed directly by a good block."""
+    cycle = opening(trace)
+    cycle = trace.block(cycle + 40, SMALL, spec["ebn0_db"])
+    small = range(1, SMALL.block_time) if spec["small_positions"] == "all" else \
+        spec["small_positions"]
+    # A start-of-block on the T-th beat ends the block instead of aborting it,
+    # so the marker case stops one beat earlier than the gap case.
+    for mode in ("gap", "sob"):
+        for position in small:
+            if mode == "sob" and position == SMALL.block_time - 1:
+                continue
+            stop = trace.block(cycle, SMALL, spec["ebn0_db"], sent=position)
+            cycle = trace.block(stop + (mode == "gap"), SMALL, spec["ebn0_db"])
+        for position in spec["large_positions"]:
+            if mode == "sob" and position == LARGE.block_time - 1:
+                continue
+            # large block X, then a small block directly; the second commit
+            # lands between X's start and the small block's start
+            setup = trace.writes_from(cycle - 30, [(CODE, code_word(LARGE)), (CTRL, COMMIT),
+                                                   (CODE, code_word(SMALL))])
+            if setup > cycle - 1:
+                raise SystemExit("abort case writes do not fit")
+            trace.apb_write(cycle - 1, CTRL, COMMIT)
+            stop = trace.block(cycle, LARGE, spec["ebn0_db"], sent=position)
+            cycle = trace.block(stop + (mode == "gap"), SMALL, spec["ebn0_db"])
+
+    # a start-of-block on a block's last beat is ignored, then beats outside a block
+    cycle = trace.block(cycle + 40, SMALL, spec["ebn0_db"], last_sob=True)
+    trace.beat(cycle, int(rng.integers(0, 1 << 62)))
+    trace.beat(cycle + 3, int(rng.integers(0, 1 << 62)))
+    trace.beat(cycle + 4, int(rng.integers(0, 1 << 62)))
+    cycle = trace.block(cycle + 5, SMALL, spec["ebn0_db"])
+    trace.expect_irq(cycle + 10, True)
+    return cycle
+
+
+def case_sob_storm(trace, spec, rng):
+    """A start-of-block on every beat, then good blocks with their own tags."""
+    cycle = opening(trace)
+    cycle += 20
+    for offset in range(spec["storm_cycles"]):
+        trace.bare_sob(cycle + offset, int(rng.integers(0, 1 << 63)))
+    cycle += spec["storm_cycles"]
+    for _ in range(spec["good_blocks"]):
+        cycle = trace.block(cycle, SMALL, spec["ebn0_db"])
+    return cycle
+
+
+def case_commit_race(trace, spec, rng):
+    """Commits around and on the cycle of a start-of-block."""
+    cycle = opening(trace)
+    first = cycle + 60
+    starts = [first + 32 * index for index in range(spec["blocks"])]
+    configs = [SMALL.with_(patterns=int(rng.choice([4, 8, 16])), rule=int(rng.integers(0, 2)),
+                           hi=random_hi(rng)) for _ in starts]
+    running = [SMALL] + [None] * (len(starts) - 1)
+
+    # block 1: commit two cycles before its start
+    trace.writes_from(starts[0] - 40, trace.config_writes(configs[1]))
+    trace.apb_write(starts[1] - 3, CTRL, COMMIT)
+    running[1] = configs[1]
+
+    # block 2 keeps block 1's setting: its commit meets its start, so block 3 gets it
+    trace.writes_from(starts[1] + 2, trace.config_writes(configs[3]))
+    trace.apb_write(starts[2] - 1, CTRL, COMMIT)
+    running[2] = configs[1]
+    running[3] = configs[3]
+    trace.apb_read(starts[2] + 8, STATUS, 1, 1)
+
+    # block 4: a second valid commit replaces the first, a refused one changes
+    # nothing, and a shadow write after the commit is not seen
+    cycle = trace.writes_from(starts[3] + 1, [(DECODE, decode_word(configs[0])), (CTRL, COMMIT),
+                                              (DECODE, decode_word(configs[4])),
+                                              (HI, hi_word(*configs[4].hi[0])), (CTRL, COMMIT),
+                                              (CODE, 3 | 3 << 16), (CTRL, COMMIT),
+                                              (HI + 4, hi_word(*configs[5].hi[1]))])
+    if cycle > starts[4] - 1:
+        raise SystemExit("commit race writes do not fit")
+    running[4] = configs[3].with_(patterns=configs[4].patterns, rule=configs[4].rule,
+                                  hi=(configs[4].hi[0],) + configs[3].hi[1:])
+    for index in range(5, len(starts)):
+        running[index] = running[4]
+    for start, cfg in zip(starts, running):
+        trace.block(start, cfg, spec["ebn0_db"])
+    trace.apb_read(starts[-1] + 40, STATUS, 0, 1)
+    return starts[-1] + 32
+
+
+def case_reset(trace, spec, rng):
+    """Reset in mid-traffic, then a register access and a beat at once."""
+    cycle = opening(trace)
+    first = cycle + 60
+    cfg = SMALL.with_(patterns=4, rule=1, hi=random_hi(rng))
+    trace.writes_from(first - 40, trace.config_writes(cfg) + [(CTRL, COMMIT)])
+    starts = [first + 32 * index for index in range(spec["blocks_before"])]
+    for start in starts[:-1]:
+        trace.block(start, cfg, spec["ebn0_db"])
+    trace.block(starts[-1], cfg, spec["ebn0_db"], sent=12)
+
+    # reset during the last block; the first cycle after it is not yet ready
+    at = starts[-1] + 12
+    trace.reset(at, spec["reset_cycles"])
+    after = at + spec["reset_cycles"] + 1
+    trace.apb_read(after, STATUS, 0, 0xFF07)
+    cycle = after
+    for _ in range(spec["blocks_after"]):
+        cycle = trace.block(cycle, SMALL, spec["ebn0_db"])
+    return cycle
+
+
+CASES = {"b2b": case_b2b, "backpressure": case_backpressure, "abort": case_abort,
+         "sob_storm": case_sob_storm, "commit_race": case_commit_race, "reset": case_reset}
+
+
+# -----------------------------------------------------------------------------
+# Files
+# -----------------------------------------------------------------------------
+
+def write(trace, result, folder, name):
+    folder.mkdir(parents=True, exist_ok=True)
+    rng = trace.rng
+    with open(folder / f"{name}.stim", "w") as out:
+        for cycle in range(trace.length):
+            valid = trace.valid.get(cycle, 0)
+            if valid:
+                user = trace.tag[cycle] << 1 | trace.sob[cycle]
+                data = trace.data[cycle]
+            else:
+                user = int(rng.integers(0, 1 << 63)) << 2 | int(rng.integers(0, 4))
+                data = int(rng.integers(0, 1 << 62)) << 98 | int(rng.integers(0, 1 << 62))
+            op, addr, wdata, rdata, mask = trace.apb.get(cycle, (0, 0, 0, 0, 0))
+            fields = [f"{trace.rst.get(cycle, 1):x}", f"{valid:x}", f"{user:017x}",
+                      f"{data:040x}", f"{trace.ready.get(cycle, 1):x}", f"{op:x}",
+                      f"{addr:03x}", f"{wdata:08x}", f"{rdata:08x}", f"{mask:08x}",
+                      f"{trace.irq.get(cycle, 0):x}"]
+            out.write(" ".join(fields) + "\n")
+    with open(folder / f"{name}.exp", "w") as out:
+        for cycle, data, last, user in result.transfers:
+            out.write(f"{cycle:x} {data:08x} {last:x} {user:025x}\n")
+
+
+def build(name, spec):
+    rng = channel.generator(spec["seed"])
+    trace = Trace(rng)
+    end = CASES[name](trace, spec, rng)
+    trace.grow(end)
+    result = solve(trace)
+    if name == "backpressure":
+        check_backpressure(trace, result)
+    last_due = max((block.due for block in [f.block for f in result.frames]), default=0)
+    final = closing_reads(trace, result, max(end, last_due + 70))
+    trace.grow(final)
+    # the closing reads must not move any frame, so solve once more and compare
+    again = solve(trace)
+    if again.transfers != result.transfers:
+        raise SystemExit("closing reads changed the expected frames")
+    return trace, result
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--cases", default=str(Path(__file__).parent / "cases" / "link.json"))
+    parser.add_argument("--out", required=True, help="folder of the case files")
+    parser.add_argument("names", nargs="*", help="cases to write (all by default)")
+    args = parser.parse_args()
+
+    specs = json.loads(Path(args.cases).read_text())
+    for name in args.names or list(specs):
+        trace, result = build(name, specs[name])
+        write(trace, result, Path(args.out), name)
+        passed = sum(int(r.passed) for r in result.decoded.values())
+        print(f"{args.out}/{name}: {trace.length} cycles, {len(result.decoded)} complete blocks "
+              f"({passed} pass), {len(result.transfers)} output beats, counters "
+              + ", ".join(f"{hex(a)}={v}" for a, v in result.counters.items()))
+
+
+if __name__ == "__main__":
+    main()
