@@ -68,16 +68,17 @@ HI_RESET = (
 
 # Values at which the model meets its accuracy target, with QUANT_SCALE in
 # the channel. The reset values above decode a noiseless block wrongly,
-# because their alpha of 1 lets W swing R' past zero on strong inputs.
+# because an alpha near 1 with a small beta lets W swing R' past zero on
+# strong inputs.
 HI_TUNED = (
-    (0,  10, 12),
-    (4,  15, 16),
-    (8,  18, 20),
-    (8,  18, 24),
-    (10, 18, 28),
-    (8,  18, 32),
-    (10, 18, 36),
-    (8,  18, 40),
+    (0, 10, 30),
+    (4, 15, 30),
+    (8, 18, 30),
+    (8, 18, 30),
+    (8, 18, 30),
+    (8, 18, 30),
+    (8, 18, 30),
+    (8, 18, 30),
 )
 
 

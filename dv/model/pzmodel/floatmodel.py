@@ -6,10 +6,12 @@
 Each half-iteration forms R' = R + alpha*W on unquantized channel values,
 runs the same Chase search (four LRPs, P patterns, single-error correction
 with the extended parity), and gives W = F*(1 - 2*Cd) - R' with F = Mc - Md
-or beta, unsaturated. W is divided by its mean magnitude over the block
-before it is weighted, as in Pyndiah's decoder, so alpha and beta keep one
-meaning across Eb/N0. ``decode_blocks(y_grids, cfg, schedule)`` returns the
-final decision grids.
+or beta, unsaturated. R is the received value at unit symbol amplitude, so
+beta is in the same units. The default schedule was tuned for the lowest
+BER at 2.75 and 3.0 dB on the (64,57) product code. Pyndiah's normalization
+of W by its mean magnitude is available (``normalize``) but lost about
+0.5 dB with this weighting, so it is off. ``decode_blocks(y_grids, cfg,
+schedule)`` returns the final decision grids.
 """
 
 from dataclasses import dataclass
@@ -25,10 +27,10 @@ FULL_CONFIDENCE = 1.0e3
 
 @dataclass(frozen=True)
 class Schedule:
-    alpha: tuple = (0.0, 0.2, 0.3, 0.5, 0.7, 0.9, 1.0, 1.0)
-    beta: tuple = (0.2, 0.4, 0.6, 0.8, 1.0, 1.0, 1.0, 1.0)
-    gamma: tuple = (0.6, 0.8, 1.0, 1.2, 1.4, 1.4, 1.4, 1.4)
-    normalize: bool = True
+    alpha: tuple = (0.0, 0.25, 0.5, 0.5, 0.5, 0.5, 0.5, 0.5)
+    beta: tuple = (0.85, 1.25, 1.5, 1.5, 1.5, 1.5, 1.5, 1.5)
+    gamma: tuple = (2.5, 2.5, 2.5, 2.5, 2.5, 2.5, 2.5, 2.5)
+    normalize: bool = False
 
 
 def half_iteration(r_lines, w_lines, code, short, offset, patterns, rule, alpha, beta, gamma):

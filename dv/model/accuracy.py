@@ -1,0 +1,194 @@
+#!/usr/bin/env python3
+# =============================================================================
+# accuracy.py : fixed-point model against the floating-point decoder
+# =============================================================================
+"""Bit error rate of the fixed-point model and of the floating-point
+Chase-Pyndiah decoder on the (64,57) product code over QPSK and AWGN.
+
+The target is the Eb/N0 at BER 1e-3 of the fixed-point model (16 patterns,
+competitor rule, four iterations) within 0.25 dB of the floating-point
+decoder, with at least 2,000 blocks per point. The crossing is found by
+linear interpolation of log10(BER) between the two points around it. The
+script exits non-zero when the gap is larger or a crossing cannot be found.
+Curves for 4, 8 and 16 patterns and both rules are printed for information.
+
+    python3 dv/model/accuracy.py [--blocks 2000] [--info-blocks 1000] [--jobs 2]
+"""
+
+import argparse
+import math
+import sys
+import time
+from multiprocessing import Pool
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from pzmodel import channel, code, decoder, floatmodel, grid  # noqa: E402
+from pzmodel.config import (HI_TUNED, RULE_COMPETITOR, RULE_SIMPLIFIED,  # noqa: E402
+                            BlockConfig)
+
+# -----------------------------------------------------------------------------
+# Run settings
+# -----------------------------------------------------------------------------
+
+CFG        = BlockConfig(row_code=1, col_code=1, hi=HI_TUNED)
+POINTS_DB  = (2.5, 2.75, 3.0, 3.25, 3.5)
+INFO_DB    = (2.5, 2.75, 3.0, 3.25, 3.5, 3.75)
+TARGET_BER = 1e-3
+INFO_BER   = (1e-3, 1e-4)
+MAX_GAP_DB = 0.25
+CHUNK      = 250
+
+# name, decoder, patterns, rule
+TARGET_CURVES = (
+    ("float, 16 patterns, competitor", "float", 16, RULE_COMPETITOR),
+    ("fixed, 16 patterns, competitor", "fixed", 16, RULE_COMPETITOR),
+)
+INFO_CURVES = (
+    ("fixed, 8 patterns, competitor", "fixed", 8, RULE_COMPETITOR),
+    ("fixed, 4 patterns, competitor", "fixed", 4, RULE_COMPETITOR),
+    ("fixed, 16 patterns, simplified", "fixed", 16, RULE_SIMPLIFIED),
+    ("fixed, 8 patterns, simplified", "fixed", 8, RULE_SIMPLIFIED),
+    ("fixed, 4 patterns, simplified", "fixed", 4, RULE_SIMPLIFIED),
+)
+
+# Adde, Pyndiah, Inisan and Sichez, GRETSI 1997, section 3
+PAPER_GAPS = {
+    "fixed, 16 patterns, simplified": "paper 0.10 to 0.15 dB",
+    "fixed, 8 patterns, simplified": "paper 0.05 dB at 1e-5",
+    "fixed, 4 patterns, simplified": "paper 0.3 dB at 1e-5",
+}
+
+
+# -----------------------------------------------------------------------------
+# One chunk of blocks
+# -----------------------------------------------------------------------------
+
+def count_errors(job):
+    kind, patterns, rule, ebn0, chunk, blocks = job
+    rng = channel.generator(f"accuracy/64x64/{ebn0:.2f}dB/{chunk}")
+    info, _, y = channel.random_blocks(CFG, blocks, ebn0, rng)
+    cfg = CFG.with_(patterns=patterns, rule=rule)
+    if kind == "float":
+        decisions = floatmodel.decode_blocks(y, cfg, patterns=patterns, rule=rule)
+    else:
+        decisions = decoder.decode_blocks(channel.quantize(y), cfg)
+    decoded = code.info_bits(grid.grid_to_code(decisions, cfg), cfg)
+    return int(np.count_nonzero(decoded != info)), int(info.size)
+
+
+def run_curves(pool, curves, blocks, points):
+    jobs, owners = [], []
+    for name, kind, patterns, rule in curves:
+        for ebn0 in points:
+            for chunk, start in enumerate(range(0, blocks, CHUNK)):
+                jobs.append((kind, patterns, rule, ebn0, chunk, min(CHUNK, blocks - start)))
+                owners.append((name, ebn0))
+    totals = {}
+    for owner, (errors, bits) in zip(owners, pool.map(count_errors, jobs, chunksize=1)):
+        seen = totals.setdefault(owner, [0, 0])
+        seen[0] += errors
+        seen[1] += bits
+    return {name: [(ebn0, *totals[(name, ebn0)]) for ebn0 in points]
+            for name, *_ in curves}
+
+
+# -----------------------------------------------------------------------------
+# Crossing of the target BER
+# -----------------------------------------------------------------------------
+
+def crossing(points, target=TARGET_BER):
+    """Eb/N0 where log10(BER) crosses the target, or None."""
+    for (e0, err0, bits0), (e1, err1, bits1) in zip(points, points[1:]):
+        if err0 == 0 or err1 == 0:
+            continue
+        b0, b1 = err0 / bits0, err1 / bits1
+        if b0 >= target > b1:
+            fraction = (math.log10(b0) - math.log10(target)) / (math.log10(b0) - math.log10(b1))
+            return e0 + fraction * (e1 - e0)
+    return None
+
+
+def show(curves, points):
+    header = "  ".join(f"{ebn0:>9.2f}" for ebn0 in points)
+    print(f"{'Eb/N0 (dB)':34s}  {header}")
+    for name, points in curves.items():
+        row = "  ".join(f"{errors / bits:9.2e}" for _, errors, bits in points)
+        print(f"{name:34s}  {row}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--blocks", type=int, default=2000)
+    parser.add_argument("--info-blocks", type=int, default=1000)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--no-info", action="store_true", help="skip the information curves")
+    args = parser.parse_args()
+    if args.blocks < 2000:
+        print(f"accuracy: {args.blocks} blocks per point is below the 2,000 the target needs")
+        return 1
+
+    started = time.time()
+    print(f"(64,57) product code, QPSK over AWGN, 4 iterations, quantizer scale "
+          f"Q = {channel.QUANT_SCALE:g}")
+    print("fixed-point (alpha/16, beta, gamma) per half-iteration: "
+          + " ".join(f"({a},{b},{g})" for a, b, g in CFG.hi[:8]))
+    schedule = floatmodel.Schedule()
+    print("floating-point alpha: " + " ".join(f"{a:g}" for a in schedule.alpha)
+          + ", beta: " + " ".join(f"{b:g}" for b in schedule.beta))
+    print()
+
+    with Pool(args.jobs) as pool:
+        target = run_curves(pool, TARGET_CURVES, args.blocks, POINTS_DB)
+        print(f"Target curves, {args.blocks} blocks per point")
+        show(target, POINTS_DB)
+        print()
+        info = {}
+        if not args.no_info:
+            info = run_curves(pool, INFO_CURVES, args.info_blocks, INFO_DB)
+            print(f"Information curves, {args.info_blocks} blocks per point")
+            show(info, INFO_DB)
+            print()
+
+    float_db = crossing(target[TARGET_CURVES[0][0]])
+    fixed_db = crossing(target[TARGET_CURVES[1][0]])
+    status = 0
+    print(f"Eb/N0 at BER {TARGET_BER:g}")
+    for name, value in ((TARGET_CURVES[0][0], float_db), (TARGET_CURVES[1][0], fixed_db)):
+        print(f"  {name:34s} {'not reached' if value is None else f'{value:.3f} dB'}")
+    if float_db is None or fixed_db is None:
+        print("accuracy: FAIL, a crossing could not be computed from the points")
+        status = 1
+    else:
+        gap = fixed_db - float_db
+        verdict = "PASS" if gap <= MAX_GAP_DB else "FAIL"
+        print(f"accuracy: {verdict}, fixed-point is {gap:+.3f} dB from floating-point "
+              f"(limit {MAX_GAP_DB} dB)")
+        status = 0 if gap <= MAX_GAP_DB else 1
+
+    if info:
+        print()
+        print("Information: Eb/N0 at each BER, and the gap to the 16-pattern curve of the same "
+              "rule (the simplified 16-pattern curve against the competitor rule)")
+        for ber in INFO_BER:
+            reference = {"competitor": crossing(target[TARGET_CURVES[1][0]], ber),
+                         "simplified": crossing(info["fixed, 16 patterns, simplified"], ber)}
+            for name, points in info.items():
+                value = crossing(points, ber)
+                rule = name.rsplit(", ", 1)[1]
+                base = reference["competitor" if "16 patterns" in name else rule]
+                gap = "" if value is None or base is None else f"{value - base:+.3f} dB"
+                shown = "not reached" if value is None else f"{value:.3f} dB"
+                paper = PAPER_GAPS.get(name, "") if ber == INFO_BER[0] else ""
+                print(f"  BER {ber:.0e}  {name:32s} {shown:>12s} {gap:>11s}   {paper}")
+        print("  The reference paper reports its pattern gaps at BER 1e-5, which these runs "
+              "do not reach.")
+    print(f"\nran in {time.time() - started:.0f} s on {args.jobs} processes")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
