@@ -20,3 +20,12 @@ rtl/pz_eng_delay.sv
 rtl/pz_eng_align.sv
 rtl/pz_rel.sv
 rtl/pz_hi_engine.sv
+rtl/pz_out_pkg.sv
+rtl/pz_fifo.sv
+rtl/pz_out_check.sv
+rtl/pz_out_tp.sv
+rtl/pz_out_reader.sv
+rtl/pz_out_pack.sv
+rtl/pz_out_release.sv
+rtl/pz_out_fifo.sv
+rtl/pz_out_stage.sv

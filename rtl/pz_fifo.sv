@@ -14,13 +14,13 @@ module pz_fifo #(
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic               push,
-    input  logic [  WIDTH-1:0] push_data,
-    output logic               full,
+    input  logic             push,
+    input  logic [WIDTH-1:0] push_data,
+    output logic             full,
 
-    output logic               head_valid,
-    output logic [  WIDTH-1:0] head_data,
-    input  logic               pop
+    output logic             head_valid,
+    output logic [WIDTH-1:0] head_data,
+    input  logic             pop
 );
 
   logic [COUNT_W-1:0] count;
@@ -35,7 +35,11 @@ module pz_fifo #(
 
   assign full = count == COUNT_W'(DEPTH);
 
-  if (WIDTH * DEPTH <= MACRO_BITS) begin : g_flops
+  // A queue of fewer than 512 entries would fill less than one macro row of
+  // 256 pairs, so it is kept in flops even when it is wide.
+  localparam int RAM_MIN_DEPTH = 512;
+
+  if (WIDTH * DEPTH <= MACRO_BITS || DEPTH < RAM_MIN_DEPTH) begin : g_flops
 
     // =========================================================================
     // Flop array
@@ -85,40 +89,39 @@ module pz_fifo #(
     // the entries that have no partner yet, and a push goes straight to the
     // output queue while the RAM is empty, so the latency stays one cycle.
 
-    localparam int PAIRS   = (DEPTH + 1) / 2;
-    localparam int ADDR_W  = $clog2(PAIRS);
-    localparam int END_N   = 8;
-    localparam int END_W   = $clog2(END_N);
-    localparam int PAIR_W  = 2 * WIDTH;
+    localparam int PAIRS = (DEPTH + 1) / 2;
+    localparam int ADDR_W = $clog2(PAIRS);
+    localparam int END_N = 8;
+    localparam int END_W = $clog2(END_N);
+    localparam int PAIR_W = 2 * WIDTH;
 
-    logic                 phase;
-    logic [  WIDTH-1:0]   in_queue [END_N];
-    logic [  WIDTH-1:0]   out_queue[END_N];
-    logic [  END_W-1:0]   in_head;
-    logic [  END_W-1:0]   in_tail;
-    logic [    END_W:0]   in_count;
-    logic [  END_W-1:0]   out_head;
-    logic [  END_W-1:0]   out_tail;
-    logic [    END_W:0]   out_count;
-    logic [ ADDR_W-1:0]   ram_write;
-    logic [ ADDR_W-1:0]   ram_read;
-    logic [   ADDR_W:0]   ram_pairs;
-    logic                 ram_pending;
-    logic                 ram_empty;
-    logic                 direct;
-    logic                 bypass;
-    logic                 ram_store;
-    logic                 ram_load;
-    logic [ PAIR_W-1:0]   ram_rdata;
+    logic              phase;
+    logic [ WIDTH-1:0] in_queue    [END_N];
+    logic [ WIDTH-1:0] out_queue   [END_N];
+    logic [ END_W-1:0] in_head;
+    logic [ END_W-1:0] in_tail;
+    logic [   END_W:0] in_count;
+    logic [ END_W-1:0] out_head;
+    logic [ END_W-1:0] out_tail;
+    logic [   END_W:0] out_count;
+    logic [ADDR_W-1:0] ram_write;
+    logic [ADDR_W-1:0] ram_read;
+    logic [  ADDR_W:0] ram_pairs;
+    logic              ram_pending;
+    logic              ram_empty;
+    logic              direct;
+    logic              bypass;
+    logic              ram_store;
+    logic              ram_load;
+    logic [PAIR_W-1:0] ram_rdata;
 
     function automatic logic [ADDR_W-1:0] next_addr(logic [ADDR_W-1:0] addr);
       return addr == ADDR_W'(PAIRS - 1) ? '0 : addr + 1'b1;
     endfunction
 
     assign ram_empty = ram_pairs == '0 && !ram_pending;
-    assign direct    = push && in_count == '0 && ram_empty
-                       && out_count < (END_W + 1)'(END_N);
-    assign bypass    = in_count != '0 && ram_empty && out_count < (END_W + 1)'(END_N);
+    assign direct = push && in_count == '0 && ram_empty && out_count < (END_W + 1)'(END_N);
+    assign bypass = in_count != '0 && ram_empty && out_count < (END_W + 1)'(END_N);
     assign ram_store = !phase && !bypass && in_count >= (END_W + 1)'(2);
     assign ram_load  = phase && ram_pairs != '0 && !ram_pending
                        && out_count <= (END_W + 1)'(END_N - 2);
@@ -180,8 +183,8 @@ module pz_fifo #(
         in_queue[in_tail] <= push_data;
       end
       if (ram_pending) begin
-        out_queue[out_tail]        <= ram_rdata[WIDTH-1:0];
-        out_queue[out_tail + 1'b1] <= ram_rdata[PAIR_W-1:WIDTH];
+        out_queue[out_tail]      <= ram_rdata[WIDTH-1:0];
+        out_queue[out_tail+1'b1] <= ram_rdata[PAIR_W-1:WIDTH];
       end else if (bypass) begin
         out_queue[out_tail] <= in_queue[in_head];
       end else if (direct) begin

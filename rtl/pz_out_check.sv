@@ -26,10 +26,10 @@ module pz_out_check
     input info_t      in_info,
 
     // one pulse per block, after its last beat
-    output logic                  result_valid,
-    output logic                  result_pass,
-    output logic     [CORR_W-1:0] result_corrected,
-    output info_t                 result_info
+    output logic               result_valid,
+    output logic               result_pass,
+    output logic  [CORR_W-1:0] result_corrected,
+    output info_t              result_info
 );
 
   // ===========================================================================
@@ -69,15 +69,15 @@ module pz_out_check
   // Stage 0: framing and masks
   // ===========================================================================
 
-  logic       [ LINE_W-1:0] column_q;
-  logic       [ LINE_W-1:0] column;
-  out_shape_t               shape_q;
-  out_shape_t               shape;
-  info_t                    info_q;
-  info_t                    info_done;
-  logic       [  LANES-1:0] lane_live;
-  logic                     column_live;
-  logic                     last_column;
+  logic       [LINE_W-1:0] column_q;
+  logic       [LINE_W-1:0] column;
+  out_shape_t              shape_q;
+  out_shape_t              shape;
+  info_t                   info_q;
+  info_t                   info_done;
+  logic       [ LANES-1:0] lane_live;
+  logic                    column_live;
+  logic                    last_column;
 
   assign column = in_first ? '0 : column_q;
   assign shape  = in_first ? in_shape : shape_q;
@@ -116,17 +116,17 @@ module pz_out_check
   // Stage 1: masked decisions
   // ===========================================================================
 
-  logic                 s1_valid;
-  logic                 s1_block_first;
-  logic                 s1_block_last;
-  logic                 s1_first_column;
-  logic                 s1_last_column;
-  logic                 s1_eol;
-  logic [ BEAT_W-1:0]   s1_beat;
-  code_t                s1_col_code;
-  code_t                s1_row_code;
-  logic [  LANES-1:0]   s1_decision;
-  logic [  LANES-1:0]   s1_changed;
+  logic               s1_valid;
+  logic               s1_block_first;
+  logic               s1_block_last;
+  logic               s1_first_column;
+  logic               s1_last_column;
+  logic               s1_eol;
+  logic  [BEAT_W-1:0] s1_beat;
+  code_t              s1_col_code;
+  code_t              s1_row_code;
+  logic  [ LANES-1:0] s1_decision;
+  logic  [ LANES-1:0] s1_changed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,7 +160,7 @@ module pz_out_check
   // one Horner accumulator per grid row: acc = acc*a + d over the columns
   logic [B_MAX-1:0][LANES-1:0][SYN_W-1:0] row_syn;
   logic [B_MAX-1:0][LANES-1:0]            row_par;
-  logic [  LANES-1:0]                     row_bad;
+  logic [LANES-1:0]                       row_bad;
   logic [SYN_W-1:0]                       lane_sum;
   logic [POP_W-1:0]                       changed_count;
 
@@ -202,7 +202,7 @@ module pz_out_check
       if (s1_col_code == code_t'(code)) begin
         for (int i = 0; i < LANES; i++) begin
           if (s1_decision[i]) begin
-            lane_sum = lane_sum ^ lane_table(code)[i];
+            lane_sum = lane_sum ^ lane_table(code) [i];
           end
         end
       end
@@ -216,17 +216,17 @@ module pz_out_check
     end
   end
 
-  logic                 s2_valid;
-  logic                 s2_block_first;
-  logic                 s2_block_last;
-  logic                 s2_sol;
-  logic                 s2_eol;
-  logic                 s2_row_fail;
-  logic                 s2_last_lane;
-  logic                 s2_parity;
-  code_t                s2_col_code;
-  logic [  SYN_W-1:0]   s2_lane_sum;
-  logic [  POP_W-1:0]   s2_count;
+  logic              s2_valid;
+  logic              s2_block_first;
+  logic              s2_block_last;
+  logic              s2_sol;
+  logic              s2_eol;
+  logic              s2_row_fail;
+  logic              s2_last_lane;
+  logic              s2_parity;
+  code_t             s2_col_code;
+  logic  [SYN_W-1:0] s2_lane_sum;
+  logic  [POP_W-1:0] s2_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,7 +272,7 @@ module pz_out_check
       if (s2_col_code == code_t'(code)) begin
         for (int j = 0; j < SYN_W; j++) begin
           if (col_syn_q[j]) begin
-            col_shifted = col_shifted ^ shift_table(code)[j];
+            col_shifted = col_shifted ^ shift_table(code) [j];
           end
         end
       end

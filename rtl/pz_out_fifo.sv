@@ -69,7 +69,12 @@ module pz_out_fifo #(
       entries[write_ptr-1'b1].truncated <= 1'b1;
     end
     if (push) begin
-      entries[write_ptr] <= '{data: push_data, first: push_first, last: push_last, truncated: 1'b0};
+      entries[write_ptr] <= '{
+          data: push_data,
+          first: push_first,
+          last: push_last,
+          truncated: 1'b0
+      };
     end
   end
 

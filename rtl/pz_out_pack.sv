@@ -48,10 +48,10 @@ module pz_out_pack
 
   always_ff @(posedge clk) begin
     if (word_valid) begin
-      aligned       <= (word >> word_lo) & ({LANES{1'b1}} >> (LANE_W'(LANES - 1) - (word_hi - word_lo)));
+      aligned <= (word >> word_lo) & ({LANES{1'b1}} >> (LANE_W'(LANES - 1) - (word_hi - word_lo)));
       aligned_count <= FILL_W'(word_hi - word_lo) + 1'b1;
       aligned_first <= word_first;
-      aligned_last  <= word_last;
+      aligned_last <= word_last;
     end
   end
 
@@ -59,13 +59,13 @@ module pz_out_pack
   // Stage 2: accumulation
   // ===========================================================================
 
-  logic [    LANES-1:0] held;
-  logic [   FILL_W-1:0] fill;
-  logic [  2*LANES-1:0] merged;
-  logic [     FILL_W:0] total;
-  logic                 first_pending;
-  logic                 flush;
-  logic [    LANES-1:0] flush_data;
+  logic [  LANES-1:0] held;
+  logic [ FILL_W-1:0] fill;
+  logic [2*LANES-1:0] merged;
+  logic [   FILL_W:0] total;
+  logic               first_pending;
+  logic               flush;
+  logic [  LANES-1:0] flush_data;
 
   assign merged = {{LANES{1'b0}}, held} | ({{LANES{1'b0}}, aligned} << fill);
   assign total  = (FILL_W + 1)'(fill) + (FILL_W + 1)'(aligned_count);
@@ -96,12 +96,12 @@ module pz_out_pack
 
       if (aligned_valid) begin
         if (total >= (FILL_W + 1)'(LANES)) begin
-          beat_valid <= 1'b1;
-          beat_data  <= merged[LANES-1:0];
-          beat_first <= first_pending || aligned_first;
-          beat_last  <= aligned_last && total == (FILL_W + 1)'(LANES);
-          held       <= merged[2*LANES-1:LANES];
-          fill       <= FILL_W'(total - (FILL_W + 1)'(LANES));
+          beat_valid    <= 1'b1;
+          beat_data     <= merged[LANES-1:0];
+          beat_first    <= first_pending || aligned_first;
+          beat_last     <= aligned_last && total == (FILL_W + 1)'(LANES);
+          held          <= merged[2*LANES-1:LANES];
+          fill          <= FILL_W'(total - (FILL_W + 1)'(LANES));
           first_pending <= 1'b0;
           if (aligned_last && total != (FILL_W + 1)'(LANES)) begin
             flush      <= 1'b1;

@@ -12,14 +12,14 @@ package pz_out_pkg;
   localparam int SKIP_W = LANE_W;
 
   typedef struct packed {
-    code_t              col_code;      // column code, grid rows
-    logic [BEAT_W-1:0]  col_beats_m1;  // Bc - 1
-    logic [SKIP_W-1:0]  top_skip;      // shortened grid rows at the top
-    logic [LINE_W-1:0]  info_row_hi;   // last grid row holding information
-    code_t              row_code;      // row code, grid positions
-    logic [BEAT_W-1:0]  row_beats_m1;  // Br - 1
-    logic [SKIP_W-1:0]  left_skip;     // shortened grid positions on the left
-    logic [POS_W-1:0]   info_col_hi;   // last grid position holding information
+    code_t             col_code;      // column code, grid rows
+    logic [BEAT_W-1:0] col_beats_m1;  // Bc - 1
+    logic [SKIP_W-1:0] top_skip;      // shortened grid rows at the top
+    logic [LINE_W-1:0] info_row_hi;   // last grid row holding information
+    code_t             row_code;      // row code, grid positions
+    logic [BEAT_W-1:0] row_beats_m1;  // Br - 1
+    logic [SKIP_W-1:0] left_skip;     // shortened grid positions on the left
+    logic [POS_W-1:0]  info_col_hi;   // last grid position holding information
   } out_shape_t;
 
   // Code lengths are multiples of 32, so whole beats of shortening leave the

@@ -19,38 +19,38 @@ module pz_out_reader
     input logic [TIME_W-1:0] now,
 
     // block queued in the cycle of its first E8 beat
-    input logic                   blk_valid,
-    input logic      [ADDR_W-1:0] blk_base,
-    input out_shape_t             blk_shape,
+    input logic                    blk_valid,
+    input logic       [ADDR_W-1:0] blk_base,
+    input out_shape_t              blk_shape,
 
     // transpose reads
-    input  logic                    read_slot,
-    output logic                    rd_issue,
-    output logic     [ LINE_W-1:0]  rd_row,
-    output logic     [ BEAT_W-1:0]  rd_group,
-    output logic     [ ADDR_W-1:0]  rd_base,
-    output logic     [ BEAT_W-1:0]  rd_col_beats_m1,
-    input  logic                    rd_valid,
-    input  logic     [  LANES-1:0]  rd_even,
-    input  logic     [  LANES-1:0]  rd_odd,
+    input  logic              read_slot,
+    output logic              rd_issue,
+    output logic [LINE_W-1:0] rd_row,
+    output logic [BEAT_W-1:0] rd_group,
+    output logic [ADDR_W-1:0] rd_base,
+    output logic [BEAT_W-1:0] rd_col_beats_m1,
+    input  logic              rd_valid,
+    input  logic [ LANES-1:0] rd_even,
+    input  logic [ LANES-1:0] rd_odd,
 
     // row words in row-major order
-    output logic                    word_valid,
-    output logic     [  LANES-1:0]  word,
-    output logic     [ LANE_W-1:0]  word_lo,
-    output logic     [ LANE_W-1:0]  word_hi,
-    output logic                    word_first,
-    output logic                    word_last
+    output logic              word_valid,
+    output logic [ LANES-1:0] word,
+    output logic [LANE_W-1:0] word_lo,
+    output logic [LANE_W-1:0] word_hi,
+    output logic              word_first,
+    output logic              word_last
 );
 
   // ===========================================================================
   // Constants
   // ===========================================================================
 
-  localparam int L_TP    = tp_lat(N_MAX);
-  localparam int QUEUE   = L_TP / LANES + 2;
-  localparam int RD_LAT  = 2;                 // transpose issue to rd_valid
-  localparam int DELAY_N = B_MAX + RD_LAT;    // emission lag behind the reads
+  localparam int L_TP = tp_lat(N_MAX);
+  localparam int QUEUE = L_TP / LANES + 2;
+  localparam int RD_LAT = 2;  // transpose issue to rd_valid
+  localparam int DELAY_N = B_MAX + RD_LAT;  // emission lag behind the reads
   localparam int CYCLE_W = BEAT_W + 1;
 
   typedef struct packed {
@@ -62,7 +62,7 @@ module pz_out_reader
   typedef struct packed {
     logic               valid;
     logic [CYCLE_W-1:0] cycle;
-    logic [ LINE_W-1:0] row;
+    logic [LINE_W-1:0]  row;
   } read_step_t;
 
   // ===========================================================================
@@ -98,44 +98,43 @@ module pz_out_reader
   // A block is read as pairs of grid rows. Each pair takes two cycles per
   // information beat of a row, reading one beat of both rows in every read slot.
 
-  logic                 active;
+  logic                     active;
   // The codes and the row beat count are already folded into the other fields.
   // verilator lint_off UNUSEDSIGNAL
-  out_shape_t           shape;
+  out_shape_t               shape;
   // verilator lint_on UNUSEDSIGNAL
-  logic [ ADDR_W-1:0]   base;
-  logic [ BEAT_W-1:0]   info_beats_m1;
-  logic [CYCLE_W-1:0]   cycle;
-  logic [CYCLE_W-1:0]   cycle_last;
-  logic [ LINE_W-1:0]   row;
-  logic [ LINE_W-1:0]   row_last;
-  logic                 start_due;
+  logic       [ ADDR_W-1:0] base;
+  logic       [ BEAT_W-1:0] info_beats_m1;
+  logic       [CYCLE_W-1:0] cycle;
+  logic       [CYCLE_W-1:0] cycle_last;
+  logic       [ LINE_W-1:0] row;
+  logic       [ LINE_W-1:0] row_last;
+  logic                     start_due;
 
   // reads begin in the first read slot at or after the start cycle
-  assign start_due     = head_valid && !active && !read_slot
-                         && $signed(now + 1'b1 - head.start) >= 0;
-  assign head_pop      = start_due;
+  assign start_due = head_valid && !active && !read_slot && $signed(now + 1'b1 - head.start) >= 0;
+  assign head_pop = start_due;
   assign info_beats_m1 = BEAT_W'(shape.info_col_hi >> LANE_W);
-  assign cycle_last    = {info_beats_m1, 1'b1};
-  assign row_last      = {shape.info_row_hi[LINE_W-1:1], 1'b0};
+  assign cycle_last = {info_beats_m1, 1'b1};
+  assign row_last = {shape.info_row_hi[LINE_W-1:1], 1'b0};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active     <= 1'b0;
-      shape      <= '0;
-      base       <= '0;
-      cycle      <= '0;
-      row        <= '0;
+      active <= 1'b0;
+      shape  <= '0;
+      base   <= '0;
+      cycle  <= '0;
+      row    <= '0;
     end else if (start_due) begin
-      active     <= 1'b1;
-      shape      <= head.shape;
-      base       <= head.base;
-      cycle      <= '0;
-      row        <= LINE_W'({head.shape.top_skip[LANE_W-1:1], 1'b0});
+      active <= 1'b1;
+      shape  <= head.shape;
+      base   <= head.base;
+      cycle  <= '0;
+      row    <= LINE_W'({head.shape.top_skip[LANE_W-1:1], 1'b0});
     end else if (active) begin
       if (cycle == cycle_last) begin
-        cycle      <= '0;
-        row        <= row + LINE_W'(2);
+        cycle <= '0;
+        row   <= row + LINE_W'(2);
         if (row == row_last) begin
           active <= 1'b0;
         end
@@ -176,23 +175,19 @@ module pz_out_reader
   // at which the last beat has arrived, and the next pair overwrites each
   // entry only after it has left.
 
-  read_step_t [DELAY_N:1] steps;
-  read_step_t             step;
-  logic       [ BEAT_W:0] lag;
-  logic       [ BEAT_W-1:0] beat;
-  logic                   odd_row;
-  logic       [ LINE_W-1:0] out_row;
-  logic                   row_info;
+  read_step_t [ DELAY_N:1] steps;
+  read_step_t              step;
+  logic       [  BEAT_W:0] lag;
+  logic       [BEAT_W-1:0] beat;
+  logic                    odd_row;
+  logic       [LINE_W-1:0] out_row;
+  logic                    row_info;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       steps <= '0;
     end else begin
-      steps <= {steps[DELAY_N-1:1], read_step_t'{
-          valid: active,
-          cycle: cycle,
-          row: row
-      }};
+      steps <= {steps[DELAY_N-1:1], read_step_t'{valid: active, cycle: cycle, row: row}};
     end
   end
 
@@ -207,9 +202,9 @@ module pz_out_reader
     end
   end
 
-  assign odd_row  = step.cycle > {1'b0, info_beats_m1};
-  assign beat     = odd_row ? BEAT_W'(step.cycle - {1'b0, info_beats_m1} - 1'b1) : BEAT_W'(step.cycle);
-  assign out_row  = {step.row[LINE_W-1:1], odd_row};
+  assign odd_row = step.cycle > {1'b0, info_beats_m1};
+  assign beat = odd_row ? BEAT_W'(step.cycle - {1'b0, info_beats_m1} - 1'b1) : BEAT_W'(step.cycle);
+  assign out_row = {step.row[LINE_W-1:1], odd_row};
   assign row_info = out_row >= LINE_W'(shape.top_skip) && out_row <= shape.info_row_hi;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -236,8 +231,9 @@ module pz_out_reader
   assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> read_slot);
 
   a_start_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid && !active |-> $signed(now - head.start) <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid && !active |-> $signed(
+      now - head.start
+  ) <= 1);
 
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> !queue_full);

@@ -6,7 +6,7 @@ module pz_out_release
   import pz_pkg::*;
 #(
     parameter  int N_MAX      = LINK_N_MAX,
-    parameter  int L_OUT      = 176,
+    parameter  int L_OUT      = OUT_LAT,
     parameter  int P_MAX      = LINK_P_MAX,
     parameter  int MACRO_BITS = 4096,
     localparam int HEADER_W   = $bits(status_t) + TAG_W
@@ -20,10 +20,10 @@ module pz_out_release
     input logic [TIME_W-1:0] now,
 
     // block result, before its first packed beat
-    input logic                     blk_valid,
-    input logic      [  TIME_W-1:0] blk_due,
-    input status_t                  blk_status,
-    input logic      [   TAG_W-1:0] blk_tag,
+    input logic                 blk_valid,
+    input logic    [TIME_W-1:0] blk_due,
+    input status_t              blk_status,
+    input logic    [ TAG_W-1:0] blk_tag,
 
     // packed beats
     input logic             beat_valid,
@@ -52,7 +52,7 @@ module pz_out_release
 
   // A beat waits at most L_OUT + P_MAX cycles and beats are packed at no
   // more than one per cycle. Blocks are at least 32 cycles apart.
-  localparam int BEATS  = L_OUT + P_MAX + 2 * LANES;
+  localparam int BEATS = L_OUT + P_MAX + 2 * LANES;
   localparam int BLOCKS = (tp_lat(N_MAX) + L_OUT + P_MAX) / LANES + 2;
 
   typedef struct packed {
@@ -127,19 +127,20 @@ module pz_out_release
   logic       start;
   logic       cut;
 
-  assign start = state == REL_IDLE && blk_head_valid && buffer_valid
-                 && $signed(now + 1'b1 - blk_head.due) >= 0;
-  assign cut   = out_full && !out_pop;
+  assign start = state == REL_IDLE && blk_head_valid && buffer_valid && $signed(
+      now + 1'b1 - blk_head.due
+  ) >= 0;
+  assign cut = out_full && !out_pop;
 
-  assign buffer_pop    = start || (state != REL_IDLE && buffer_valid);
-  assign blk_pop       = start;
-  assign out_push      = (start || (state == REL_STREAM && buffer_valid)) && !cut;
-  assign out_data      = buffer_head.data;
-  assign out_first     = start;
-  assign out_last      = buffer_head.last;
+  assign buffer_pop = start || (state != REL_IDLE && buffer_valid);
+  assign blk_pop = start;
+  assign out_push = (start || (state == REL_STREAM && buffer_valid)) && !cut;
+  assign out_data = buffer_head.data;
+  assign out_first = start;
+  assign out_last = buffer_head.last;
   assign out_mark_tail = state == REL_STREAM && buffer_valid && cut;
-  assign header_push   = start && !cut;
-  assign header        = {blk_head.tag, blk_head.status};
+  assign header_push = start && !cut;
+  assign header = {blk_head.tag, blk_head.status};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,7 +189,9 @@ module pz_out_release
   // first beat exactly one cycle before due, and no gap inside a block
   a_start_not_late :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == REL_IDLE && blk_head_valid |-> $signed(now + 1'b1 - blk_head.due) <= 0 || start);
+      state == REL_IDLE && blk_head_valid |-> $signed(
+      now + 1'b1 - blk_head.due
+  ) <= 0 || start);
 
   a_no_gap :
   assert property (@(posedge clk) disable iff (!rst_n) state != REL_IDLE |-> buffer_valid);

@@ -8,7 +8,7 @@ module pz_out_stage
 #(
     parameter int  N_MAX      = LINK_N_MAX,
     parameter type rsp_t      = eng_rsp_t,
-    parameter int  L_OUT      = 176,
+    parameter int  L_OUT      = OUT_LAT,
     parameter int  P_MAX      = LINK_P_MAX,
     parameter int  FIFO_DEPTH = 64,
     parameter int  MACRO_BITS = 4096
@@ -71,11 +71,11 @@ module pz_out_stage
   // Final check
   // ===========================================================================
 
-  logic                 result_valid;
-  logic                 result_pass;
-  logic    [CORR_W-1:0] result_corrected;
-  blk_info_t            result_info;
-  status_t              result_status;
+  logic                   result_valid;
+  logic                   result_pass;
+  logic      [CORR_W-1:0] result_corrected;
+  blk_info_t              result_info;
+  status_t                result_status;
 
   pz_out_check #(
       .N_MAX (N_MAX),
@@ -309,7 +309,13 @@ module pz_out_stage
   a_axis_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid
-          && $stable(m_axis_tdata) && $stable(m_axis_tlast) && $stable(m_axis_tuser));
+          && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ) && $stable(
+      m_axis_tuser
+  ));
 
   a_truncated_on_last :
   assert property (@(posedge clk) disable iff (!rst_n)

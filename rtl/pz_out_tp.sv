@@ -5,11 +5,11 @@
 module pz_out_tp
   import pz_pkg::*;
 #(
-    parameter  int N_MAX      = LINK_N_MAX,
-    parameter  int MACRO_BITS = 4096,
-    localparam int B_MAX      = b_max(N_MAX),
-    localparam int WORDS      = LANES * (((tp_lat(N_MAX) + t_max(N_MAX)) / 2 + 2 * LANES - 1) / LANES),
-    localparam int ADDR_W     = $clog2(WORDS)
+    parameter int N_MAX = LINK_N_MAX,
+    parameter int MACRO_BITS = 4096,
+    localparam int B_MAX = b_max(N_MAX),
+    localparam int WORDS = LANES * (((tp_lat(N_MAX) + t_max(N_MAX)) / 2 + 2 * LANES - 1) / LANES),
+    localparam int ADDR_W = $clog2(WORDS)
 ) (
     input logic clk,
     // Assertions are disabled on rst_n, which lint counts as a synchronous use.
@@ -18,32 +18,32 @@ module pz_out_tp
     // verilator lint_on SYNCASYNCNET
 
     // column beats from E8
-    input  logic                    wr_valid,
-    input  logic                    wr_first,
-    input  logic                    wr_eol,
-    input  logic     [ BEAT_W-1:0]  wr_beat,
-    input  logic     [  LANES-1:0]  wr_data,
-    output logic     [ ADDR_W-1:0]  wr_base,
+    input  logic              wr_valid,
+    input  logic              wr_first,
+    input  logic              wr_eol,
+    input  logic [BEAT_W-1:0] wr_beat,
+    input  logic [ LANES-1:0] wr_data,
+    output logic [ADDR_W-1:0] wr_base,
 
     // row-pair reads, issued only in read slots
-    output logic                    read_slot,
-    input  logic                    rd_issue,
-    input  logic     [ LINE_W-1:0]  rd_row,
-    input  logic     [ BEAT_W-1:0]  rd_group,
-    input  logic     [ ADDR_W-1:0]  rd_base,
-    input  logic     [ BEAT_W-1:0]  rd_col_beats_m1,
-    output logic                    rd_valid,
-    output logic     [  LANES-1:0]  rd_even,
-    output logic     [  LANES-1:0]  rd_odd
+    output logic              read_slot,
+    input  logic              rd_issue,
+    input  logic [LINE_W-1:0] rd_row,
+    input  logic [BEAT_W-1:0] rd_group,
+    input  logic [ADDR_W-1:0] rd_base,
+    input  logic [BEAT_W-1:0] rd_col_beats_m1,
+    output logic              rd_valid,
+    output logic [ LANES-1:0] rd_even,
+    output logic [ LANES-1:0] rd_odd
 );
 
   // ===========================================================================
   // Constants
   // ===========================================================================
 
-  localparam int PAIR_W   = 2;
-  localparam int QUEUE    = 4;
-  localparam int QUEUE_W  = $clog2(QUEUE);
+  localparam int PAIR_W = 2;
+  localparam int QUEUE = 4;
+  localparam int QUEUE_W = $clog2(QUEUE);
 
   typedef logic [LANES-1:0][PAIR_W-1:0] bank_word_t;
 
@@ -82,12 +82,12 @@ module pz_out_tp
   // Write staging
   // ===========================================================================
 
-  logic [ LINE_W-1:0]            column_q;
-  logic [ LINE_W-1:0]            column;
-  logic [B_MAX-1:0][LANES-1:0]   even_column;
-  logic [ ADDR_W-1:0]            wr_next;
-  logic                          pair_push;
-  pair_write_t                   pair;
+  logic        [LINE_W-1:0]            column_q;
+  logic        [LINE_W-1:0]            column;
+  logic        [ B_MAX-1:0][LANES-1:0] even_column;
+  logic        [ADDR_W-1:0]            wr_next;
+  logic                                pair_push;
+  pair_write_t                         pair;
 
   assign column    = wr_first ? '0 : column_q;
   assign pair_push = wr_valid && column[0];
@@ -129,7 +129,7 @@ module pz_out_tp
   // Write queue
   // ===========================================================================
 
-  pair_write_t [QUEUE-1:0] queue;
+  pair_write_t [  QUEUE-1:0] queue;
   logic        [QUEUE_W-1:0] queue_head;
   logic        [QUEUE_W-1:0] queue_tail;
   logic        [  QUEUE_W:0] queue_count;
@@ -169,9 +169,9 @@ module pz_out_tp
     for (int k = 0; k < LANES; k++) begin
       logic [LANE_W-2:0] half;
       logic [LINE_W-1:0] pair_index;
-      logic [ADDR_W:0]   offset;
-      half         = (LANE_W - 1)'((LANE_W'(k) - rd_row[LANE_W-1:0]) >> 1);
-      pair_index   = LINE_W'({rd_group, half});
+      logic [  ADDR_W:0] offset;
+      half = (LANE_W - 1)'((LANE_W'(k) - rd_row[LANE_W-1:0]) >> 1);
+      pair_index = LINE_W'({rd_group, half});
       offset       = (ADDR_W + 1)'(rd_row[LINE_W-1:LANE_W])
                    + (ADDR_W + 1)'(pair_index) * (ADDR_W + 1)'({1'b0, rd_col_beats_m1} + 1'b1);
       read_addr[k] = wrap_add(rd_base, offset);
@@ -203,8 +203,8 @@ module pz_out_tp
   // Read data
   // ===========================================================================
 
-  logic                 read_pending;
-  logic [LANE_W-1:0]    read_rotation;
+  logic              read_pending;
+  logic [LANE_W-1:0] read_rotation;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,8 +223,8 @@ module pz_out_tp
     if (read_pending) begin
       for (int j = 0; j < LANES / 2; j++) begin
         for (int e = 0; e < PAIR_W; e++) begin
-          rd_even[2*j+e] <= bank_rdata[LANE_W'(read_rotation + LANE_W'(2 * j))][e];
-          rd_odd[2*j+e] <= bank_rdata[LANE_W'(read_rotation + LANE_W'(2 * j + 1))][e];
+          rd_even[2*j+e] <= bank_rdata[LANE_W'(read_rotation+LANE_W'(2*j))][e];
+          rd_odd[2*j+e]  <= bank_rdata[LANE_W'(read_rotation+LANE_W'(2*j+1))][e];
         end
       end
     end

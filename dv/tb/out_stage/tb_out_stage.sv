@@ -1,0 +1,548 @@
+// =============================================================================
+// tb_out_stage.sv : output stage unit testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_out_stage;
+  import pz_pkg::*;
+
+  localparam int N_MAX = LINK_N_MAX;
+  localparam int HALF = 5;
+  localparam int L_TP = tp_lat(N_MAX);
+  localparam int L_OUT = 168;  // least output latency the reader needs, plus 8
+  localparam int NATURAL = L_TP + L_OUT;  // E8 first beat to due
+  localparam int FIFO_DEPTH = 64;
+  localparam int MAX_CYCLES = 200000;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic                     clk = 1'b0;
+  logic                     rst_n;
+  logic      [  TIME_W-1:0] now;
+  logic                     in_valid;
+  eng_rsp_t                 in_rsp;
+  logic                     desc_valid;
+  blk_desc_t                desc;
+  logic      [  TIME_W-1:0] due;
+  logic                     m_axis_tvalid;
+  logic                     m_axis_tready;
+  logic      [   LANES-1:0] m_axis_tdata;
+  logic                     m_axis_tlast;
+  logic      [M_USER_W-1:0] m_axis_tuser;
+  logic                     overrun;
+  logic                     fail;
+
+  always #HALF clk = ~clk;
+
+  pz_out_stage #(
+      .N_MAX(N_MAX),
+      .L_OUT(L_OUT)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .in_valid     (in_valid),
+      .in_rsp       (in_rsp),
+      .desc_valid   (desc_valid),
+      .desc         (desc),
+      .due          (due),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser),
+      .overrun      (overrun),
+      .fail         (fail)
+  );
+
+  // ===========================================================================
+  // Checking
+  // ===========================================================================
+
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+  int          cycle = 0;
+  int unsigned seed = 1;
+
+  function automatic int unsigned draw(int unsigned range);
+    seed = seed * 32'd1103515245 + 32'd12345;
+    return ((seed >> 8) ^ (seed << 3)) % range;
+  endfunction
+
+  task automatic fault(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  // ===========================================================================
+  // Component codes, from the code table of the specification
+  // ===========================================================================
+
+  function automatic int field_poly(int code);
+    case (code)
+      0: return 'h25;
+      1: return 'h5B;
+      2: return 'h83;
+      default: return 'h11D;
+    endcase
+  endfunction
+
+  // h(j) = a^(n-2-j), h(n-1) = 0
+  function automatic int h_col(int code, int j);
+    int n = 32 << code;
+    int m = 5 + code;
+    int value = 1;
+    if (j == n - 1) return 0;
+    for (int e = 0; e < n - 2 - j; e++) begin
+      value = value << 1;
+      if (value >> m) value = value ^ field_poly(code);
+    end
+    return value;
+  endfunction
+
+  // ===========================================================================
+  // Blocks
+  // ===========================================================================
+
+  class block_c;
+    int          col_code,              s1,  row_code, s2;
+    int          n1,                    n2,  k1,       k2, bc, br, t;
+    int          e0,                    due;
+    logic [63:0] tag;
+    logic [ 7:0] cfg_index;
+    bit          pass;
+    int          corrected;
+    bit          grid_d    [256] [256];
+    logic [ 4:0] grid_r    [256] [256];
+    logic [31:0] beats     [  $];
+
+    function new(int col_code, int s1, int row_code, int s2, int content);
+      this.col_code = col_code;
+      this.s1       = s1;
+      this.row_code = row_code;
+      this.s2       = s2;
+      n1            = 32 << col_code;
+      n2            = 32 << row_code;
+      k1            = n1 - (5 + col_code) - 1;
+      k2            = n2 - (5 + row_code) - 1;
+      bc            = (n1 - s1 + 31) / 32;
+      br            = (n2 - s2 + 31) / 32;
+      t             = 32 * bc * br;
+      tag           = {draw(32'hffff_ffff), draw(32'hffff_ffff)};
+      cfg_index     = 8'(draw(256));
+      fill(content);
+      expect_result();
+    endfunction
+
+    // content 0: product codeword, 1: codeword with flips, 2: random,
+    // 3: codeword with one flip in the last column, seen only by the last beats
+    function void fill(int content);
+      for (int r = 0; r < n1; r++) for (int j = 0; j < n2; j++) grid_d[r][j] = 0;
+      for (int r = s1; r < k1; r++) for (int j = s2; j < k2; j++) grid_d[r][j] = bit'(draw(2));
+      if (content == 2) begin
+        for (int r = s1; r < n1; r++) for (int j = s2; j < n2; j++) grid_d[r][j] = bit'(draw(2));
+      end else begin
+        encode_rows();
+        encode_columns();
+        if (content == 3) begin
+          grid_d[n1-1-int'(draw(8))][n2-1] ^= 1'b1;
+        end
+        if (content == 1) begin
+          int flips = 1 + int'(draw(3));
+          for (int f = 0; f < flips; f++) begin
+            int r = s1 + int'(draw(n1 - s1));
+            int j = s2 + int'(draw(n2 - s2));
+            grid_d[r][j] = !grid_d[r][j];
+          end
+        end
+      end
+      for (int r = 0; r < n1; r++)
+      for (int j = 0; j < n2; j++) begin
+        int magnitude = 1 + int'(draw(15));
+        bit negative = draw(8) == 0 ? !grid_d[r][j] : grid_d[r][j];
+        if (r < s1 || j < s2) negative = bit'(draw(2));  // never counted
+        grid_r[r][j] = negative ? 5'(-magnitude) : 5'(magnitude);
+      end
+    endfunction
+
+    // systematic eBCH: parity position n-2-e holds bit e of the information syndrome
+    function void encode_rows();
+      for (int r = s1; r < k1; r++) begin
+        int syndrome = 0;
+        bit parity = 0;
+        for (int j = 0; j < k2; j++) if (grid_d[r][j]) syndrome ^= h_col(row_code, j);
+        for (int e = 0; e < 5 + row_code; e++) grid_d[r][n2-2-e] = bit'(syndrome >> e);
+        for (int j = 0; j < n2 - 1; j++) parity ^= grid_d[r][j];
+        grid_d[r][n2-1] = parity;
+      end
+    endfunction
+
+    function void encode_columns();
+      for (int j = s2; j < n2; j++) begin
+        int syndrome = 0;
+        bit parity = 0;
+        for (int r = 0; r < k1; r++) if (grid_d[r][j]) syndrome ^= h_col(col_code, r);
+        for (int e = 0; e < 5 + col_code; e++) grid_d[n1-2-e][j] = bit'(syndrome >> e);
+        for (int r = 0; r < n1 - 1; r++) parity ^= grid_d[r][j];
+        grid_d[n1-1][j] = parity;
+      end
+    endfunction
+
+    function void expect_result();
+      logic [31:0] beat = '0;
+      int fill_bits = 0;
+      pass = 1;
+      for (int r = 0; r < n1; r++) begin
+        int syndrome = 0;
+        bit parity = 0;
+        for (int j = 0; j < n2; j++)
+        if (grid_d[r][j]) begin
+          syndrome ^= h_col(row_code, j);
+          parity ^= 1;
+        end
+        if (syndrome != 0 || parity) pass = 0;
+      end
+      for (int j = 0; j < n2; j++) begin
+        int syndrome = 0;
+        bit parity = 0;
+        for (int r = 0; r < n1; r++)
+        if (grid_d[r][j]) begin
+          syndrome ^= h_col(col_code, r);
+          parity ^= 1;
+        end
+        if (syndrome != 0 || parity) pass = 0;
+      end
+      corrected = 0;
+      for (int r = s1; r < n1; r++)
+      for (int j = s2; j < n2; j++) if (grid_d[r][j] != grid_r[r][j][4]) corrected++;
+      beats = {};
+      for (int r = s1; r < k1; r++)
+      for (int j = s2; j < k2; j++) begin
+        beat[fill_bits] = grid_d[r][j];
+        fill_bits++;
+        if (fill_bits == 32) begin
+          beats.push_back(beat);
+          beat = '0;
+          fill_bits = 0;
+        end
+      end
+      if (fill_bits != 0) beats.push_back(beat);
+    endfunction
+
+    function logic [31:0] status();
+      return {cfg_index, 6'b0, 17'(corrected), pass};
+    endfunction
+  endclass
+
+  block_c blocks[$];
+
+  // ===========================================================================
+  // Schedule
+  // ===========================================================================
+
+  int next_e0 = 40;
+
+  function automatic void add_block(int col_code, int s1, int row_code, int s2, int content,
+                                    int gap, int pad);
+    block_c blk = new(col_code, s1, row_code, s2, content);
+    blk.e0  = next_e0 + gap;
+    blk.due = blk.e0 + NATURAL + pad;
+    next_e0 = blk.e0 + blk.t;
+    blocks.push_back(blk);
+  endfunction
+
+  function automatic int random_short(int code);
+    int k = (32 << code) - (5 + code) - 1;
+    case (draw(
+        4
+    ))
+      0: return 0;
+      1: return k - 1;
+      default: return int'(draw(k));
+    endcase
+  endfunction
+
+  function automatic void add_random(int count, int pad);
+    for (int i = 0; i < count; i++) begin
+      int col_code = int'(draw(3));
+      int row_code = int'(draw(3));
+      add_block(col_code, random_short(col_code), row_code, random_short(row_code), int'(draw(3)),
+                draw(4) == 0 ? int'(draw(40)) : 0, pad);
+    end
+  endfunction
+
+  // sink ready pattern
+  int stall_from[$];
+  int stall_to  [$];
+
+  function automatic bit sink_ready(int at);
+    foreach (stall_from[i]) if (at >= stall_from[i] && at < stall_to[i]) return 0;
+    return 1;
+  endfunction
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  int drive_index = 0;
+
+  always @(negedge clk) begin
+    in_valid      <= 1'b0;
+    desc_valid    <= 1'b0;
+    in_rsp        <= '0;
+    m_axis_tready <= sink_ready(cycle);
+    while (drive_index < blocks.size() && cycle >= blocks[drive_index].e0 + blocks[drive_index].t)
+    drive_index++;
+    if (drive_index < blocks.size() && cycle >= blocks[drive_index].e0) begin
+      automatic block_c blk = blocks[drive_index];
+      automatic int q = cycle - blk.e0;
+      automatic int x = q / blk.bc;
+      automatic int b = q % blk.bc;
+      automatic eng_rsp_t rsp = '0;
+      rsp.sol  = b == 0;
+      rsp.eol  = b == blk.bc - 1;
+      rsp.beat = 3'(b);
+      rsp.seq  = 8'(drive_index);
+      for (int i = 0; i < LANES; i++) begin
+        automatic int r = blk.n1 - 32 * blk.bc + 32 * b + i;
+        automatic int j = blk.n2 - 32 * blk.br + x;
+        rsp.d[i] = blk.grid_d[r][j];
+        rsp.r[i] = blk.grid_r[r][j];
+        rsp.w[i] = 6'(draw(64));
+      end
+      in_valid <= 1'b1;
+      in_rsp   <= rsp;
+      if (q == 0) begin
+        automatic blk_desc_t d = '0;
+        d.seq               = 8'(drive_index);
+        d.cfg.col.code      = code_t'(blk.col_code);
+        d.cfg.col.short_len = 8'(blk.s1);
+        d.cfg.row.code      = code_t'(blk.row_code);
+        d.cfg.row.short_len = 8'(blk.s2);
+        d.cfg.cfg_index     = blk.cfg_index;
+        d.tag               = blk.tag;
+        desc_valid <= 1'b1;
+        desc       <= d;
+        due        <= TIME_W'(blk.due);
+      end
+    end
+  end
+
+  assign now = TIME_W'(cycle);
+
+  // ===========================================================================
+  // Reference of the release and the output FIFO
+  // ===========================================================================
+
+  typedef struct {
+    logic [31:0] data;
+    bit          last;
+    bit          first;
+    bit          truncated;
+    int          block;
+  } out_beat_t;
+
+  out_beat_t model_fifo[$];
+  int release_index = 0;
+  int release_beat = 0;
+  bit release_cut = 0;
+  int expect_overruns = 0;
+  int expect_fails = 0;
+  int seen_overruns = 0;
+  int seen_fails = 0;
+  int cut_first = 0;
+  int cut_middle = 0;
+  int cut_last = 0;
+  int frames_done = 0;
+  int first_beats_on_time = 0;
+
+  function automatic logic [M_USER_W-1:0] expected_user(out_beat_t beat);
+    logic [M_USER_W-1:0] user = '0;
+    if (beat.first) user[95:0] = {blocks[beat.block].tag, blocks[beat.block].status()};
+    user[96] = beat.truncated;
+    return user;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic bit pop;
+      automatic bit is_full;
+
+      // compare this cycle's outputs
+      if (m_axis_tvalid !== (model_fifo.size() != 0)) begin
+        fault($sformatf("tvalid %b, expected %b", m_axis_tvalid, model_fifo.size() != 0));
+      end else if (m_axis_tvalid) begin
+        automatic out_beat_t head = model_fifo[0];
+        checks++;
+        if (m_axis_tdata !== head.data || m_axis_tlast !== head.last
+            || m_axis_tuser !== expected_user(
+                head
+            )) begin
+          fault($sformatf(
+                "block %0d beat: data %h last %b user %h, expected %h %b %h",
+                head.block,
+                m_axis_tdata,
+                m_axis_tlast,
+                m_axis_tuser,
+                head.data,
+                head.last,
+                expected_user(
+                    head
+                )
+                ));
+        end
+      end
+      seen_overruns += int'(overrun);
+      seen_fails += int'(fail);
+
+      // FIFO pop, then the beat released in this cycle
+      pop = model_fifo.size() != 0 && m_axis_tready;
+      is_full = model_fifo.size() == FIFO_DEPTH && !pop;
+      if (pop) begin
+        if (model_fifo[0].last) frames_done++;
+        void'(model_fifo.pop_front());
+      end
+      if (release_index < blocks.size() && cycle >= blocks[release_index].due - 1) begin
+        automatic block_c blk = blocks[release_index];
+        automatic int j = release_beat;
+        automatic bit last = j == blk.beats.size() - 1;
+        if (!release_cut) begin
+          if (is_full) begin
+            release_cut = 1;
+            expect_overruns++;
+            if (j == 0) cut_first++;
+            else if (last) cut_last++;
+            else cut_middle++;
+            if (j != 0) begin
+              model_fifo[model_fifo.size()-1].last = 1;
+              model_fifo[model_fifo.size()-1].truncated = 1;
+            end
+          end else begin
+            model_fifo.push_back('{data: blk.beats[j], last: last, first: j == 0, truncated: 0,
+                                 block: release_index});
+            if (j == 0) begin
+              if (!blk.pass) expect_fails++;
+              if (model_fifo.size() == 1 && pop == 0) first_beats_on_time++;
+            end
+          end
+        end
+        release_beat++;
+        if (last) begin
+          release_index++;
+          release_beat = 0;
+          release_cut  = 0;
+        end
+      end
+    end
+    cycle <= cycle + 1;
+  end
+
+  // tvalid of an uncongested first beat rises exactly at due
+  always @(posedge clk) begin
+    if (rst_n && m_axis_tvalid && model_fifo.size() != 0 && model_fifo[0].first
+        && blocks[model_fifo[0].block].due == cycle) begin
+      checks++;
+    end
+  end
+
+  // ===========================================================================
+  // Scenarios
+  // ===========================================================================
+
+  int stall_block;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rst_n = 1'b0;
+    in_valid = 1'b0;
+    desc_valid = 1'b0;
+    m_axis_tready = 1'b1;
+
+    // mixed codes and shortenings, back to back, sink always ready
+    add_random(24, 0);
+
+    // worst shortening pairs for the reader, back to back
+    add_block(2, 1, 2, 31, 0, 0, 0);
+    add_block(0, 25, 0, 25, 0, 0, 0);
+    add_block(2, 119, 2, 119, 1, 0, 0);
+    add_block(2, 31, 2, 119, 0, 0, 0);
+    add_block(2, 119, 2, 31, 2, 0, 0);
+    add_block(2, 0, 2, 0, 0, 0, 0);
+    add_block(0, 0, 2, 118, 0, 0, 0);
+    add_block(2, 0, 0, 0, 1, 0, 0);
+    add_block(1, 33, 2, 97, 0, 0, 0);
+    add_block(2, 0, 1, 7, 3, 0, 0);
+    add_block(0, 3, 0, 0, 3, 0, 0);
+    add_block(1, 40, 2, 100, 3, 0, 0);
+
+    // a 64-cycle stall inside a long frame, absorbed by the FIFO
+    add_block(2, 0, 2, 0, 0, 0, 0);
+    stall_block = blocks.size() - 1;
+    stall_from.push_back(blocks[stall_block].due + 20);
+    stall_to.push_back(blocks[stall_block].due + 20 + FIFO_DEPTH);
+    add_block(2, 119, 2, 119, 0, 300, 0);
+
+    // cut in the middle: a 100-beat frame under a long stall
+    add_block(2, 20, 2, 88, 0, 400, 0);
+    stall_from.push_back(blocks[blocks.size()-1].due);
+    stall_to.push_back(blocks[blocks.size()-1].due + 200);
+
+    // cut on the last beat: 65 beats under a long stall
+    add_block(2, 55, 2, 88, 0, 600, 0);
+    stall_from.push_back(blocks[blocks.size()-1].due);
+    stall_to.push_back(blocks[blocks.size()-1].due + 200);
+
+    // cut on a first beat: 64 beats fill the FIFO, the next frame is dropped
+    add_block(2, 56, 2, 88, 0, 600, 0);
+    stall_from.push_back(blocks[blocks.size()-1].due);
+    add_block(0, 0, 0, 0, 0, 0, 0);
+    add_block(2, 100, 1, 40, 0, 0, 0);
+    stall_to.push_back(blocks[blocks.size()-1].due + 2);
+
+    // constant delay at the largest pad, then a lower pad after an idle gap
+    add_random(10, LINK_P_MAX);
+    add_block(2, 1, 2, 31, 0, 0, LINK_P_MAX);
+    add_random(8, 300);
+    blocks[blocks.size()-8].e0 += LINK_P_MAX;
+    for (int i = blocks.size() - 8; i < blocks.size(); i++) begin
+      if (i > blocks.size() - 8) blocks[i].e0 = blocks[i-1].e0 + blocks[i-1].t;
+      blocks[i].due = blocks[i].e0 + NATURAL + 300;
+    end
+    add_random(12, 0);
+    for (int i = blocks.size() - 12; i < blocks.size(); i++) begin
+      blocks[i].e0  = blocks[i-1].e0 + blocks[i-1].t + (i == blocks.size() - 12 ? 400 : 0);
+      blocks[i].due = blocks[i].e0 + NATURAL;
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    wait (release_index == blocks.size() && model_fifo.size() == 0 || cycle > MAX_CYCLES);
+    repeat (10) @(posedge clk);
+
+    if (release_index != blocks.size()) fault("timeout before every block was released");
+    checks++;
+    if (seen_overruns != expect_overruns) begin
+      fault($sformatf("overrun pulses %0d, expected %0d", seen_overruns, expect_overruns));
+    end
+    checks++;
+    if (seen_fails != expect_fails) begin
+      fault($sformatf("fail pulses %0d, expected %0d", seen_fails, expect_fails));
+    end
+    checks++;
+    if (cut_first == 0 || cut_middle == 0 || cut_last == 0) begin
+      fault($sformatf(
+            "cuts first %0d middle %0d last %0d, each expected", cut_first, cut_middle, cut_last));
+    end
+    $display("blocks %0d frames %0d fails %0d first beats on time %0d", blocks.size(), frames_done,
+             expect_fails, first_beats_on_time);
+    $display("cuts at a first beat %0d, a middle beat %0d, a last beat %0d", cut_first, cut_middle,
+             cut_last);
+    if (errors == 0 && checks > 0) $display("PASS out_stage checks=%0d", checks);
+    $finish;
+  end
+
+endmodule
