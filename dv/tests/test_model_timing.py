@@ -10,7 +10,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from pzmodel import timing  # noqa: E402
+from pzmodel import decoder, timing  # noqa: E402
 from pzmodel.config import L_LINK, BlockConfig  # noqa: E402
 
 SMALL = BlockConfig()
@@ -137,6 +137,13 @@ def test_stall_of_64_cycles_cuts_the_frame(first):
     last = output.transfers[-1]
     assert last[2] == first + 63 and last[3] and last[4]
     assert sum(1 for transfer in output.transfers if transfer[3]) == 1
+
+    beats = [decoder.FrameBeat(data=i, last=i == 449, user=7 if i == 0 else 0) for i in range(450)]
+    port = timing.port_beats(frame, beats)
+    assert len(port) == first + 64
+    assert [cycle for cycle, *_ in port] == frame.cycles
+    assert port[-1][2] and port[-1][3] >> 96 == 1
+    assert not any(entry[2] for entry in port[:-1])
 
 
 def test_cut_on_the_first_beat_drops_the_block_only():

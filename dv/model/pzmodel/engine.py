@@ -38,7 +38,10 @@ CHUNK = 8192
 
 @dataclass
 class LineDetail:
-    """Intermediate values of lines that share a context (arrays over L)."""
+    """Intermediate values of lines that share a context (arrays over L).
+
+    Fields of invalid candidates are zero here and do not matter.
+    """
 
     rp: np.ndarray              # (L, G) R'
     y: np.ndarray               # (L, G) hard decision of R'

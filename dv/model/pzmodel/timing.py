@@ -15,7 +15,8 @@ FIFO against an ``m_axis_tready`` trace and gives, for every complete block,
 the cycle of each transferred beat and whether the frame was cut or dropped.
 Beat i of a block is released at ``due + i`` with ``due = t0 + L_LINK`` (or
 ``t0 + L_TOTAL`` in constant-delay mode), and is cut when the FIFO already
-holds 64 beats at the start of that cycle.
+holds 64 beats at the start of that cycle. ``port_beats(frame, beats)``
+joins a frame's timing with the decoder's frame beats.
 """
 
 from dataclasses import dataclass, field
@@ -23,6 +24,7 @@ from dataclasses import dataclass, field
 from .config import FIFO_DEPTH, L_LINK, LANES
 
 SEQ_MODULO = 256
+TRUNCATED_BIT = 96
 
 
 @dataclass
@@ -177,6 +179,23 @@ def release(blocks, ready=None, horizon=None):
             transfers.append((cycle, index, beat, last, truncated))
         cycle += 1
     return Output(frames=frames, overruns=overruns, transfers=transfers)
+
+
+def port_beats(frame, beats):
+    """Expected ``m_axis`` transfers of one frame.
+
+    ``beats`` are the decoder's ``FrameBeat`` list for the block. Returns
+    (cycle, tdata, tlast, tuser) for every beat that leaves, with tlast and
+    the truncated bit on the last kept beat of a cut frame.
+    """
+    out = []
+    for index, cycle in enumerate(frame.cycles):
+        beat = beats[index]
+        last, user = beat.last, beat.user
+        if frame.cut and index == frame.kept - 1:
+            last, user = True, user | 1 << TRUNCATED_BIT
+        out.append((cycle, beat.data, last, user))
+    return out
 
 
 def due_cycle(start, cfg):
