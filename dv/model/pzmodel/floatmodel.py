@@ -9,9 +9,10 @@ with the extended parity), and gives W = F*(1 - 2*Cd) - R' with F = Mc - Md
 or beta, unsaturated. R is the received value at unit symbol amplitude, so
 beta is in the same units. The default schedule was tuned for the lowest
 BER at 2.75 and 3.0 dB on the (64,57) product code. Pyndiah's normalization
-of W by its mean magnitude is available (``normalize``) but lost about
-0.5 dB with this weighting, so it is off. ``decode_blocks(y_grids, cfg,
-schedule)`` returns the final decision grids.
+of W by its mean magnitude is available (``normalize``). With his published
+alpha and beta it decoded worse than the raw channel under this weighting,
+so it is off. ``decode_blocks(y_grids, cfg, schedule)`` returns the final
+decision grids.
 """
 
 from dataclasses import dataclass
