@@ -2,8 +2,6 @@
 // tb_out_stage.sv : output stage unit testbench
 // =============================================================================
 
-`timescale 1ns / 1ps
-
 module tb_out_stage;
   import pz_pkg::*;
 
@@ -98,7 +96,7 @@ module tb_out_stage;
     if (j == n - 1) return 0;
     for (int e = 0; e < n - 2 - j; e++) begin
       value = value << 1;
-      if (value >> m) value = value ^ field_poly(code);
+      if ((value >> m) != 0) value = value ^ field_poly(code);
     end
     return value;
   endfunction
@@ -148,7 +146,8 @@ module tb_out_stage;
         encode_rows();
         encode_columns();
         if (content == 3) begin
-          grid_d[n1-1-int'(draw(8))][n2-1] ^= 1'b1;
+          int row = n1 - 1 - int'(draw(8));
+          grid_d[row][n2-1] = !grid_d[row][n2-1];
         end
         if (content == 1) begin
           int flips = 1 + int'(draw(3));
@@ -453,10 +452,13 @@ module tb_out_stage;
   // ===========================================================================
 
   int stall_block;
+  int first_lowered;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rst_n = 1'b0;
+    // a falling edge, so the asynchronous reset acts before the first clock
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     in_valid = 1'b0;
     desc_valid = 1'b0;
     m_axis_tready = 1'b1;
@@ -506,9 +508,10 @@ module tb_out_stage;
     add_random(10, LINK_P_MAX);
     add_block(2, 1, 2, 31, 0, 0, LINK_P_MAX);
     add_random(8, 300);
-    blocks[blocks.size()-8].e0 += LINK_P_MAX;
-    for (int i = blocks.size() - 8; i < blocks.size(); i++) begin
-      if (i > blocks.size() - 8) blocks[i].e0 = blocks[i-1].e0 + blocks[i-1].t;
+    first_lowered = blocks.size() - 8;
+    blocks[first_lowered].e0 = blocks[first_lowered].e0 + LINK_P_MAX;
+    for (int i = first_lowered; i < blocks.size(); i++) begin
+      if (i > first_lowered) blocks[i].e0 = blocks[i-1].e0 + blocks[i-1].t;
       blocks[i].due = blocks[i].e0 + NATURAL + 300;
     end
     add_random(12, 0);
