@@ -223,8 +223,8 @@ module pz_out_tp
     if (read_pending) begin
       for (int j = 0; j < LANES / 2; j++) begin
         for (int e = 0; e < PAIR_W; e++) begin
-          rd_even[2*j+e] <= bank_rdata[LANE_W'(read_rotation+LANE_W'(2*j))][e];
-          rd_odd[2*j+e]  <= bank_rdata[LANE_W'(read_rotation+LANE_W'(2*j+1))][e];
+          rd_even[2*j+e] <= bank_rdata[read_rotation+LANE_W'(2*j)][e];
+          rd_odd[2*j+e]  <= bank_rdata[read_rotation+LANE_W'(2*j+1)][e];
         end
       end
     end
