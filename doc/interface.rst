@@ -149,14 +149,9 @@ reset to the values below.
 =====  =====  =====  =====
 HI     alpha  beta   gamma
 =====  =====  =====  =====
-0      0      4      12
-1      4      6      16
-2      6      9      20
-3      8      12     24
-4      11     15     28
-5      14     18     32
-6      16     21     36
-7-15   16     24     40
+0      0      10     30
+1      4      15     30
+2-15   8      18     30
 =====  =====  =====  =====
 
 4.3 Counters

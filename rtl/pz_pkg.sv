@@ -170,22 +170,22 @@ package pz_pkg;
 
   // register reset values of the half-iteration parameters
   localparam hi_param_t [HI_MAX-1:0] HI_RESET = '{
-    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},  // 15
-    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},
-    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},
-    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},
-    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},
-    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},
-    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},
-    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},
-    '{alpha: 5'd16, beta: 6'd24, gamma: 6'd40},  // 7
-    '{alpha: 5'd16, beta: 6'd21, gamma: 6'd36},
-    '{alpha: 5'd14, beta: 6'd18, gamma: 6'd32},
-    '{alpha: 5'd11, beta: 6'd15, gamma: 6'd28},
-    '{alpha: 5'd8,  beta: 6'd12, gamma: 6'd24},
-    '{alpha: 5'd6,  beta: 6'd9,  gamma: 6'd20},
-    '{alpha: 5'd4,  beta: 6'd6,  gamma: 6'd16},
-    '{alpha: 5'd0,  beta: 6'd4,  gamma: 6'd12}   // 0
+    '{alpha: 5'd8, beta: 6'd18, gamma: 6'd30},  // 15
+    '{alpha: 5'd8, beta: 6'd18, gamma: 6'd30},
+    '{alpha: 5'd8, beta: 6'd18, gamma: 6'd30},
+    '{alpha: 5'd8, beta: 6'd18, gamma: 6'd30},
+    '{alpha: 5'd8, beta: 6'd18, gamma: 6'd30},
+    '{alpha: 5'd8, beta: 6'd18, gamma: 6'd30},
+    '{alpha: 5'd8, beta: 6'd18, gamma: 6'd30},
+    '{alpha: 5'd8, beta: 6'd18, gamma: 6'd30},
+    '{alpha: 5'd8, beta: 6'd18, gamma: 6'd30},
+    '{alpha: 5'd8, beta: 6'd18, gamma: 6'd30},
+    '{alpha: 5'd8, beta: 6'd18, gamma: 6'd30},
+    '{alpha: 5'd8, beta: 6'd18, gamma: 6'd30},
+    '{alpha: 5'd8, beta: 6'd18, gamma: 6'd30},
+    '{alpha: 5'd8, beta: 6'd18, gamma: 6'd30},
+    '{alpha: 5'd4, beta: 6'd15, gamma: 6'd30},  // 1
+    '{alpha: 5'd0, beta: 6'd10, gamma: 6'd30}  // 0
   };
 
   // per-block snapshot carried by link-build descriptors

@@ -137,13 +137,8 @@
 #define PZ_LATENCY_LINK_RESET   PZ_LINK_LATENCY
 #define PZ_ACTIVE_TOTAL_RESET   PZ_LINK_LATENCY
 
-#define PZ_HI0_RESET            0x000C0400u
-#define PZ_HI1_RESET            0x00100604u
-#define PZ_HI2_RESET            0x00140906u
-#define PZ_HI3_RESET            0x00180C08u
-#define PZ_HI4_RESET            0x001C0F0Bu
-#define PZ_HI5_RESET            0x0020120Eu
-#define PZ_HI6_RESET            0x00241510u
-#define PZ_HI7_15_RESET         0x00281810u
+#define PZ_HI0_RESET            0x001E0A00u
+#define PZ_HI1_RESET            0x001E0F04u
+#define PZ_HI2_15_RESET         0x001E1208u
 
 #endif /* PZ_REGS_H */

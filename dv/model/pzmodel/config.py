@@ -56,30 +56,19 @@ HALF_ITERATIONS = 8
 # (alpha, beta, gamma) of HI0 to HI7, the register reset values of the
 # Penzance-TPC interface, section 4.2
 HI_RESET = (
-    (0,  4,  12),
-    (4,  6,  16),
-    (6,  9,  20),
-    (8,  12, 24),
-    (11, 15, 28),
-    (14, 18, 32),
-    (16, 21, 36),
-    (16, 24, 40),
+    (0,  10, 30),
+    (4,  15, 30),
+    (8,  18, 30),
+    (8,  18, 30),
+    (8,  18, 30),
+    (8,  18, 30),
+    (8,  18, 30),
+    (8,  18, 30),
 )
 
 # Values at which the model meets its accuracy target, with QUANT_SCALE in
-# the channel. The reset values above decode a noiseless block wrongly,
-# because an alpha near 1 with a small beta lets W swing R' past zero on
-# strong inputs.
-HI_TUNED = (
-    (0, 10, 30),
-    (4, 15, 30),
-    (8, 18, 30),
-    (8, 18, 30),
-    (8, 18, 30),
-    (8, 18, 30),
-    (8, 18, 30),
-    (8, 18, 30),
-)
+# the channel
+HI_TUNED = HI_RESET
 
 
 def code_n(code):
