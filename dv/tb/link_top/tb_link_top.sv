@@ -233,7 +233,7 @@ module tb_link_top;
       if (m_axis_tvalid === 1'b1 && m_axis_tready) begin
         if (first_out < 0) first_out = cycle;
         check_transfer();
-      end else if (m_axis_tvalid !== 1'b0 && rst_n) begin
+      end else if ($isunknown(m_axis_tvalid) && rst_n) begin
         fail("m_axis_tvalid unknown");
       end
       if (access_live) check_apb();
