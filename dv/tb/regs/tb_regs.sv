@@ -1,0 +1,947 @@
+// =============================================================================
+// tb_regs.sv : register block and latency controller unit testbench
+// =============================================================================
+
+module tb_regs;
+  import pz_pkg::*;
+
+  localparam int HALF = 5;
+  localparam int L_LINK = 4434;
+  localparam int P_MAX = 1024;
+
+  // ===========================================================================
+  // Map, from the interface document
+  // ===========================================================================
+
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] CTRL = 12'h004;
+  localparam logic [11:0] STATUS = 12'h008;
+  localparam logic [11:0] IRQ_STATUS = 12'h00C;
+  localparam logic [11:0] IRQ_ENABLE = 12'h010;
+  localparam logic [11:0] CODE = 12'h014;
+  localparam logic [11:0] DECODE = 12'h018;
+  localparam logic [11:0] TOTAL = 12'h01C;
+  localparam logic [11:0] ENC_CODE = 12'h020;
+  localparam logic [11:0] HI0 = 12'h040;
+  localparam logic [11:0] BLOCKS = 12'h080;
+  localparam logic [11:0] ABORTS = 12'h084;
+  localparam logic [11:0] OVERRUNS = 12'h088;
+  localparam logic [11:0] DISCARDS = 12'h08C;
+  localparam logic [11:0] FAILS = 12'h090;
+  localparam logic [11:0] ABORT_TAG_LO = 12'h0A0;
+  localparam logic [11:0] ABORT_TAG_HI = 12'h0A4;
+  localparam logic [11:0] LATENCY = 12'h0B0;
+  localparam logic [11:0] ACTIVE_TOTAL = 12'h0B4;
+
+  localparam logic [31:0] CODE_MASK = 32'hFF03_FF03;
+  localparam logic [31:0] DECODE_MASK = 32'h0001_0F13;
+  localparam logic [31:0] TOTAL_MASK = 32'h000F_FFFF;
+  localparam logic [31:0] HI_MASK = 32'h003F_3F1F;
+  localparam logic [31:0] IRQ_MASK = 32'h0000_003F;
+
+  localparam logic [11:0] COUNTER_ADDR[5] = '{BLOCKS, ABORTS, OVERRUNS, DISCARDS, FAILS};
+  localparam logic [11:0] READ_ONLY_ADDR[6] = '{
+      ID,
+      STATUS,
+      ABORT_TAG_LO,
+      ABORT_TAG_HI,
+      LATENCY,
+      ACTIVE_TOTAL
+  };
+  localparam logic [11:0] UNMAPPED_ADDR[14] = '{
+      12'h024,
+      12'h03C,
+      12'h094,
+      12'h098,
+      12'h09C,
+      12'h0A8,
+      12'h0AC,
+      12'h0B8,
+      12'h0FC,
+      12'h100,
+      12'hFFC,
+      12'h002,
+      12'h041,
+      12'h081
+  };
+
+  localparam int IRQ_ABORT = 0;
+  localparam int IRQ_OVERRUN = 1;
+  localparam int IRQ_CFG_ERROR = 2;
+  localparam int IRQ_DISCARD = 3;
+  localparam int IRQ_FAIL = 4;
+  localparam int IRQ_APPLIED = 5;
+
+  // alpha, beta, gamma reset values of HI0 and HI1, HI2 to HI15 as HI2
+  localparam int HI_ALPHA[3] = '{0, 4, 8};
+  localparam int HI_BETA[3] = '{10, 15, 18};
+  localparam int HI_GAMMA[3] = '{30, 30, 30};
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic                      clk = 1'b0;
+  logic                      rst_n;
+  logic                      psel;
+  logic                      penable;
+  logic                      pwrite;
+  logic    [           11:0] paddr;
+  logic    [           31:0] pwdata;
+  logic    [            3:0] pstrb;
+  logic    [            2:0] pprot;
+  logic                      pready;
+  logic    [           31:0] prdata;
+  logic                      pslverr;
+  logic    [    TOTAL_W-1:0] lat_natural;
+  pz_cfg_t                   lat_chk_cfg;
+  logic                      lat_chk_ok;
+  pz_cfg_t                   cfg_blk;
+  logic    [CFG_INDEX_W-1:0] cfg_blk_index;
+  logic                      blk_start;
+  logic                      in_block_beat;
+  logic                      enc_blk_start;
+  logic                      ev_blk_done;
+  logic                      ev_blk_abort;
+  logic    [      TAG_W-1:0] ev_abort_tag;
+  logic                      ev_discard;
+  logic                      ev_overrun;
+  logic                      ev_fail;
+  logic                      irq;
+  logic    [     TIME_W-1:0] now;
+  logic    [     TIME_W-1:0] blk_due;
+
+  always #HALF clk = ~clk;
+
+  pz_regs regs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .pready       (pready),
+      .prdata       (prdata),
+      .pslverr      (pslverr),
+      .lat_natural  (lat_natural),
+      .lat_chk_cfg  (lat_chk_cfg),
+      .lat_chk_ok   (lat_chk_ok),
+      .cfg_blk      (cfg_blk),
+      .cfg_blk_index(cfg_blk_index),
+      .blk_start    (blk_start),
+      .in_block_beat(in_block_beat),
+      .enc_blk_start(enc_blk_start),
+      .ev_blk_done  (ev_blk_done),
+      .ev_blk_abort (ev_blk_abort),
+      .ev_abort_tag (ev_abort_tag),
+      .ev_discard   (ev_discard),
+      .ev_overrun   (ev_overrun),
+      .ev_fail      (ev_fail),
+      .irq          (irq)
+  );
+
+  pz_lat_ctrl lat (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .natural_latency(lat_natural),
+      .chk_cfg        (lat_chk_cfg),
+      .chk_ok         (lat_chk_ok),
+      .blk_cfg        (cfg_blk),
+      .blk_due        (blk_due)
+  );
+
+  always @(posedge clk) now <= now + 1'b1;
+
+  // ===========================================================================
+  // Checking
+  // ===========================================================================
+
+  int checks = 0;
+  int errors = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endtask
+
+  // ===========================================================================
+  // Expected state
+  // ===========================================================================
+
+  logic [31:0] shadow_word[logic [11:0]];
+  pz_cfg_t pending;
+  pz_cfg_t active;
+  bit pending_valid;
+  bit enc_pending_valid;
+  int index;
+  logic [31:0] irq_status;
+  logic [31:0] irq_enable;
+  logic [31:0] counter[logic [11:0]];
+  logic [63:0] abort_tag;
+
+  function automatic logic [31:0] hi_reset(int set);
+    int row;
+    row = set < 2 ? set : 2;
+    return {10'd0, 6'(HI_GAMMA[row]), 2'd0, 6'(HI_BETA[row]), 3'd0, 5'(HI_ALPHA[row])};
+  endfunction
+
+  function automatic code_cfg_t code_field(logic [7:0] code, logic [7:0] short_len);
+    return '{code: code_t'(code[1:0]), short_len: short_len};
+  endfunction
+
+  // the configuration that the register images describe
+  function automatic pz_cfg_t shadow_cfg();
+    pz_cfg_t cfg;
+    logic [31:0] word;
+    word            = shadow_word[CODE];
+    cfg.row         = code_field(word[7:0], word[15:8]);
+    cfg.col         = code_field(word[23:16], word[31:24]);
+    word            = shadow_word[DECODE];
+    cfg.patterns    = pat_t'(word[1:0]);
+    cfg.rule        = rule_t'(word[4]);
+    cfg.iterations  = word[11:8];
+    cfg.const_delay = word[16];
+    cfg.total       = shadow_word[TOTAL][19:0];
+    for (int set = 0; set < HI_MAX; set++) begin
+      word = shadow_word[HI0+12'(4*set)];
+      cfg.hi[set] = '{alpha: word[4:0], beta: word[13:8], gamma: word[21:16]};
+    end
+    word        = shadow_word[ENC_CODE];
+    cfg.enc_row = code_field(word[7:0], word[15:8]);
+    cfg.enc_col = code_field(word[23:16], word[31:24]);
+    return cfg;
+  endfunction
+
+  function automatic int effective(pz_cfg_t cfg);
+    return cfg.const_delay ? int'(cfg.total) : L_LINK;
+  endfunction
+
+  function automatic bit code_valid(code_cfg_t code_cfg);
+    return code_cfg.code != CODE_256 && int'(code_cfg.short_len) <= code_k(code_cfg.code) - 1;
+  endfunction
+
+  function automatic bit commit_valid(pz_cfg_t cfg);
+    return code_valid(cfg.row) && code_valid(cfg.col) && cfg.patterns != 2'd3 &&
+        (!cfg.const_delay || (int'(cfg.total) >= L_LINK && int'(cfg.total) <= L_LINK + P_MAX));
+  endfunction
+
+  task automatic model_reset();
+    shadow_word.delete();
+    shadow_word[CODE]     = 0;
+    shadow_word[DECODE]   = 32'h0000_0402;
+    shadow_word[TOTAL]    = L_LINK;
+    shadow_word[ENC_CODE] = 0;
+    for (int set = 0; set < HI_MAX; set++) shadow_word[HI0+12'(4*set)] = hi_reset(set);
+    active            = shadow_cfg();
+    pending           = active;
+    pending_valid     = 0;
+    enc_pending_valid = 0;
+    index             = 0;
+    irq_status        = 0;
+    irq_enable        = 0;
+    abort_tag         = 0;
+    foreach (COUNTER_ADDR[i]) counter[COUNTER_ADDR[i]] = 0;
+  endtask
+
+  // ===========================================================================
+  // Side inputs and APB
+  // ===========================================================================
+
+  typedef struct {
+    bit blk_start;
+    bit in_block_beat;
+    bit enc_blk_start;
+    bit done;
+    bit abort;
+    bit discard;
+    bit overrun;
+    bit fail;
+    logic [63:0] tag;
+  } side_t;
+
+  localparam side_t NO_SIDE = '{default: 0};
+
+  side_t access_side = NO_SIDE;
+  pz_cfg_t access_cfg;
+  int access_index;
+
+  task automatic drive_side(input side_t side);
+    blk_start     = side.blk_start;
+    in_block_beat = side.in_block_beat;
+    enc_blk_start = side.enc_blk_start;
+    ev_blk_done   = side.done;
+    ev_blk_abort  = side.abort;
+    ev_abort_tag  = side.tag;
+    ev_discard    = side.discard;
+    ev_overrun    = side.overrun;
+    ev_fail       = side.fail;
+  endtask
+
+  // Runs one transfer with no wait state. The side inputs of access_side are
+  // applied in the access cycle, where cfg_blk is also sampled.
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strobes, output logic [31:0] rdata, output bit error);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? strobes : 4'd0;
+    pprot   = 3'($urandom());
+    drive_side(NO_SIDE);
+    #1;
+    check(pready === 1'b0 && pslverr === 1'b0, "pready or pslverr in the setup phase");
+    @(negedge clk);
+    penable = 1'b1;
+    drive_side(access_side);
+    #1;
+    access_cfg   = cfg_blk;
+    access_index = int'(cfg_blk_index);
+    check(pready === 1'b1, $sformatf("no pready in the access phase at %h", addr));
+    rdata = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    drive_side(NO_SIDE);
+    access_side = NO_SIDE;
+    #1;
+    check(pready === 1'b0, "pready outside an access");
+  endtask
+
+  task automatic write(input logic [11:0] addr, input logic [31:0] data,
+                       input logic [3:0] strobes = 4'hF, input bit expect_error = 0);
+    logic [31:0] rdata;
+    bit error;
+    apb(1, addr, data, strobes, rdata, error);
+    check(error == expect_error, $sformatf(
+          "write %h: pslverr %b, expected %b", addr, error, expect_error));
+  endtask
+
+  task automatic read(input logic [11:0] addr, input logic [31:0] expected,
+                      input bit expect_error = 0);
+    logic [31:0] rdata;
+    bit error;
+    apb(0, addr, 32'($urandom()), 4'hF, rdata, error);
+    check(error == expect_error, $sformatf(
+          "read %h: pslverr %b, expected %b", addr, error, expect_error));
+    check(rdata === expected, $sformatf("read %h: %h, expected %h", addr, rdata, expected));
+  endtask
+
+  task automatic idle(input int cycles, input side_t side = NO_SIDE);
+    repeat (cycles) begin
+      @(negedge clk);
+      drive_side(side);
+    end
+    @(negedge clk);
+    drive_side(NO_SIDE);
+  endtask
+
+  // ===========================================================================
+  // Expected reads
+  // ===========================================================================
+
+  function automatic logic [31:0] status_word();
+    return {
+      16'd0, 8'(index), 5'd0, 1'(active.const_delay), 1'(enc_pending_valid), 1'(pending_valid)
+    };
+  endfunction
+
+  task automatic read_shadow();
+    read(CODE, shadow_word[CODE]);
+    read(DECODE, shadow_word[DECODE]);
+    read(TOTAL, shadow_word[TOTAL]);
+    read(ENC_CODE, shadow_word[ENC_CODE]);
+    for (int set = 0; set < HI_MAX; set++) read(HI0 + 12'(4 * set), shadow_word[HI0+12'(4*set)]);
+  endtask
+
+  task automatic read_all();
+    logic [31:0] rdata;
+    bit error;
+    apb(0, ID, 0, 0, rdata, error);
+    check(!error && rdata[31:16] == 16'd1, $sformatf("ID %h, expected build 1", rdata));
+    read(CTRL, 0);
+    read(STATUS, status_word());
+    read(IRQ_STATUS, irq_status);
+    read(IRQ_ENABLE, irq_enable);
+    read_shadow();
+    read(BLOCKS, counter[BLOCKS]);
+    read(ABORTS, counter[ABORTS]);
+    read(OVERRUNS, counter[OVERRUNS]);
+    read(DISCARDS, counter[DISCARDS]);
+    read(FAILS, counter[FAILS]);
+    read(ABORT_TAG_LO, abort_tag[31:0]);
+    read(ABORT_TAG_HI, abort_tag[63:32]);
+    read(LATENCY, L_LINK);
+    read(ACTIVE_TOTAL, effective(active));
+  endtask
+
+  // cfg_blk is the pending copy when it may apply, else the active one
+  task automatic check_cfg_blk(input bit expect_pending, input string where);
+    pz_cfg_t view;
+    view = expect_pending ? pending : active;
+    view.enc_row = enc_pending_valid ? pending.enc_row : active.enc_row;
+    view.enc_col = enc_pending_valid ? pending.enc_col : active.enc_col;
+    check(cfg_blk == view, $sformatf("cfg_blk %s: %h, expected %h", where, cfg_blk, view));
+    check(int'(cfg_blk_index) == (expect_pending ? index + 1 : index) % 256, {
+          "cfg_blk_index ", where});
+  endtask
+
+  // ===========================================================================
+  // Model actions
+  // ===========================================================================
+
+  function automatic logic [31:0] strobe_mask(logic [3:0] strobes);
+    return {{8{strobes[3]}}, {8{strobes[2]}}, {8{strobes[1]}}, {8{strobes[0]}}};
+  endfunction
+
+  task automatic write_shadow(input logic [11:0] addr, input logic [31:0] data,
+                              input logic [3:0] strobes = 4'hF);
+    logic [31:0] mask;
+    mask = addr == CODE || addr == ENC_CODE ? CODE_MASK : addr == DECODE ? DECODE_MASK :
+        addr == TOTAL ? TOTAL_MASK : HI_MASK;
+    mask = mask & strobe_mask(strobes);
+    write(addr, data, strobes);
+    shadow_word[addr] = (shadow_word[addr] & ~mask) | (data & mask);
+  endtask
+
+  // COMMIT as software sees it, with the model's outcome
+  task automatic commit();
+    pz_cfg_t cfg;
+    bit valid;
+    cfg   = shadow_cfg();
+    valid = commit_valid(cfg);
+    write(CTRL, 32'd1, 4'h1);
+    if (valid) begin
+      cfg.enc_row   = pending.enc_row;
+      cfg.enc_col   = pending.enc_col;
+      pending       = cfg;
+      pending_valid = 1;
+    end else begin
+      irq_status[IRQ_CFG_ERROR] = 1;
+    end
+  endtask
+
+  task automatic set_code(input int row_code, input int s2, input int col_code, input int s1);
+    write_shadow(CODE, {8'(s1), 6'd0, 2'(col_code), 8'(s2), 6'd0, 2'(row_code)});
+  endtask
+
+  task automatic set_delay(input bit const_delay, input int total);
+    write_shadow(DECODE, (shadow_word[DECODE] & ~32'h0001_0000) | {15'd0, const_delay, 16'd0});
+    write_shadow(TOTAL, 32'(total));
+  endtask
+
+  // decoder fields of a commit applied at a start-of-block
+  task automatic apply_pending(input pz_cfg_t cfg);
+    active.row              = cfg.row;
+    active.col              = cfg.col;
+    active.patterns         = cfg.patterns;
+    active.rule             = cfg.rule;
+    active.iterations       = cfg.iterations;
+    active.const_delay      = cfg.const_delay;
+    active.total            = cfg.total;
+    active.hi               = cfg.hi;
+    pending_valid           = 0;
+    irq_status[IRQ_APPLIED] = 1;
+    index++;
+  endtask
+
+  task automatic model_events(input side_t side);
+    counter[BLOCKS] += 32'(side.done);
+    counter[ABORTS] += 32'(side.abort);
+    counter[DISCARDS] += 32'(side.discard);
+    counter[OVERRUNS] += 32'(side.overrun);
+    counter[FAILS] += 32'(side.fail);
+    if (side.abort) abort_tag = side.tag;
+    irq_status |= {26'd0, 1'b0, side.fail, side.discard, 1'b0, side.overrun, side.abort};
+  endtask
+
+  // a start-of-block in its own cycle, checking the configuration offered
+  task automatic start_block(input bit expect_apply);
+    side_t side;
+    side = NO_SIDE;
+    side.blk_start = 1;
+    side.in_block_beat = 1;
+    @(negedge clk);
+    drive_side(side);
+    #1;
+    check_cfg_blk(expect_apply, "at a start-of-block");
+    check(blk_due == now + TIME_W'(effective(expect_apply ? pending : active)), $sformatf(
+          "due %0d at now %0d", blk_due, now));
+    if (expect_apply) apply_pending(pending);
+    @(negedge clk);
+    drive_side(NO_SIDE);
+  endtask
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  task automatic reset_mid_access();
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = CODE;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check(pready === 1'b1, "pready before reset");
+    #1 rst_n = 1'b0;
+    #1;
+    check(pready === 1'b0 && pslverr === 1'b0 && irq === 1'b0, "APB outputs high in reset");
+    repeat (2) begin
+      @(negedge clk);
+      psel    = 1'b1;
+      penable = 1'b0;
+      #1;
+      check(pready === 1'b0, "pready in reset");
+      @(negedge clk);
+      penable = 1'b1;
+      #1;
+      check(pready === 1'b0 && pslverr === 1'b0, "pready in reset");
+    end
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    rst_n   = 1'b1;
+    model_reset();
+  endtask
+
+  // ===========================================================================
+  // Scenarios
+  // ===========================================================================
+
+  initial begin
+    logic [31:0] rdata;
+    bit error;
+    int drop;
+
+    rst_n   = 1'b0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = '0;
+    pwdata  = '0;
+    pstrb   = '0;
+    pprot   = '0;
+    now     = '0;
+    drive_side(NO_SIDE);
+    model_reset();
+    repeat (3) @(negedge clk);
+    #1;
+    check(pready === 1'b0 && pslverr === 1'b0 && irq === 1'b0, "outputs in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // every reset value, and cfg_blk out of reset
+    read_all();
+    check_cfg_blk(0, "after reset");
+
+    // unmapped addresses
+    foreach (UNMAPPED_ADDR[i]) begin
+      read(UNMAPPED_ADDR[i], 0, 1);
+      write(UNMAPPED_ADDR[i], 32'($urandom()), 4'hF, 1);
+    end
+
+    // read-write registers with random data and strobes
+    repeat (200) begin
+      logic [11:0] addr;
+      logic [3:0] strobes;
+      int choice;
+      choice = $urandom_range(0, 5);
+      strobes = 4'($urandom());
+      addr = choice == 0 ? CODE : choice == 1 ? DECODE : choice == 2 ? TOTAL :
+          choice == 3 ? ENC_CODE : HI0 + 12'(4 * $urandom_range(0, HI_MAX - 1));
+      if (choice == 5) begin
+        logic [31:0] data;
+        data = 32'($urandom());
+        write(IRQ_ENABLE, data, strobes);
+        if (strobes[0]) irq_enable = data & IRQ_MASK;
+        read(IRQ_ENABLE, irq_enable);
+      end else begin
+        write_shadow(addr, 32'($urandom()), strobes);
+        read(addr, shadow_word[addr]);
+      end
+    end
+    read_shadow();
+    write(IRQ_ENABLE, 0);
+    irq_enable = 0;
+
+    // read-only registers ignore writes without error
+    foreach (READ_ONLY_ADDR[i]) write(READ_ONLY_ADDR[i], 32'($urandom()));
+    write(CTRL, 32'hFFFF_FFFC);
+    read_all();
+
+    // a COMMIT bit without its byte strobe does nothing
+    write(CTRL, 32'd3, 4'hE);
+    read(STATUS, status_word());
+
+    // ---- events, counters and the last aborted tag ----
+    begin
+      side_t side;
+      repeat (60) begin
+        side         = NO_SIDE;
+        side.done    = 1'($urandom());
+        side.abort   = 1'($urandom());
+        side.discard = 1'($urandom());
+        side.overrun = 1'($urandom());
+        side.fail    = 1'($urandom());
+        side.tag     = {$urandom(), $urandom()};
+        idle(1, side);
+        model_events(side);
+      end
+    end
+    read_all();
+
+    // read in the cycle of an increment returns the old value
+    access_side.done = 1;
+    read(BLOCKS, counter[BLOCKS]);
+    model_events('{done: 1, default: 0});
+    read(BLOCKS, counter[BLOCKS]);
+
+    // clear, and clear with an increment in the same cycle
+    foreach (COUNTER_ADDR[i]) begin
+      logic [11:0] addr;
+      side_t every;
+      addr  = COUNTER_ADDR[i];
+      every = '{done: 1, abort: 1, discard: 1, overrun: 1, fail: 1, tag: 64'(i), default: 0};
+      write(addr, 32'($urandom()), 4'($urandom()));
+      counter[addr] = 0;
+      read(addr, 0);
+      idle(1, every);
+      model_events(every);
+      read(addr, 1);
+      every.tag   = 64'(i + 100);
+      access_side = every;
+      write(addr, 32'hFFFF_FFFF, 4'h0);
+      model_events(every);
+      counter[addr] = 1;
+      read(addr, 1);
+    end
+    read_all();
+
+    // ---- W1C and interrupts ----
+    write(IRQ_STATUS, 32'h3F, 4'hE);
+    read(IRQ_STATUS, irq_status);
+    write(IRQ_STATUS, 32'h3F);
+    irq_status = 0;
+    read(IRQ_STATUS, 0);
+    check(irq === 1'b0, "irq with nothing pending");
+
+    write(IRQ_ENABLE, 32'h3F);
+    irq_enable = 32'h3F;
+    idle(1, '{fail: 1, default: 0});
+    model_events('{fail: 1, default: 0});
+    #1;
+    check(irq === 1'b1, "irq not raised the cycle after an enabled event");
+
+    // W1C meeting a new event of the same bit leaves it set
+    access_side.fail = 1;
+    write(IRQ_STATUS, 32'h10);
+    model_events('{fail: 1, default: 0});
+    read(IRQ_STATUS, irq_status);
+    check(irq === 1'b1, "irq lost when W1C met an event");
+    write(IRQ_STATUS, 32'h10);
+    irq_status[IRQ_FAIL] = 0;
+    #1;
+    check(irq === 1'b0, "irq still high after W1C");
+    read(IRQ_STATUS, irq_status);
+
+    // a disabled event raises its status bit but not irq
+    write(IRQ_ENABLE, 32'h2F);
+    irq_enable = 32'h2F;
+    idle(1, '{fail: 1, default: 0});
+    model_events('{fail: 1, default: 0});
+    #1;
+    check(irq === 1'b0, "irq raised by a disabled event");
+    write(IRQ_ENABLE, 32'h3F);
+    irq_enable = 32'h3F;
+    #1;
+    check(irq === 1'b1, "irq not raised when its enable was set");
+    write(IRQ_STATUS, 32'h3F);
+    irq_status = 0;
+    write(IRQ_ENABLE, 0);
+    irq_enable = 0;
+
+    // ---- commits ----
+    // a valid commit is pending and offered at once, then applied at a start
+    set_code(1, 10, 2, 40);
+    write_shadow(DECODE, 32'h0000_0011);
+    write_shadow(HI0 + 12'h0C, 32'h0015_2A07);
+    commit();
+    read(STATUS, status_word());
+    check_cfg_blk(1, "after a valid commit");
+    start_block(1);
+    read(STATUS, status_word());
+    read(IRQ_STATUS, irq_status);
+    check_cfg_blk(0, "after the commit applied");
+    start_block(0);
+
+    // every refused case leaves the pending and active copies alone
+    for (int i = 0; i < 8; i++) begin
+      write(IRQ_STATUS, 32'h3F);
+      irq_status = 0;
+      case (i)
+        0: set_code(3, 0, 0, 0);
+        1: set_code(0, 0, 3, 0);
+        2: set_code(0, 26, 0, 0);
+        3: set_code(2, 0, 1, 57);
+        4: begin
+          set_code(2, 119, 2, 119);
+          write_shadow(DECODE, 32'h0000_0003);
+        end
+        5: set_delay(1, L_LINK - 1);
+        6: set_delay(1, L_LINK + P_MAX + 1);
+        default: set_delay(1, 0);
+      endcase
+      commit();
+      read(IRQ_STATUS, 32'h04);
+      read(STATUS, status_word());
+      check_cfg_blk(0, "after a refused commit");
+      set_code(0, 0, 0, 0);
+      set_delay(0, L_LINK);
+      write_shadow(DECODE, 32'h0000_0402);
+    end
+
+    // the limits of every field are accepted
+    set_code(2, 119, 2, 119);
+    write_shadow(DECODE, 32'h0001_0F12);
+    set_delay(1, L_LINK);
+    commit();
+    read(STATUS, status_word());
+    check_cfg_blk(1, "after a commit at the limits");
+    start_block(1);
+    write_shadow(DECODE, 32'h0001_0002);
+    set_delay(1, L_LINK + P_MAX);
+    commit();
+    start_block(1);
+    set_code(0, 25, 1, 56);
+    set_delay(0, L_LINK + 3);
+    commit();
+    idle(P_MAX);
+    start_block(1);
+
+    // an invalid commit while one is pending keeps the pending one
+    set_code(1, 33, 0, 0);
+    commit();
+    set_code(3, 0, 0, 0);
+    commit();
+    check_cfg_blk(1, "pending kept over a refused commit");
+    read(STATUS, status_word());
+    start_block(1);
+
+    // a second valid commit replaces the pending one, one index step
+    set_code(2, 1, 2, 2);
+    commit();
+    set_code(0, 5, 2, 64);
+    commit();
+    check_cfg_blk(1, "second commit replaced the first");
+    start_block(1);
+    read(STATUS, status_word());
+
+    // a COMMIT in the cycle of a start-of-block does not reach that block
+    set_code(1, 7, 1, 9);
+    access_side.blk_start = 1;
+    access_side.in_block_beat = 1;
+    commit();
+    check(access_cfg.row == active.row && access_cfg.col == active.col && access_index == index,
+          "COMMIT reached the block starting in its cycle");
+    read(STATUS, status_word());
+    start_block(1);
+
+    // with an older commit pending, the racing start takes the older one and
+    // the newer commit lowers the total from the older one's
+    set_code(2, 3, 0, 4);
+    set_delay(1, L_LINK + 500);
+    commit();
+    begin
+      pz_cfg_t older;
+      older = pending;
+      set_code(0, 11, 1, 12);
+      set_delay(1, L_LINK + 100);
+      access_side.blk_start = 1;
+      access_side.in_block_beat = 1;
+      commit();
+      check(access_cfg.row == older.row && access_cfg.col == older.col && access_index == index + 1,
+            "racing start did not take the older commit");
+      apply_pending(older);
+      pending_valid = 1;
+    end
+    check_cfg_blk(0, "newer commit applied before the idle time of its drop");
+    read(STATUS, status_word());
+    idle(200);
+    check_cfg_blk(0, "newer commit measured against the block before the race");
+    idle(200);
+    check_cfg_blk(1, "newer commit pending after the race");
+    start_block(1);
+
+    // a shadow write after a COMMIT waits for the next COMMIT
+    set_code(1, 2, 1, 3);
+    commit();
+    set_code(2, 100, 0, 20);
+    check_cfg_blk(1, "shadow write reached the pending copy");
+    start_block(1);
+    read_shadow();
+    commit();
+    start_block(1);
+    read(STATUS, status_word());
+
+    // ---- lowering the total ----
+    set_delay(1, L_LINK + 1000);
+    commit();
+    check_cfg_blk(1, "raising the total applies at once");
+    start_block(1);
+    read(ACTIVE_TOTAL, L_LINK + 1000);
+    read(STATUS, status_word());
+
+    // under back-to-back traffic a lowering commit stays pending
+    drop = 600;
+    set_delay(1, L_LINK + 1000 - drop);
+    access_side.in_block_beat = 1;
+    commit();
+    repeat (5) begin
+      idle(40, '{in_block_beat: 1, default: 0});
+      start_block(0);
+      read(STATUS, status_word());
+    end
+
+    // drop - 1 idle cycles are not enough, drop are
+    for (int pass = 0; pass < 2; pass++) begin
+      start_block(0);
+      for (int cycle = 1; cycle <= drop - 2 + pass; cycle++) begin
+        @(negedge clk);
+        #1;
+        if (cycle % 97 == 0 || cycle >= drop - 4) check_cfg_blk(0, "lowering commit before idle");
+      end
+      start_block(pass == 1);
+    end
+    read(ACTIVE_TOTAL, L_LINK + 400);
+    read(STATUS, status_word());
+
+    // leaving constant-delay mode lowers the total to the natural latency
+    drop = 400;
+    set_delay(0, L_LINK + 7);
+    idle(5, '{in_block_beat: 1, default: 0});
+    commit();
+    read(STATUS, status_word());
+    idle(drop - 10);
+    check_cfg_blk(0, "leaving constant delay too early");
+    idle(drop);
+    check_cfg_blk(1, "leaving constant delay after the idle time");
+    start_block(1);
+    read(ACTIVE_TOTAL, L_LINK);
+    read(STATUS, status_word());
+
+    // idle time before the commit counts
+    set_delay(1, L_LINK + 300);
+    commit();
+    start_block(1);
+    idle(320);
+    set_delay(1, L_LINK + 200);
+    commit();
+    check_cfg_blk(1, "idle time before a lowering commit");
+    start_block(1);
+
+    // a raising commit replaces a waiting lowering one and applies at once
+    set_delay(1, L_LINK);
+    commit();
+    start_block(0);
+    set_delay(1, L_LINK + 250);
+    commit();
+    check_cfg_blk(1, "raising commit replaced a lowering one");
+    start_block(1);
+
+    // due cycle across the wrap of the cycle counter
+    @(negedge clk);
+    now = TIME_W'(-3);
+    start_block(0);
+    set_delay(1, L_LINK + P_MAX);
+    commit();
+    @(negedge clk);
+    now = TIME_W'(-L_LINK / 2);
+    start_block(1);
+    start_block(0);
+
+    // ---- encoder setting ----
+    write_shadow(ENC_CODE, {8'd9, 6'd0, 2'd2, 8'd40, 6'd0, 2'd1});
+    write(CTRL, 32'd2, 4'h1);
+    pending.enc_row   = shadow_cfg().enc_row;
+    pending.enc_col   = shadow_cfg().enc_col;
+    enc_pending_valid = 1;
+    read(STATUS, status_word());
+    check_cfg_blk(0, "encoder commit pending");
+    start_block(0);
+    read(STATUS, status_word());
+    check_cfg_blk(0, "encoder setting after a decoder start");
+    idle(1, '{enc_blk_start: 1, default: 0});
+    active.enc_row = pending.enc_row;
+    active.enc_col = pending.enc_col;
+    enc_pending_valid = 0;
+    read(STATUS, status_word());
+    check_cfg_blk(0, "encoder setting applied");
+
+    // ENC_COMMIT racing an encoder start, and an invalid encoder code
+    write_shadow(ENC_CODE, {8'd0, 6'd0, 2'd0, 8'd25, 6'd0, 2'd0});
+    access_side.enc_blk_start = 1;
+    write(CTRL, 32'd2, 4'h1);
+    check(access_cfg.enc_row == active.enc_row, "ENC_COMMIT reached the racing encoder block");
+    pending.enc_row   = shadow_cfg().enc_row;
+    pending.enc_col   = shadow_cfg().enc_col;
+    enc_pending_valid = 1;
+    check_cfg_blk(0, "encoder commit pending after the race");
+    write_shadow(ENC_CODE, {8'd0, 6'd0, 2'd3, 8'd0, 6'd0, 2'd0});
+    write(CTRL, 32'd2, 4'h1);
+    irq_status[IRQ_CFG_ERROR] = 1;
+    read(IRQ_STATUS, irq_status);
+    check_cfg_blk(0, "refused encoder commit");
+    idle(1, '{enc_blk_start: 1, default: 0});
+    active.enc_row = pending.enc_row;
+    active.enc_col = pending.enc_col;
+    enc_pending_valid = 0;
+    check_cfg_blk(0, "encoder setting applied after the race");
+    read_all();
+
+    // ---- reset in mid-access, then an access right after ----
+    write_shadow(CODE, 32'h0102_0304);
+    idle(1, '{abort: 1, tag: 64'h1234, default: 0});
+    reset_mid_access();
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = CODE;
+    #1;
+    check(pready === 1'b0, "pready in the setup phase after reset");
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check(pready === 1'b1 && pslverr === 1'b0 && prdata === 32'd0,
+          "first access after reset did not return the reset value");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    read_all();
+    check_cfg_blk(0, "after the second reset");
+
+    idle(2);
+    if (errors == 0 && checks > 0) $display("PASS regs checks=%0d", checks);
+    else $display("FAIL regs errors=%0d checks=%0d", errors, checks);
+    $finish;
+  end
+
+  initial begin
+    #(2 * HALF * 100000);
+    $error("timeout");
+    $finish;
+  end
+
+endmodule
