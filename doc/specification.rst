@@ -322,17 +322,22 @@ For a block whose first beat is accepted at cycle t0:
 * Ek gives beat q at s_k + L_ENG + q, and Tk writes it.
 * Tk gives read beat q at s_k + L_ENG + L_TP + q = s_(k+1) + q.
 * The output transpose starts its read at s_8 + L_ENG + L_TP.
-* The first m_axis beat is due L_OUT = 48 cycles after that read starts.
+* The first m_axis beat is due L_OUT = 168 cycles after that read starts.
 
 The natural latency, from the first accepted input beat to the first output
 beat with the sink ready, is therefore the same for every code:
 
   L_LINK = L_FMT + 8*L_ENG + 8*L_TP + L_OUT
-         = 2 + 8*28 + 8*520 + 48 = 4,434 cycles.
+         = 2 + 8*28 + 8*520 + 168 = 4,554 cycles.
 
 This meets the requirement of at most 5,000 cycles for (128,120) at four
-iterations with 566 cycles of margin. L_OUT covers the longest wait for 32
-information bits (32 read cycles, section 8.3) plus 16 cycles of packer,
+iterations with 446 cycles of margin. L_OUT must cover more than the first
+beat. The reader delivers one row word per cycle, and rows whose
+information bits fill only part of their words give fewer than one packed
+beat per read. Every beat j of a frame must still be packed by due + j. The
+worst case is the (128,120) column code with s1 = 1 and the (128,120) row
+code with s2 = 31 (89 information bits over four words per row), whose last
+beat is packed 160 cycles after the read starts. L_OUT = 168 adds the
 release and FIFO pipeline.
 
 6.3 Descriptors and configuration snapshot
@@ -343,7 +348,7 @@ start-of-block. When a block's input completes, it stores a descriptor
 (``blk_desc_t``: sequence number, start cycle, configuration snapshot and
 tag). Aborted blocks get no descriptor, so only complete blocks, each at
 least 32 cycles long, occupy the store. The store holds
-ceil((L_LINK + P_MAX)/32) + 1 = 172 descriptors or more. Every later stage
+ceil((L_LINK + P_MAX)/32) + 1 = 176 descriptors or more. Every later stage
 reads the descriptor at its own start and runs the block with that
 snapshot, so back-to-back blocks can differ in any field.
 
@@ -435,12 +440,18 @@ beats packed ahead of the due cycle plus the constant-delay pad, about
 8.4 Overrun
 -----------
 
-When a beat is released and the FIFO is full, the block is cut. Its
-remaining beats are discarded and the overrun counter increments. If beats
-of the block are already in the FIFO, the last of them is marked with
-``tlast`` and the truncated flag. If the cut falls on the block's first beat,
-the block is dropped whole and no earlier beat is touched. Later blocks keep
-their slots.
+Beat i of a frame is released into the FIFO in cycle due + i - 1 and can
+leave on ``m_axis`` from cycle due + i. A released beat finds the FIFO full
+when the FIFO holds 64 beats, counting the one presented on ``m_axis``, and
+no beat leaves in that cycle. The sink can therefore hold ``tready`` low for
+63 consecutive cycles inside a frame without loss, and the 64th such cycle
+cuts the frame.
+
+When a released beat finds the FIFO full, the block is cut. Its remaining
+beats are discarded and the overrun counter increments. If beats of the
+block are already in the FIFO, the last of them is marked with ``tlast`` and
+the truncated flag. If the cut falls on the block's first beat, the block is
+dropped whole and no earlier beat is touched. Later blocks keep their slots.
 
 9 Configuration
 ===============

@@ -29,3 +29,4 @@ rtl/pz_out_pack.sv
 rtl/pz_out_release.sv
 rtl/pz_out_fifo.sv
 rtl/pz_out_stage.sv
+rtl/pz_link_top.sv

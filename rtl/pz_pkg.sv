@@ -120,7 +120,7 @@ package pz_pkg;
   localparam int FMT_LAT        = 2;    // s_axis beat to engine E1 input
   localparam int ENG_PIPE       = 24;   // engine stages after the line's last beat
   localparam int TP_EXTRA       = 8;    // transpose delay beyond T_MAX
-  localparam int OUT_LAT        = 48;   // output transpose read start to first m_axis beat
+  localparam int OUT_LAT        = 168;  // output transpose read start to first m_axis beat
   localparam int LINK_P_MAX     = 1024;
   localparam int TP_RD_LAT      = 8;    // transpose rd_start to first read beat
   localparam int LRP_LAT        = 4;    // selector, eol beat to result

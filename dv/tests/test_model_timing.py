@@ -29,7 +29,7 @@ def trace(pieces, length=None):
 
 
 def test_latency_constant():
-    assert L_LINK == 2 + 8 * 28 + 8 * 520 + 48 == 4434
+    assert L_LINK == 2 + 8 * 28 + 8 * 520 + 168 == 4554
 
 
 def test_frame_sizes():

@@ -14,7 +14,7 @@ module tb_iter_seq;
   localparam int L_ENG = 28;
   localparam int L_TP = 520;
   localparam int RD_LEAD = 8;
-  localparam int L_LINK = 4434;
+  localparam int L_LINK = 4554;
   localparam int P_MAX = 1024;
   localparam int TIME_MOD = 1 << TIME_W;
 

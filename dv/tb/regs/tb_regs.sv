@@ -6,7 +6,7 @@ module tb_regs;
   import pz_pkg::*;
 
   localparam int HALF = 5;
-  localparam int L_LINK = 4434;
+  localparam int L_LINK = 4554;
   localparam int P_MAX = 1024;
 
   // ===========================================================================

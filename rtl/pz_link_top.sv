@@ -1,0 +1,384 @@
+// =============================================================================
+// pz_link_top.sv : link build, eight chained half-iteration engines
+// =============================================================================
+
+module pz_link_top
+  import pz_pkg::*;
+#(
+    parameter  int N_MAX      = LINK_N_MAX,
+    parameter  int TP_DEPTH   = 576,
+    parameter  int MACRO_BITS = 4096,
+    localparam int STAGES     = HI_LINK,
+    localparam int SYM_W      = R_W + W_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // soft input
+    input  logic                     s_axis_tvalid,
+    output logic                     s_axis_tready,
+    input  logic [  LANES*R_W-1:0]   s_axis_tdata,
+    input  logic [      TAG_W:0]     s_axis_tuser,
+
+    // hard output
+    output logic                     m_axis_tvalid,
+    input  logic                     m_axis_tready,
+    output logic [      LANES-1:0]   m_axis_tdata,
+    output logic                     m_axis_tlast,
+    output logic [   M_USER_W-1:0]   m_axis_tuser,
+
+    // APB4
+    input  logic                     psel,
+    input  logic                     penable,
+    input  logic                     pwrite,
+    input  logic [             11:0] paddr,
+    input  logic [             31:0] pwdata,
+    input  logic [              3:0] pstrb,
+    input  logic [              2:0] pprot,
+    output logic                     pready,
+    output logic [             31:0] prdata,
+    output logic                     pslverr,
+
+    output logic                     irq
+);
+
+  // ===========================================================================
+  // Time base
+  // ===========================================================================
+
+  logic [TIME_W-1:0] now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + TIME_W'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Registers and latency
+  // ===========================================================================
+
+  pz_cfg_t                    cfg_blk;
+  logic    [CFG_INDEX_W-1:0]  cfg_blk_index;
+  pz_cfg_t                    lat_chk_cfg;
+  logic                       lat_chk_ok;
+  logic    [    TOTAL_W-1:0]  lat_natural;
+  logic    [     TIME_W-1:0]  blk_due;
+
+  logic                       blk_start;
+  logic    [      SEQ_W-1:0]  blk_seq;
+  logic    [      TAG_W-1:0]  blk_tag;
+  blk_cfg_t                   blk_cfg;
+  logic                       blk_done;
+  logic    [      SEQ_W-1:0]  done_seq;
+  logic                       blk_abort;
+  logic    [      SEQ_W-1:0]  abort_seq;
+  logic    [      TAG_W-1:0]  abort_tag;
+  logic                       discard;
+  logic                       in_block_beat;
+  logic                       out_overrun;
+  logic                       out_fail;
+
+  pz_regs #(
+      .N_MAX(N_MAX),
+      .BUILD(1)
+  ) u_regs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .pready       (pready),
+      .prdata       (prdata),
+      .pslverr      (pslverr),
+      .lat_natural  (lat_natural),
+      .lat_chk_cfg  (lat_chk_cfg),
+      .lat_chk_ok   (lat_chk_ok),
+      .cfg_blk      (cfg_blk),
+      .cfg_blk_index(cfg_blk_index),
+      .blk_start    (blk_start),
+      .in_block_beat(in_block_beat),
+      // encoder not built yet, so its setting never applies
+      .enc_blk_start(1'b0),
+      .ev_blk_done  (blk_done),
+      .ev_blk_abort (blk_abort),
+      .ev_abort_tag (abort_tag),
+      .ev_discard   (discard),
+      .ev_overrun   (out_overrun),
+      .ev_fail      (out_fail),
+      .irq          (irq)
+  );
+
+  pz_lat_ctrl #(
+      .BUILD(1)
+  ) u_lat_ctrl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .natural_latency(lat_natural),
+      .chk_cfg        (lat_chk_cfg),
+      .chk_ok         (lat_chk_ok),
+      .blk_cfg        (cfg_blk),
+      .blk_due        (blk_due)
+  );
+
+  // ===========================================================================
+  // Input formatter
+  // ===========================================================================
+
+  logic                        fmt_valid;
+  logic                        fmt_sol;
+  logic                        fmt_eol;
+  logic [BEAT_W-1:0]           fmt_beat;
+  logic [ LANES-1:0][R_W-1:0]  fmt_r;
+  logic [ SEQ_W-1:0]           fmt_seq;
+
+  pz_in_fmt #(
+      .N_MAX(N_MAX)
+  ) u_in_fmt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tuser (s_axis_tuser),
+      .cfg_blk      (cfg_blk),
+      .cfg_index    (cfg_blk_index),
+      .blk_start    (blk_start),
+      .blk_seq      (blk_seq),
+      .blk_tag      (blk_tag),
+      .blk_cfg      (blk_cfg),
+      .blk_done     (blk_done),
+      .done_seq     (done_seq),
+      .blk_abort    (blk_abort),
+      .abort_seq    (abort_seq),
+      .abort_tag    (abort_tag),
+      .discard      (discard),
+      .in_block_beat(in_block_beat),
+      .e1_valid     (fmt_valid),
+      .e1_sol       (fmt_sol),
+      .e1_eol       (fmt_eol),
+      .e1_beat      (fmt_beat),
+      .e1_r         (fmt_r),
+      .e1_seq       (fmt_seq)
+  );
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  logic     [STAGES-1:0]             seq_valid;
+  logic     [STAGES-1:0]             seq_sol;
+  logic     [STAGES-1:0]             seq_eol;
+  logic     [STAGES-1:0][BEAT_W-1:0] seq_beat;
+  eng_ctx_t [STAGES-1:0]             seq_ctx;
+
+  logic     [STAGES-2:0]             tp_wr_sob;
+  logic     [STAGES-2:0][BEAT_W-1:0] tp_wr_bw_m1;
+  logic     [STAGES-2:0][BEAT_W-1:0] tp_wr_rb_m1;
+  logic     [STAGES-2:0][ SEQ_W-1:0] tp_wr_seq;
+  logic     [STAGES-2:0]             tp_rd_start;
+  logic     [STAGES-2:0][TIME_W-1:0] tp_rd_w0;
+  logic     [STAGES-2:0][BEAT_W-1:0] tp_rd_bw_m1;
+  logic     [STAGES-2:0][BEAT_W-1:0] tp_rd_rb_m1;
+
+  logic                              out_desc_valid;
+  blk_desc_t                         out_desc;
+  logic     [TIME_W-1:0]             out_due;
+
+  pz_iter_seq #(
+      .N_MAX     (N_MAX),
+      .MACRO_BITS(MACRO_BITS)
+  ) u_iter_seq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .blk_start    (blk_start),
+      .blk_start_seq(blk_seq),
+      .blk_start_tag(blk_tag),
+      .blk_start_cfg(blk_cfg),
+      .blk_start_due(blk_due),
+      .blk_done     (blk_done),
+      .blk_done_seq (done_seq),
+      .blk_abort    (blk_abort),
+      .blk_abort_seq(abort_seq),
+      .eng_valid    (seq_valid),
+      .eng_sol      (seq_sol),
+      .eng_eol      (seq_eol),
+      .eng_beat     (seq_beat),
+      .eng_ctx      (seq_ctx),
+      .tp_wr_sob    (tp_wr_sob),
+      .tp_wr_bw_m1  (tp_wr_bw_m1),
+      .tp_wr_rb_m1  (tp_wr_rb_m1),
+      .tp_wr_seq    (tp_wr_seq),
+      .tp_rd_start  (tp_rd_start),
+      .tp_rd_w0     (tp_rd_w0),
+      .tp_rd_bw_m1  (tp_rd_bw_m1),
+      .tp_rd_rb_m1  (tp_rd_rb_m1),
+      .desc_valid   (out_desc_valid),
+      .desc         (out_desc),
+      .desc_due     (out_due)
+  );
+
+  // ===========================================================================
+  // Engine chain
+  // ===========================================================================
+
+  logic     [STAGES-1:0]                        eng_in_valid;
+  eng_req_t [STAGES-1:0]                        eng_req;
+  logic     [STAGES-1:0]                        eng_out_valid;
+  eng_rsp_t [STAGES-1:0]                        eng_rsp;
+
+  logic     [STAGES-2:0]                        tp_rd_valid;
+  logic     [STAGES-2:0]                        tp_rd_sol;
+  logic     [STAGES-2:0]                        tp_rd_eol;
+  logic     [STAGES-2:0][BEAT_W-1:0]            tp_rd_beat;
+  logic     [STAGES-2:0][ LANES-1:0][SYM_W-1:0] tp_rd_data;
+  logic     [STAGES-2:0][ LANES-1:0][SYM_W-1:0] tp_wr_data;
+
+  // first stage, fed by the formatter
+  always_comb begin
+    eng_in_valid[0]  = fmt_valid;
+    eng_req[0].sol   = fmt_sol;
+    eng_req[0].eol   = fmt_eol;
+    eng_req[0].beat  = fmt_beat;
+    eng_req[0].ctx   = seq_ctx[0];
+    eng_req[0].r     = fmt_r;
+    eng_req[0].w     = '0;
+  end
+
+  // later stages, fed by the transposes
+  for (genvar k = 1; k < STAGES; k++) begin : g_feed
+    always_comb begin
+      eng_in_valid[k] = tp_rd_valid[k-1];
+      eng_req[k].sol  = seq_sol[k];
+      eng_req[k].eol  = seq_eol[k];
+      eng_req[k].beat = seq_beat[k];
+      eng_req[k].ctx  = seq_ctx[k];
+      for (int lane = 0; lane < LANES; lane++) begin
+        eng_req[k].r[lane] = tp_rd_data[k-1][lane][SYM_W-1:W_W];
+        eng_req[k].w[lane] = tp_rd_data[k-1][lane][W_W-1:0];
+      end
+    end
+  end
+
+  for (genvar k = 0; k < STAGES; k++) begin : g_stage
+    logic             stage_abort;
+    logic [SEQ_W-1:0] stage_abort_seq;
+
+    // only E1 can hold a block that aborts
+    assign stage_abort     = (k == 0) ? blk_abort : 1'b0;
+    assign stage_abort_seq = abort_seq;
+
+    pz_hi_engine #(
+        .N_MAX(N_MAX),
+        .req_t(eng_req_t),
+        .rsp_t(eng_rsp_t)
+    ) u_engine (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (eng_in_valid[k]),
+        .in_req     (eng_req[k]),
+        .abort_valid(stage_abort),
+        .abort_seq  (stage_abort_seq),
+        .out_valid  (eng_out_valid[k]),
+        .out_rsp    (eng_rsp[k])
+    );
+  end
+
+  for (genvar k = 0; k < STAGES - 1; k++) begin : g_transpose
+    logic stage_abort;
+
+    assign stage_abort = (k == 0) ? blk_abort : 1'b0;
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_pack
+      assign tp_wr_data[k][lane] = {eng_rsp[k].r[lane], eng_rsp[k].w[lane]};
+    end
+
+    pz_tmem #(
+        .N_MAX     (N_MAX),
+        .SYM_W     (SYM_W),
+        .DEPTH     (TP_DEPTH),
+        .MACRO_BITS(MACRO_BITS)
+    ) u_tmem (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .now        (now),
+        .wr_valid   (eng_out_valid[k]),
+        .wr_sob     (tp_wr_sob[k]),
+        .wr_bw_m1   (tp_wr_bw_m1[k]),
+        .wr_rb_m1   (tp_wr_rb_m1[k]),
+        .wr_seq     (tp_wr_seq[k]),
+        .wr_data    (tp_wr_data[k]),
+        .abort_valid(stage_abort),
+        .abort_seq  (abort_seq),
+        .rd_start   (tp_rd_start[k]),
+        .rd_w0      (tp_rd_w0[k]),
+        .rd_bw_m1   (tp_rd_bw_m1[k]),
+        .rd_rb_m1   (tp_rd_rb_m1[k]),
+        .rd_valid   (tp_rd_valid[k]),
+        .rd_sol     (tp_rd_sol[k]),
+        .rd_eol     (tp_rd_eol[k]),
+        .rd_beat    (tp_rd_beat[k]),
+        .rd_data    (tp_rd_data[k])
+    );
+  end
+
+  // ===========================================================================
+  // Output stage
+  // ===========================================================================
+
+  pz_out_stage #(
+      .N_MAX     (N_MAX),
+      .rsp_t     (eng_rsp_t),
+      .MACRO_BITS(MACRO_BITS)
+  ) u_out_stage (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .in_valid     (eng_out_valid[STAGES-1]),
+      .in_rsp       (eng_rsp[STAGES-1]),
+      .desc_valid   (out_desc_valid),
+      .desc         (out_desc),
+      .due          (out_due),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser),
+      .overrun      (out_overrun),
+      .fail         (out_fail)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // the formatter and the sequencer agree on E1's framing
+  a_e1_framing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fmt_valid == seq_valid[0]
+      && (!fmt_valid || (fmt_sol == seq_sol[0] && fmt_eol == seq_eol[0]
+                         && fmt_beat == seq_beat[0] && fmt_seq == seq_ctx[0].seq)));
+
+  // every transpose read lines up with the sequencer's framing
+  for (genvar k = 1; k < STAGES; k++) begin : g_check_feed
+    a_feed_framing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tp_rd_valid[k-1] == seq_valid[k]
+        && (!tp_rd_valid[k-1] || (tp_rd_sol[k-1] == seq_sol[k] && tp_rd_eol[k-1] == seq_eol[k]
+                                 && tp_rd_beat[k-1] == seq_beat[k])));
+  end
+
+  a_tready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> s_axis_tready);
+`endif
+
+endmodule
