@@ -40,6 +40,8 @@ module pz_regs
     output logic    [CFG_INDEX_W-1:0] cfg_blk_index,
     input  logic                      blk_start,
     input  logic                      in_block_beat,
+    // The link top holds this low until the encoder is built, so an
+    // ENC_COMMIT stays pending there.
     input  logic                      enc_blk_start,
 
     // events
@@ -373,9 +375,9 @@ module pz_regs
   // keep the start-of-block inputs off the subtract and compare.
   localparam int DROP_W = TOTAL_W + 1;
 
-  function automatic logic signed [DROP_W-1:0] effective_total(logic const_delay,
-                                                               logic [TOTAL_W-1:0] total);
-    return $signed({1'b0, const_delay ? total : lat_natural});
+  function automatic logic signed [DROP_W-1:0] effective_total(
+      logic const_delay, logic [TOTAL_W-1:0] total, logic [TOTAL_W-1:0] natural_total);
+    return $signed({1'b0, const_delay ? total : natural_total});
   endfunction
 
   logic [TOTAL_W-1:0] idle_q;
@@ -383,6 +385,9 @@ module pz_regs
   logic signed [DROP_W-1:0] idle_signed;
   logic signed [DROP_W-1:0] drop_q;
   logic signed [DROP_W-1:0] drop_d;
+  logic signed [DROP_W-1:0] active_effective;
+  logic signed [DROP_W-1:0] pending_effective;
+  logic signed [DROP_W-1:0] shadow_effective;
   logic signed [DROP_W-1:0] drop_from_active;
   logic signed [DROP_W-1:0] drop_from_pending;
   logic hold_ready;
@@ -393,16 +398,12 @@ module pz_regs
   assign idle_inc = idle_q + TOTAL_W'(idle_q != '1);
   assign idle_signed = $signed({1'b0, idle_inc});
 
-  assign drop_from_active = effective_total(
-      active_q.const_delay, active_q.total
-  ) - effective_total(
-      shadow_q.const_delay, shadow_q.total
-  );
-  assign drop_from_pending = effective_total(
-      pending_q.const_delay, pending_q.total
-  ) - effective_total(
-      shadow_q.const_delay, shadow_q.total
-  );
+  assign active_effective = effective_total(active_q.const_delay, active_q.total, lat_natural);
+  assign pending_effective = effective_total(pending_q.const_delay, pending_q.total, lat_natural);
+  assign shadow_effective = effective_total(shadow_q.const_delay, shadow_q.total, lat_natural);
+
+  assign drop_from_active = active_effective - shadow_effective;
+  assign drop_from_pending = pending_effective - shadow_effective;
 
   assign hold_ready = in_block_beat ? drop_q <= 0 : drop_q <= idle_signed;
   assign active_ready = in_block_beat ? drop_from_active <= 0 : drop_from_active <= idle_signed;
