@@ -57,12 +57,12 @@ Case                                       Outcome
 tvalid low in a cycle inside a block       block aborted in that cycle
 start-of-block inside a block              old block aborted, new block starts
 beat with no start-of-block outside block  discarded, discard counter increments
-start-of-block on the last beat of a       the completed block is kept, new block
-block's T                                  is not possible (T beats end it)
+start-of-block on a block's T-th beat      old block aborted, new block starts
 =========================================  ======================================
 
 A block ends after its T-th beat, so a start-of-block that arrives right
-after it starts a new block with no abort.
+after it starts a new block with no abort. The first block after reset gets
+sequence number 0.
 
 2.2 Hard output
 ---------------
@@ -98,7 +98,8 @@ presented in the cycle after that edge completes at the next edge.
 ===========
 
 The registers sit on the APB4 port. Accesses complete with no wait state.
-An access to an address not listed returns ``pslverr`` and reads zero. A
+An access to an address not listed, or not word aligned, returns
+``pslverr`` and reads zero. A
 write to a read-only register is ignored without error. Byte strobes apply
 to read-write registers, and a W1 bit acts only when its byte strobe is set.
 
@@ -157,15 +158,19 @@ HI     alpha  beta   gamma
 4.3 Counters
 ------------
 
-Counters are 32 bits and saturate. A write of any value clears a counter.
-When a clear and an increment fall in the same cycle, the counter reads 1
-afterwards. A read in the cycle of an increment returns the value before it.
+Counters are 32 bits and saturate. A write of any value clears a counter,
+whatever the byte strobes. When a clear and an increment fall in the same
+cycle, the counter reads 1 afterwards. Read data is registered at the end of
+the APB setup cycle, so a read returns the value before any increment in its
+setup or access cycle.
 
 4.4 Interrupts
 --------------
 
-``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE, registered. A W1C write that
-meets a new event of the same bit in the same cycle leaves the bit set.
+``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE. Both are registers, so
+``irq`` changes in the cycle after the event or write that changes them. A
+W1C write that meets a new event of the same bit in the same cycle leaves
+the bit set. Bit 5 is set only by decoder commits.
 
 4.5 Meeting requests
 --------------------
@@ -180,6 +185,9 @@ COMMIT write and start-of-block in the same cycle          block runs with the o
                                                            commit applies at the next start-of-block
 COMMIT while a commit is pending                           a valid one replaces the pending one, an invalid one
                                                            is refused and the pending one stays
+COMMIT and start-of-block in one cycle, older commit       the block runs with the older commit, the new one
+pending and free to apply                                  stays pending
+ENC_COMMIT with an invalid encoder code                    refused like COMMIT, configuration error set
 COMMIT that lowers the total                               pending until the input has been idle for d cycles
                                                            (specification, section 9.3)
 shadow write after COMMIT                                  affects only the next COMMIT
