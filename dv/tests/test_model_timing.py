@@ -81,9 +81,16 @@ def test_start_inside_a_block_aborts_it():
     assert [block.seq for block in framing.blocks] == [0, 1]
 
 
-def test_start_marker_on_the_last_beat_is_part_of_the_block():
+def test_start_marker_on_the_last_beat_aborts_the_block():
     valid, sob = trace([(0, 33, True)])
     sob[31] = True
+    framing = timing.frame_input(valid, sob, configs=SMALL)
+    assert framing.aborts == 1
+    assert [(block.start, block.complete) for block in framing.blocks] == [(0, False), (31, False)]
+
+
+def test_start_marker_after_the_last_beat_starts_a_new_block():
+    valid, sob = trace([(0, 33, True)])
     sob[32] = True
     framing = timing.frame_input(valid, sob, configs=SMALL)
     assert framing.aborts == 0

@@ -15,7 +15,9 @@ FIFO against an ``m_axis_tready`` trace and gives, for every complete block,
 the cycle of each transferred beat and whether the frame was cut or dropped.
 Beat i of a block is released at ``due + i`` with ``due = t0 + L_LINK`` (or
 ``t0 + L_TOTAL`` in constant-delay mode), and is cut when the FIFO already
-holds 64 beats at the start of that cycle. ``port_beats(frame, beats)``
+holds 64 beats at the start of that cycle, which is the specification's
+rule of a release that finds 64 beats held and none leaving one cycle
+earlier. ``port_beats(frame, beats)``
 joins a frame's timing with the decoder's frame beats.
 """
 
@@ -75,13 +77,6 @@ def frame_input(valid, sob, tags=None, configs=None, first_seq=0):
             continue
         if not v:
             continue
-        if current is not None and len(current.beats) == current.cfg.block_time - 1:
-            # The T-th beat ends the block whatever its start-of-block bit holds.
-            current.beats.append(cycle)
-            current.complete = True
-            current.end = cycle
-            current = None
-            continue
         if s:
             if current is not None:
                 current.end = cycle
@@ -96,6 +91,10 @@ def frame_input(valid, sob, tags=None, configs=None, first_seq=0):
             discards += 1
             continue
         current.beats.append(cycle)
+        if len(current.beats) == current.cfg.block_time:
+            current.complete = True
+            current.end = cycle
+            current = None
     return Framing(blocks=blocks, discards=discards, aborts=aborts)
 
 
