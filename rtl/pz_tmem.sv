@@ -207,7 +207,7 @@ module pz_tmem
   assert property (@(posedge clk) disable iff (!rst_n) port_en && !port_we |-> now[0]);
 
   a_now_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 now == $past(now) + 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> now == $past(now) + 1'b1);
 
   if (N_MAX % LANES != 0 || B_MAX > (1 << BEAT_W)) begin : g_bad_n_max
     $error("pz_tmem: N_MAX must be a multiple of 32 with B_MAX beats in BEAT_W bits");
