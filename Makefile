@@ -24,7 +24,7 @@ MODULES   := $(shell sed -n -E 's/^\s*module\s+(\w+).*/\1/p' $(LINK_FILES))
 LINK_TOPS := $(strip $(if $(filter pz_link_top,$(MODULES)),pz_link_top,\
                $(foreach m,$(MODULES),$(if $(shell grep -l -E '^\s*$(m)(\s|\#|$$)' $(LINK_FILES)),,$(m)))))
 
-.PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw synth pnr clean
+.PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw accuracy synth pnr clean
 
 ci: lint test elab mutants
 
@@ -85,6 +85,11 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py
+
+# Model accuracy target, outside CI because it runs for minutes
+accuracy:
+	mkdir -p $(BUILD)/model
+	set -o pipefail; $(PYTHON) dv/model/accuracy.py --jobs 2 | tee $(BUILD)/model/accuracy.log
 
 # -----------------------------------------------------------------------------
 # Release
