@@ -101,6 +101,7 @@ def judge(test, log, code):
 # -----------------------------------------------------------------------------
 
 BUILDS = {}
+BUILD_TIMEOUT = int(os.environ.get("BUILD_TIMEOUT", 1800))
 BUILDS_LOCK = threading.Lock()
 
 
@@ -114,11 +115,14 @@ def build_verilator(test, root, build, timeout, threads):
         if "ok" not in entry:
             shutil.rmtree(obj, ignore_errors=True)
             obj.mkdir(parents=True)
-            command = ["verilator", "--binary", "--assert", "--timing", "-O2", "-j", str(threads),
+            # The C++ of the full top takes minutes at -O2, so it is built at -O1
+            # on every core, with a build limit of its own.
+            command = ["verilator", "--binary", "--assert", "--timing", "-O2", "-j",
+                       str(os.cpu_count() or threads), "-CFLAGS", "-O1",
                        "--coverage-line", "--coverage-user", "--x-assign", "unique",
                        "--x-initial", "unique", "rtl/lint_waivers.vlt", "-f", test["files"],
                        "--top-module", test["top"], "--Mdir", str(obj), "-o", "sim"]
-            entry["ok"] = run(command, obj / "build.log", root, timeout) == 0
+            entry["ok"] = run(command, obj / "build.log", root, max(timeout, BUILD_TIMEOUT)) == 0
     return obj / "sim" if entry["ok"] else None
 
 
