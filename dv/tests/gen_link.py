@@ -138,7 +138,6 @@ class Trace:
         self.apb = {}
         self.irq = {}
         self.starts = {}     # block start cycle -> (intended config, R grid, tag)
-        self.ignored_sob = set()
         self.reset_at = []   # first cycle of each reset
         self.writes = []     # (access cycle, address, value)
 
@@ -146,7 +145,7 @@ class Trace:
         self.length = max(self.length, cycle + 1)
 
     # Stream
-    def block(self, start, cfg, ebn0_db, sent=None, tag=None, last_sob=False):
+    def block(self, start, cfg, ebn0_db, sent=None, tag=None):
         """Beats of one block from ``start``; ``sent`` below T stops it early."""
         _, _, y = channel.random_blocks(cfg, 1, ebn0_db, self.rng)
         r = grid.fill_empty(channel.quantize(y[0]), cfg, self.rng)
@@ -156,9 +155,6 @@ class Trace:
         sent = len(beats) if sent is None else sent
         for q in range(sent):
             self.beat(start + q, grid.pack_lanes(beats[q]), sob=q == 0, tag=tag)
-        if last_sob and sent == len(beats):
-            self.sob[start + sent - 1] = 1
-            self.ignored_sob.add(start + sent - 1)
         self.starts[start] = (cfg, r, tag)
         return start + sent
 
@@ -431,17 +427,11 @@ def case_abort(trace, spec, rng):
     cycle = trace.block(cycle + 40, SMALL, spec["ebn0_db"])
     small = range(1, SMALL.block_time) if spec["small_positions"] == "all" else \
         spec["small_positions"]
-    # A start-of-block on the T-th beat ends the block instead of aborting it,
-    # so the marker case stops one beat earlier than the gap case.
     for mode in ("gap", "sob"):
         for position in small:
-            if mode == "sob" and position == SMALL.block_time - 1:
-                continue
             stop = trace.block(cycle, SMALL, spec["ebn0_db"], sent=position)
             cycle = trace.block(stop + (mode == "gap"), SMALL, spec["ebn0_db"])
         for position in spec["large_positions"]:
-            if mode == "sob" and position == LARGE.block_time - 1:
-                continue
             # large block X, then a small block directly; the second commit
             # lands between X's start and the small block's start
             setup = trace.writes_from(cycle - 30, [(CODE, code_word(LARGE)), (CTRL, COMMIT),
@@ -452,8 +442,8 @@ def case_abort(trace, spec, rng):
             stop = trace.block(cycle, LARGE, spec["ebn0_db"], sent=position)
             cycle = trace.block(stop + (mode == "gap"), SMALL, spec["ebn0_db"])
 
-    # a start-of-block on a block's last beat is ignored, then beats outside a block
-    cycle = trace.block(cycle + 40, SMALL, spec["ebn0_db"], last_sob=True)
+    # beats outside a block after a complete one
+    cycle = trace.block(cycle + 40, SMALL, spec["ebn0_db"])
     trace.beat(cycle, int(rng.integers(0, 1 << 62)))
     trace.beat(cycle + 3, int(rng.integers(0, 1 << 62)))
     trace.beat(cycle + 4, int(rng.integers(0, 1 << 62)))
