@@ -95,7 +95,14 @@ accuracy:
 # Release
 # -----------------------------------------------------------------------------
 
-synth pnr:
+include syn/pz_link.mk
+
+SYNTH_FILES := $(LINK_FILES)
+
+synth:
+	$(SYNTH_RUN)
+
+pnr:
 	@echo "$@: not set up yet"
 	@false
 
