@@ -13,8 +13,8 @@ SYNTH_DIR     := $(BUILD)/syn
 SYNTH_THREADS ?= 4
 
 # The FIFO wrapper keeps queues of under 512 entries in flops even when they
-# are wide, because they would fill less than one macro row. The output header
-# queue is the largest at 6,144 bits.
+# are wide, because they would fill less than one macro row. The largest is the
+# block queue of the output release stage, at 6,600 bits.
 SYNTH_MEMORY_MAX_BITS := 8192
 
 # -----------------------------------------------------------------------------
