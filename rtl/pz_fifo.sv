@@ -198,6 +198,7 @@ module pz_fifo #(
         .MACRO_BITS(MACRO_BITS)
     ) u_ram (
         .clk  (clk),
+        .rst_n (rst_n),
         .en   (ram_store || ram_load),
         .we   (ram_store),
         .addr (ram_store ? ram_write : ram_read),

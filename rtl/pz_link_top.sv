@@ -361,9 +361,11 @@ module pz_link_top
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // the formatter and the sequencer agree on E1's framing
+  // the formatter and the sequencer agree on E1's framing, except for the
+  // beat that E1 drops in an abort cycle
   a_e1_framing :
   assert property (@(posedge clk) disable iff (!rst_n)
+      !(blk_abort && fmt_seq == abort_seq) |->
       fmt_valid == seq_valid[0]
       && (!fmt_valid || (fmt_sol == seq_sol[0] && fmt_eol == seq_eol[0]
                          && fmt_beat == seq_beat[0] && fmt_seq == seq_ctx[0].seq)));

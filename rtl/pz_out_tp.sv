@@ -191,6 +191,7 @@ module pz_out_tp
         .MACRO_BITS(MACRO_BITS)
     ) u_bank (
         .clk  (clk),
+        .rst_n (rst_n),
         .en   (queue_pop || rd_issue),
         .we   (!phase),
         .addr (phase ? read_addr[k] : queue[queue_head].addr),

@@ -9,6 +9,10 @@ module pz_ram_sp #(
     localparam int ADDR_W     = $clog2(DEPTH)
 ) (
     input  logic              clk,
+    // Reset only disables the checks, because the array is never reset.
+    // verilator lint_off SYNCASYNCNET
+    input  logic              rst_n,
+    // verilator lint_on SYNCASYNCNET
     input  logic              en,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,
@@ -98,7 +102,7 @@ module pz_ram_sp #(
   // ===========================================================================
 
   a_addr_range :
-  assert property (@(posedge clk) en |-> 32'(addr) < DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) en |-> 32'(addr) < DEPTH);
 
   if (DEPTH < 2 || WIDTH < 1) begin : g_bad_size
     $error("pz_ram_sp: DEPTH must exceed 1 and WIDTH must be positive");

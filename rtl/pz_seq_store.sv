@@ -116,6 +116,7 @@ module pz_seq_store
       .MACRO_BITS(MACRO_BITS)
   ) u_ram (
       .clk  (clk),
+      .rst_n (rst_n),
       .en   (wr_valid || grant != '0),
       .we   (wr_valid),
       .addr (wr_valid ? wr_ptr.index : rd_addr),

@@ -160,6 +160,7 @@ module pz_tmem
         .MACRO_BITS(MACRO_BITS)
     ) u_bank (
         .clk  (clk),
+        .rst_n (rst_n),
         .en   (port_en),
         .we   (port_we),
         .addr (port_addr[g/2]),

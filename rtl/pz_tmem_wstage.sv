@@ -217,7 +217,8 @@ module pz_tmem_wstage
   assert property (@(posedge clk) disable iff (!rst_n) wr_sob |-> wr_valid);
 
   a_beat_in_block :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_sob || active);
+  // E1 may still deliver a beat of a block in the cycle that aborts it
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !abort_valid |-> wr_sob || active);
 
   a_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
