@@ -28,7 +28,7 @@ that none does yet.
      - The reader reads only rows and beats holding information bits. Packed
        beats wait in a release buffer until the due cycle, and only the FIFO
        absorbs sink stalls (specification, section 8.3).
-     - not yet covered
+     - out_stage (worst shortening pairs, sink always ready, 63-cycle stall); link_backpressure
    * - DR2
      - A commit lowering the constant-delay total applied at the next block
        start makes that block due about 968 cycles before the block ahead of
@@ -36,7 +36,7 @@ that none does yet.
      - serious
      - The commit stays pending until the input has been idle for d cycles
        (specification, section 9.3).
-     - not yet covered
+     - regs (lower-total commit stays pending until d idle cycles); not yet covered at the top level
    * - DR3
      - A start-of-block on every beat aborts a one-beat block each cycle, so
        thousands of one-beat frames would be in flight and tags land on the
@@ -44,7 +44,7 @@ that none does yet.
      - serious
      - Aborted blocks give no frame. Descriptors and tags are stored only for
        complete blocks (specification, section 6.3).
-     - not yet covered
+     - link_sob_storm; iter_seq (start-of-block on every beat for 300 cycles)
    * - DR4
      - In the terminal build natural latencies span about 63,000 cycles, so
        a pad limit of 1,024 refuses most shared totals.
@@ -58,7 +58,7 @@ that none does yet.
      - serious
      - No change, for the reason given in the specification, section 3. The
        input carries shortened positions as empty lanes.
-     - not yet covered
+     - in_fmt (junk in empty lanes, every shortening class); link tests send junk in empty lanes
    * - DR6
      - A table of four committed configurations fills by the third block when
        every block changes configuration, so a later block runs with the
@@ -66,7 +66,7 @@ that none does yet.
      - serious
      - Every link block carries its own configuration snapshot in its
        descriptor (specification, section 6.3).
-     - not yet covered
+     - link_b2b and link_commit_race (alpha, beta and gamma per block); iter_seq (every ordered shape pair); mixed codes at the top level not yet covered
    * - DR7
      - Terminal build: a block that starts right after an abort overlaps
        another block's pass-0 slot.
@@ -82,21 +82,21 @@ that none does yet.
      - The formatter signals the abort in the cycle of the gap. E1 and T1
        discard the aborted block's lines and staging entries
        (specification, sections 5.3 and 7.3).
-     - not yet covered
+     - link_abort; hi_engine (abort at every beat); tmem (abort at every beat of every shape)
    * - DR9
      - A sink stall that fills the FIFO with block N, followed by block N+1's
        first beat, would mark complete block N as truncated.
      - minor
      - A cut on a block's first beat drops that block whole and touches no
        earlier beat (specification, section 8.4).
-     - not yet covered
+     - out_stage; link_backpressure (cut at the first, middle and last beat)
    * - DR10
      - A B = 4 block directly after a B = 1 block at a transpose gets too few
        read slots for its first column.
      - minor
      - Every block is read at the lead of the largest B (specification,
        section 7.1).
-     - not yet covered
+     - tmem (all 256 ordered shape pairs back to back); iter_seq
    * - DR11
      - At the layout size the transpose banks fall under the 4,096-bit
        macro threshold and are never placed as SRAM.
@@ -128,7 +128,7 @@ below. Each was checked against the specification as it stands.
      - Every engine beat and staging entry carries its block's sequence
        number. An abort discards only the aborted block's entries
        (specification, sections 5.3 and 7.3).
-     - not yet covered
+     - tmem (abort two cycles either side of the cut, block ahead read back exactly); link_abort
    * - DR13
      - Lowering the total by d applies once no block has started for d
        cycles, measured from the previous start. The earlier block's output
@@ -137,7 +137,7 @@ below. Each was checked against the specification as it stands.
      - The d idle cycles count only cycles with no accepted beat inside a
        block, so they start at the end of the previous block's input
        (specification, section 9.3).
-     - not yet covered
+     - regs (the commit waits for d cycles with no in-block beat)
    * - DR14
      - The encoder's setting is applied by the decoder's start-of-block, so
        it can change in the middle of an encoder block or never apply when
@@ -146,7 +146,7 @@ below. Each was checked against the specification as it stands.
      - The encoder setting has its own pending copy, loaded by ENC_COMMIT and
        applied at the encoder's own next block start (specification,
        section 9.4).
-     - not yet covered, encoder not built
+     - regs (encoder pending copy); the encoder itself is not built
    * - DR15
      - Shadow writes made after a COMMIT but before the next start-of-block
        reach the active configuration unchecked.
@@ -154,4 +154,4 @@ below. Each was checked against the specification as it stands.
      - COMMIT copies the checked shadow into a pending copy, and the active
        copy loads only from it. A second valid COMMIT replaces the pending
        one (specification, section 9.1).
-     - not yet covered
+     - regs (shadow write after COMMIT, second COMMIT)

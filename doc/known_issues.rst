@@ -5,8 +5,8 @@ Penzance-TPC known issues
 1 Open items
 ============
 
-Every item below is a missed target, a failing test, a known weakness or a
-feature not built yet. Each line gives the reason.
+Every item below is a missed target, a missing feature, a check that does
+not run yet or a known weakness. Each gives its reason.
 
 .. list-table::
    :header-rows: 1
@@ -16,7 +16,50 @@ feature not built yet. Each line gives the reason.
      - Reason
    * - Terminal build (pz_term_top)
      - Not built yet. The specification, section 13, gives its schedule.
+       Its transpose needs a read lead of 12 cycles (B_MAX + 4), where the
+       package still holds the link build's 8.
    * - Encoder (pz_enc)
-     - Not built yet. The link top has no encoder streams.
-   * - Coverage, formal and release layout targets
-     - Not set up yet. They join once every unit runs at the top level.
+     - Not built yet. The link top has no encoder streams, and the encoder
+       setting of the register block is never applied.
+   * - Formal proofs
+     - Not written. The engine units do not build at N_MAX = 32, which the
+       narrowed 32-by-32 proofs need.
+   * - Coverage target
+     - Verilator writes line and branch coverage for every test, but no
+       target merges it or checks the 90 % goal yet.
+   * - Layout and equivalence (make pnr)
+     - Not set up. The macro threshold of DR11 is therefore not yet shown
+       on a layout.
+   * - Timing of the full link build (make synth)
+     - See section 2.
+   * - Top-level cases not yet written
+     - Constant-delay mode, a commit that lowers the total (DR2, DR13) and
+       blocks of different codes back to back run only in unit tests.
+   * - Random initial state
+     - Runs in Verilator only. The simulator's command does not start from
+       a random state.
+   * - Transpose abort discard
+     - Dropping an aborted block's staging entries changes no data at the
+       ports, because those words only fill the aborted block's own time
+       slots. A mutant that removes the discard survives every test.
+   * - Output stage queues
+     - The header and block queues (64 x 96 and 55 x 120 bits) are kept in
+       flops rather than behind the RAM wrapper, so synthesis needs its
+       memory limit raised to 8,192 bits.
+   * - Counter events
+     - Each counter takes one event a cycle. Two events of one counter in a
+       cycle cannot occur in the link build and are not exercised.
+
+2 Timing
+========
+
+The figures below come from ``make synth`` on the full link build at the
+ASAP7 slow corner.
+
+=====================================  ================================
+Figure                                 Value
+=====================================  ================================
+Clock target                           2,083 ps (480 MHz)
+Worst setup slack, netlist as written  -684 ps
+Synthesis estimate after repair        +8 ps
+=====================================  ================================
