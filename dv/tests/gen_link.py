@@ -33,8 +33,8 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from pzmodel import channel, decoder, grid, timing  # noqa: E402
-from pzmodel.config import (HI_RESET, L_LINK, PATTERN_FIELD, BlockConfig,  # noqa: E402
-                            code_k)
+from pzmodel.config import (HI_RESET, L_LINK, P_MAX, PATTERN_FIELD,  # noqa: E402
+                            BlockConfig, code_k)
 
 # -----------------------------------------------------------------------------
 # Registers
@@ -68,7 +68,13 @@ def hi_word(alpha, beta, gamma):
 
 
 class Registers:
-    """Shadow, pending and active configuration of the register block."""
+    """Shadow, pending and active configuration of the register block.
+
+    A pending commit that lowers the total in force by d cycles, or leaves
+    constant-delay mode, applies only at a start-of-block that follows at
+    least d cycles with no in-block beat (Penzance-TPC specification,
+    section 9.3).
+    """
 
     def __init__(self):
         self.reset()
@@ -82,6 +88,7 @@ class Registers:
         self.active = self.config()
         self.applied = 0
         self.refused = 0
+        self.last_busy = None
 
     def config(self):
         code, decode = self.shadow[CODE], self.shadow[DECODE]
@@ -98,8 +105,10 @@ class Registers:
     def write(self, addr, value):
         if addr == CTRL and value & COMMIT:
             fields = self.config()
+            in_range = L_LINK <= fields["total"] <= L_LINK + P_MAX
             valid = (fields["row_code"] in LINK_N_CODES and fields["col_code"] in LINK_N_CODES
-                     and fields["patterns"] is not None and not fields["const_delay"]
+                     and fields["patterns"] is not None
+                     and (in_range or not fields["const_delay"])
                      and fields["row_short"] <= code_k(fields["row_code"]) - 1
                      and fields["col_short"] <= code_k(fields["col_code"]) - 1)
             if valid:
@@ -109,9 +118,29 @@ class Registers:
         elif addr in self.shadow:
             self.shadow[addr] = value
 
-    def start(self):
-        """Configuration of a block accepted now."""
-        if self.pending is not None:
+    @staticmethod
+    def in_force(fields):
+        return fields["total"] if fields["const_delay"] else L_LINK
+
+    def busy(self, cycle):
+        """An accepted beat inside a block."""
+        self.last_busy = cycle
+
+    def may_apply(self, cycle):
+        lowered = self.in_force(self.active) - self.in_force(self.pending)
+        idle = cycle if self.last_busy is None else cycle - self.last_busy - 1
+        return lowered <= 0 or idle >= lowered
+
+    def status(self):
+        return (int(self.pending is not None) | int(self.active["const_delay"]) << 2
+                | self.index << 8)
+
+    def active_total(self):
+        return self.in_force(self.active)
+
+    def start(self, cycle):
+        """Configuration of a block accepted in ``cycle``."""
+        if self.pending is not None and self.may_apply(cycle):
             self.active = self.pending
             self.pending = None
             self.index = (self.index + 1) % 256
@@ -140,6 +169,7 @@ class Trace:
         self.starts = {}     # block start cycle -> (intended config, R grid, tag)
         self.reset_at = []   # first cycle of each reset
         self.writes = []     # (access cycle, address, value)
+        self.checks = {}     # cycle -> test of the register model, None when met
 
     def grow(self, cycle):
         self.length = max(self.length, cycle + 1)
@@ -191,6 +221,16 @@ class Trace:
         self.grow(cycle + 1)
         return cycle + 2
 
+    def config_read(self, cycle, addr, expect, mask):
+        """A read of STATUS or ACTIVE_TOTAL that the register model must also give."""
+        def check(registers):
+            seen = registers.status() if addr == STATUS else registers.active_total()
+            if seen & mask != expect & mask:
+                return f"register model gives {seen & mask:#x} at {addr:#x}, plan {expect:#x}"
+            return None
+        self.checks[cycle] = check
+        return self.apb_read(cycle, addr, expect, mask)
+
     def writes_from(self, cycle, pairs):
         for addr, value in pairs:
             cycle = self.apb_write(cycle, addr, value)
@@ -233,17 +273,36 @@ class Result:
 def solve(trace):
     """Configurations, framing, decoding and release of a trace."""
     registers = Registers()
-    events = [(cycle, 0, "start") for cycle in trace.starts]
-    events += [(cycle, 1, "write", addr, value) for cycle, addr, value in trace.writes]
-    events += [(cycle, -1, "reset") for cycle in trace.reset_at]
+    writes = {}
+    for cycle, addr, value in sorted(trace.writes):
+        writes.setdefault(cycle, []).append((addr, value))
+    resets = set(trace.reset_at)
+    commits = {cycle for cycle, addr, value in trace.writes if addr == CTRL}
+    for cycle in trace.checks:
+        near = range(cycle - 3, cycle + 3)
+        if any(c in trace.starts or c in commits for c in near):
+            raise SystemExit(f"configuration read at cycle {cycle} is too close to a change")
     configs = {}
-    for event in sorted(events, key=lambda event: (event[0], event[1])):
-        if event[2] == "reset":
+    remaining = 0
+    for cycle in range(trace.length):
+        if cycle in resets:
             registers.reset()
-        elif event[2] == "start":
-            configs[event[0]] = registers.start()
+            remaining = 0
+        if trace.valid.get(cycle) and trace.rst.get(cycle, 1):
+            if cycle in trace.starts:
+                configs[cycle] = registers.start(cycle)
+                remaining = configs[cycle].block_time - 1
+                registers.busy(cycle)
+            elif remaining:
+                remaining -= 1
+                registers.busy(cycle)
         else:
-            registers.write(event[3], event[4])
+            remaining = 0
+        for addr, value in writes.get(cycle, []):
+            registers.write(addr, value)
+        check = trace.checks.get(cycle)
+        if check is not None and check(registers) is not None:
+            raise SystemExit(f"cycle {cycle}: {check(registers)}")
 
     # every intended configuration must be the one the registers give
     for cycle, (intended, _, _) in trace.starts.items():
@@ -303,6 +362,8 @@ def solve(trace):
                          | (IRQ_FAIL if fails else 0)
                          | (IRQ_APPLIED if registers.applied else 0))
     result.index = registers.index
+    result.status = registers.status()
+    result.active_total = registers.active_total()
     last_reset = max(trace.reset_at, default=0)
     enables = [value for cycle, addr, value in sorted(trace.writes)
                if addr == IRQ_ENABLE and cycle > last_reset]
@@ -321,9 +382,9 @@ def closing_reads(trace, result, cycle):
         cycle = trace.apb_read(cycle, ABORT_TAG_LO, result.abort_tag & 0xFFFFFFFF)
         cycle = trace.apb_read(cycle, ABORT_TAG_HI, result.abort_tag >> 32)
     cycle = trace.apb_read(cycle, LATENCY, L_LINK, 0xFFFFF)
-    cycle = trace.apb_read(cycle, ACTIVE_TOTAL, L_LINK, 0xFFFFF)
+    cycle = trace.apb_read(cycle, ACTIVE_TOTAL, result.active_total, 0xFFFFF)
     cycle = trace.apb_read(cycle, ID, BUILD_LINK << 16, 0xFFFF0000)
-    cycle = trace.apb_read(cycle, STATUS, result.index << 8, 0xFF07)
+    cycle = trace.apb_read(cycle, STATUS, result.status, 0xFF07)
     cycle = trace.apb_read(cycle, IRQ_STATUS, result.irq_status, IRQ_ALL)
     trace.expect_irq(cycle + 2, result.irq_status & result.irq_enable != 0)
     cycle = trace.apb_write(cycle + 4, IRQ_STATUS, IRQ_ALL)
@@ -342,9 +403,9 @@ SMALL = BlockConfig()
 LARGE = BlockConfig(row_code=2, col_code=2)
 
 
-def random_hi(rng):
-    return tuple((int(rng.integers(0, 32)), int(rng.integers(0, 64)), int(rng.integers(0, 64)))
-                 for _ in range(8))
+def random_hi(rng, alpha=(0, 31), beta=(0, 63), gamma=(0, 63)):
+    return tuple((int(rng.integers(alpha[0], alpha[1] + 1)), int(rng.integers(beta[0], beta[1] + 1)),
+                  int(rng.integers(gamma[0], gamma[1] + 1))) for _ in range(8))
 
 
 def opening(trace):
@@ -526,8 +587,215 @@ def case_reset(trace, spec, rng):
     return cycle
 
 
+def euler_order(nodes):
+    """Closed walk over every ordered pair of distinct nodes, once each."""
+    unused = {node: [other for other in nodes if other != node] for node in nodes}
+    stack, walk = [nodes[0]], []
+    while stack:
+        if unused[stack[-1]]:
+            stack.append(unused[stack[-1]].pop(0))
+        else:
+            walk.append(stack.pop())
+    return walk[::-1]
+
+
+def snr_ebn0(cfg, snr_db):
+    """Eb/N0 that gives one symbol SNR whatever the rate."""
+    return snr_db - 10.0 * np.log10(cfg.rate)
+
+
+def case_mixed(trace, spec, rng):
+    """Back-to-back blocks that change code, shortening and parameters each time."""
+    cycle = opening(trace)
+    first = cycle + 60
+    pairs = [(row, col) for row in LINK_N_CODES for col in LINK_N_CODES]
+    order = euler_order(pairs)
+    shortening = {int(code): values for code, values in spec["shortening"].items()}
+    turn = {code: 0 for code in shortening}
+
+    def next_short(code):
+        value = shortening[code][turn[code] % len(shortening[code])]
+        turn[code] += 1
+        return value
+
+    configs = []
+    patterns, rule = 16, int(rng.integers(0, 2))
+    for row, col in order:
+        while True:
+            s2, s1 = next_short(row), next_short(col)
+            if not configs or (s2, s1) != (configs[-1].s2, configs[-1].s1):
+                break
+        patterns = int(rng.choice([value for value in (4, 8, 16) if value != patterns]))
+        rule = 1 - rule
+        configs.append(BlockConfig(row_code=row, col_code=col, row_short=s2, col_short=s1,
+                                   patterns=patterns, rule=rule, hi=random_hi(rng, **spec["hi"])))
+
+    start = first
+    snrs = spec["snr_db"]
+    for index, cfg in enumerate(configs):
+        setup = trace.writes_from(start - 30, trace.config_writes(cfg) + [(CTRL, COMMIT)])
+        if setup > start:
+            raise SystemExit("register writes do not fit in one block time")
+        start = trace.block(start, cfg, snr_ebn0(cfg, snrs[index % len(snrs)]))
+    trace.mixed_configs = configs
+    return start
+
+
+def check_mixed(trace, result):
+    configs = trace.mixed_configs
+    shapes = {(cfg.row_code, cfg.col_code) for cfg in configs}
+    moves = {((a.row_code, a.col_code), (b.row_code, b.col_code))
+             for a, b in zip(configs, configs[1:])}
+    if len(shapes) != 9 or len(moves) != 72:
+        raise SystemExit("the mixed case misses a code pair or a change between two of them")
+    for a, b in zip(configs, configs[1:]):
+        if ((a.row_code, a.col_code, a.s2, a.s1, a.patterns, a.rule)
+                == (b.row_code, b.col_code, b.s2, b.s1, b.patterns, b.rule)):
+            raise SystemExit("two blocks in a row share a configuration")
+    for code in LINK_N_CODES:
+        shorts = {cfg.s2 for cfg in configs if cfg.row_code == code}
+        shorts |= {cfg.s1 for cfg in configs if cfg.col_code == code}
+        if code_k(code) - 1 not in shorts:
+            raise SystemExit(f"code {code} never runs at maximum shortening")
+    crossings = {cfg.br for cfg in configs if cfg.row_code == 2 and cfg.s2 > 0}
+    if not {1, 2, 3} <= crossings:
+        raise SystemExit("(128,120) rows do not cross every 32 boundary under shortening")
+    for frame in result.frames:
+        if frame.first != frame.block.start + L_LINK or frame.cut:
+            raise SystemExit(f"frame of block {frame.block.seq} is not released at t0 + L_LINK")
+        if frame.cycles != list(range(frame.first, frame.first + frame.beats)):
+            raise SystemExit(f"frame of block {frame.block.seq} has a gap")
+    corrected = sum(1 for block in result.decoded.values() if block.corrected > 0)
+    if corrected < len(configs) * 3 // 4:
+        raise SystemExit(f"only {corrected} of {len(configs)} blocks have corrections")
+
+
+# Constant delay
+def apb_ops(trace, cycle, ops):
+    """Register accesses one after another from ``cycle``."""
+    for op in ops:
+        if op[0] == "gap":
+            cycle += op[1]
+        elif op[0] == "write":
+            cycle = trace.apb_write(cycle, op[1], op[2])
+        elif op[0] == "read":
+            cycle = trace.apb_read(cycle, *op[1:])
+        else:
+            cycle = trace.config_read(cycle, *op[1:])
+    return cycle
+
+
+def case_const_delay(trace, spec, rng):
+    """Enter, raise, lower and leave constant-delay mode under traffic."""
+    cycle = opening(trace)
+    cycle += 60
+    ebn0 = spec["ebn0_db"]
+    offsets = spec["totals"]
+    lower = offsets["raised"] - offsets["lowered"]
+    blocks = []
+
+    def status(pending, const):
+        return ("config", STATUS, int(pending) | int(const) << 2, 0x7)
+
+    def in_force(total):
+        return ("config", ACTIVE_TOTAL, total, 0xFFFFF)
+
+    def commit(cfg, code=False):
+        writes = [("write", CODE, code_word(cfg))] if code else []
+        return writes + [("write", DECODE, decode_word(cfg)), ("write", TOTAL, cfg.total),
+                         ("write", CTRL, COMMIT)]
+
+    def send(cfg, ops=(), gap=0):
+        """One block after ``gap`` idle cycles, with register accesses inside it."""
+        nonlocal cycle
+        start = cycle + gap
+        if ops and apb_ops(trace, start + 2, ops) > start + cfg.block_time - 2:
+            raise SystemExit("register accesses do not fit inside the block")
+        cycle = trace.block(start, cfg, ebn0)
+        blocks.append((start, cfg))
+
+    natural = SMALL
+    enter = SMALL.with_(const_delay=True, total=L_LINK + offsets["entered"])
+    raised = enter.with_(total=L_LINK + offsets["raised"])
+    lowered = enter.with_(total=L_LINK + offsets["lowered"])
+    replaced = enter.with_(total=L_LINK + offsets["replaced"])
+    between = enter.with_(total=L_LINK + offsets["between"])
+    wrong_high = enter.with_(total=L_LINK + P_MAX + 1)
+    wrong_low = enter.with_(total=L_LINK - 1)
+
+    # enter at the lowest total
+    send(natural)
+    send(natural, commit(enter) + [("gap", 4), status(1, 0), in_force(L_LINK)])
+    send(enter, [("gap", 8), status(0, 1), in_force(enter.total)])
+    send(enter)
+
+    # raise to the highest total, changing code on every block
+    shapes = [raised.with_(**shape) for shape in spec["raised_shapes"]]
+    previous = enter
+    for cfg in shapes:
+        send(previous, commit(cfg, code=True))
+        previous = cfg
+    send(previous, commit(raised, code=True))
+    send(raised, [("gap", 8), status(0, 1), in_force(raised.total)])
+
+    # refused totals, seen only through the configuration-error interrupt
+    send(raised, [("write", IRQ_ENABLE, IRQ_CFG_ERROR), ("gap", 2),
+                  ("read", IRQ_STATUS, 0, IRQ_CFG_ERROR)])
+    trace.expect_irq(cycle - 4, False)
+    send(raised, commit(wrong_high) + [("gap", 4), ("read", IRQ_STATUS, IRQ_CFG_ERROR,
+                                                    IRQ_CFG_ERROR)])
+    trace.expect_irq(cycle - 4, True)
+    send(raised, commit(wrong_low) + [("gap", 4), status(0, 1), in_force(raised.total)])
+    send(raised, [("write", IRQ_ENABLE, IRQ_ALL)])
+
+    # lower by d: pending through back-to-back blocks, a refused commit and
+    # a gap of d - 1, applied after a gap of d
+    send(raised, commit(lowered))
+    send(raised, [("gap", 8), status(1, 1), in_force(raised.total)])
+    send(raised, commit(wrong_high) + [("gap", 4), status(1, 1)])
+    for _ in range(spec["pending_blocks"]):
+        send(raised)
+    send(raised, [("gap", 8), status(1, 1), in_force(raised.total)], gap=lower - 1)
+    send(raised)
+    send(lowered, [("gap", 8), status(0, 1), in_force(lowered.total)], gap=lower)
+    send(lowered)
+
+    # a raise replaces a pending lower and applies at once
+    send(lowered, commit(between))
+    send(lowered, commit(replaced) + [("gap", 4), status(1, 1)])
+    send(replaced, [("gap", 8), status(0, 1), in_force(replaced.total)])
+    send(replaced)
+
+    # leave constant-delay mode: d is the whole pad
+    send(replaced, commit(natural))
+    for _ in range(spec["pending_blocks"]):
+        send(replaced)
+    send(replaced, [("gap", 8), status(1, 1)])
+    send(natural, [("gap", 8), status(0, 0), in_force(L_LINK)], gap=replaced.total - L_LINK)
+    for _ in range(3):
+        send(natural)
+    trace.const_plan = blocks
+    return cycle
+
+
+def check_const_delay(trace, result):
+    plan = dict(trace.const_plan)
+    if len(result.frames) != len(plan):
+        raise SystemExit("a planned block gave no frame")
+    for frame in result.frames:
+        cfg = plan[frame.block.start]
+        if frame.first != frame.block.start + cfg.latency or frame.cut:
+            raise SystemExit(f"block {frame.block.seq} is not released at its planned total")
+    for earlier, later in zip(result.frames, result.frames[1:]):
+        if later.first <= earlier.cycles[-1]:
+            raise SystemExit(f"frames of blocks {earlier.block.seq} and {later.block.seq} meet")
+
+
 CASES = {"b2b": case_b2b, "backpressure": case_backpressure, "abort": case_abort,
-         "sob_storm": case_sob_storm, "commit_race": case_commit_race, "reset": case_reset}
+         "sob_storm": case_sob_storm, "commit_race": case_commit_race, "reset": case_reset,
+         "mixed": case_mixed, "const_delay": case_const_delay}
+CHECKS = {"backpressure": check_backpressure, "mixed": check_mixed,
+          "const_delay": check_const_delay}
 
 
 # -----------------------------------------------------------------------------
@@ -563,8 +831,8 @@ def build(name, spec):
     end = CASES[name](trace, spec, rng)
     trace.grow(end)
     result = solve(trace)
-    if name == "backpressure":
-        check_backpressure(trace, result)
+    if name in CHECKS:
+        CHECKS[name](trace, result)
     last_due = max((block.due for block in [f.block for f in result.frames]), default=0)
     final = closing_reads(trace, result, max(end, last_due + 70))
     trace.grow(final)
