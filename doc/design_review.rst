@@ -36,7 +36,7 @@ that none does yet.
      - serious
      - The commit stays pending until the input has been idle for d cycles
        (specification, section 9.3).
-     - regs (lower-total commit stays pending until d idle cycles); not yet covered at the top level
+     - regs; link_const_delay (lowering by 300 waits for exactly 300 idle cycles, leaving the mode waits for 900)
    * - DR3
      - A start-of-block on every beat aborts a one-beat block each cycle, so
        thousands of one-beat frames would be in flight and tags land on the
@@ -66,7 +66,7 @@ that none does yet.
      - serious
      - Every link block carries its own configuration snapshot in its
        descriptor (specification, section 6.3).
-     - link_b2b and link_commit_race (alpha, beta and gamma per block); iter_seq (every ordered shape pair); mixed codes at the top level not yet covered
+     - link_mixed (code, shortening, patterns, rule and parameters change on every one of 73 blocks); iter_seq (every ordered shape pair)
    * - DR7
      - Terminal build: a block that starts right after an abort overlaps
        another block's pass-0 slot.
@@ -137,7 +137,7 @@ below. Each was checked against the specification as it stands.
      - The d idle cycles count only cycles with no accepted beat inside a
        block, so they start at the end of the previous block's input
        (specification, section 9.3).
-     - regs (the commit waits for d cycles with no in-block beat)
+     - regs; link_const_delay
    * - DR14
      - The encoder's setting is applied by the decoder's start-of-block, so
        it can change in the middle of an encoder block or never apply when

@@ -32,9 +32,6 @@ not run yet or a known weakness. Each gives its reason.
        on a layout.
    * - Timing of the full link build (make synth)
      - See section 2.
-   * - Top-level cases not yet written
-     - Constant-delay mode, a commit that lowers the total (DR2, DR13) and
-       blocks of different codes back to back run only in unit tests.
    * - Random initial state
      - Runs in Verilator only. The simulator's command does not start from
        a random state.

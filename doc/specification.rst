@@ -499,7 +499,7 @@ block) for at least d cycles, and then applies at the next start-of-block.
 Block B's first beat is then due no earlier than the cycle after the last
 beat of the block before it, because that block gives at most T beats.
 Raising the total or entering constant-delay mode applies at the next
-start-of-block.
+start-of-block. The idle count is zero after reset and saturates.
 
 9.4 Encoder setting
 -------------------
