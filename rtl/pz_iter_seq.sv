@@ -136,6 +136,7 @@ module pz_iter_seq
   logic   open_valid;
   entry_t open_entry;
   entry_t start_entry;
+  logic   open_done;
   logic   store_write;
 
   always_comb begin
@@ -148,17 +149,22 @@ module pz_iter_seq
   end
 
   // only a block whose input completed reaches the store
-  assign store_write = blk_done && open_valid && blk_done_seq == open_entry.desc.seq;
+  assign open_done = blk_done && open_valid && blk_done_seq == open_entry.desc.seq;
 
+  // The store is written in the cycle after the last beat, because the block
+  // events come straight from the input port. The open entry still holds the
+  // block then, as a new start can only replace it at the end of that cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_valid <= 1'b0;
-      open_entry <= '0;
+      open_valid  <= 1'b0;
+      open_entry  <= '0;
+      store_write <= 1'b0;
     end else begin
+      store_write <= open_done;
       if (blk_start) begin
         open_valid <= 1'b1;
         open_entry <= start_entry;
-      end else if (store_write) begin
+      end else if (open_done) begin
         open_valid <= 1'b0;
       end
     end
@@ -360,7 +366,7 @@ module pz_iter_seq
   // ===========================================================================
 
   a_done_open :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_done |-> store_write);
+  assert property (@(posedge clk) disable iff (!rst_n) blk_done |-> open_done);
 
   a_start_not_done :
   assert property (@(posedge clk) disable iff (!rst_n) !(blk_start && blk_done));
