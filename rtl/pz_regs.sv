@@ -304,19 +304,19 @@ module pz_regs
   logic pending_valid_q;
   logic pending_valid_d;
   logic enc_pending_q;
-  logic apply_now_q;
+  logic apply_now;
   logic apply;
   logic [CFG_INDEX_W-1:0] cfg_index_q;
 
-  assign apply = blk_start && apply_now_q;
+  assign apply = blk_start && apply_now;
 
   always_comb begin
-    cfg_blk         = apply_now_q ? pending_q : active_q;
+    cfg_blk         = apply_now ? pending_q : active_q;
     cfg_blk.enc_row = enc_pending_q ? pending_q.enc_row : active_q.enc_row;
     cfg_blk.enc_col = enc_pending_q ? pending_q.enc_col : active_q.enc_col;
   end
 
-  assign cfg_blk_index = apply_now_q ? cfg_index_q + 1'b1 : cfg_index_q;
+  assign cfg_blk_index = apply_now ? cfg_index_q + 1'b1 : cfg_index_q;
 
   always_comb begin
     pending_d = pending_q;
@@ -370,9 +370,7 @@ module pz_regs
 
   // A pending commit may apply once the input has been idle for at least
   // drop cycles, where drop is how far it lowers the total in force (zero or
-  // negative when it does not). Every comparison is made on registers and
-  // only the final choice depends on this cycle's commit, start and beat, to
-  // keep the start-of-block inputs off the subtract and compare.
+  // negative when it does not).
   localparam int DROP_W = TOTAL_W + 1;
 
   function automatic logic signed [DROP_W-1:0] effective_total(
@@ -390,10 +388,6 @@ module pz_regs
   logic signed [DROP_W-1:0] shadow_effective;
   logic signed [DROP_W-1:0] drop_from_active;
   logic signed [DROP_W-1:0] drop_from_pending;
-  logic hold_ready;
-  logic active_ready;
-  logic pending_ready;
-  logic ready_d;
 
   assign idle_inc = idle_q + TOTAL_W'(idle_q != '1);
   assign idle_signed = $signed({1'b0, idle_inc});
@@ -405,29 +399,82 @@ module pz_regs
   assign drop_from_active = active_effective - shadow_effective;
   assign drop_from_pending = pending_effective - shadow_effective;
 
-  assign hold_ready = in_block_beat ? drop_q <= 0 : drop_q <= idle_signed;
-  assign active_ready = in_block_beat ? drop_from_active <= 0 : drop_from_active <= idle_signed;
-  assign pending_ready = in_block_beat ? drop_from_pending <= 0 : drop_from_pending <= idle_signed;
-
   // the reference is the configuration in force after this cycle
   always_comb begin
-    drop_d  = drop_q;
-    ready_d = hold_ready;
+    drop_d = drop_q;
     if (commit_ok) begin
-      drop_d  = apply ? drop_from_pending : drop_from_active;
-      ready_d = apply ? pending_ready : active_ready;
+      drop_d = apply ? drop_from_pending : drop_from_active;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idle_q      <= '0;
-      drop_q      <= '0;
-      apply_now_q <= 1'b0;
+      idle_q <= '0;
+      drop_q <= '0;
     end else begin
-      idle_q      <= in_block_beat ? '0 : idle_inc;
-      drop_q      <= drop_d;
-      apply_now_q <= pending_valid_d && ready_d;
+      idle_q <= in_block_beat ? '0 : idle_inc;
+      drop_q <= drop_d;
+    end
+  end
+
+  // ===========================================================================
+  // Apply decision
+  // ===========================================================================
+
+  // The start-of-block and the beat come straight from the input port, and
+  // synthesis moves a late select in front of the compares. The decision for
+  // the next cycle is therefore registered for each input case (idle, beat,
+  // start-of-block), and the registered beat and start pick one of them.
+  logic apply_idle_q;
+  logic apply_beat_q;
+  logic apply_start_q;
+  logic beat_q;
+  logic start_q;
+
+  function automatic logic next_apply(logic applied, logic committed, logic pending,
+                                      logic hold_ok, logic active_ok, logic pending_ok);
+    if (committed) begin
+      return applied ? pending_ok : active_ok;
+    end
+    return pending && !applied && hold_ok;
+  endfunction
+
+  assign apply_now = start_q ? apply_start_q : beat_q ? apply_beat_q : apply_idle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_idle_q  <= 1'b0;
+      apply_beat_q  <= 1'b0;
+      apply_start_q <= 1'b0;
+      beat_q        <= 1'b0;
+      start_q       <= 1'b0;
+    end else begin
+      apply_idle_q <= next_apply(
+          1'b0,
+          commit_ok,
+          pending_valid_q,
+          drop_q <= idle_signed,
+          drop_from_active <= idle_signed,
+          drop_from_pending <= idle_signed
+      );
+      apply_beat_q <= next_apply(
+          1'b0,
+          commit_ok,
+          pending_valid_q,
+          drop_q <= 0,
+          drop_from_active <= 0,
+          drop_from_pending <= 0
+      );
+      apply_start_q <= next_apply(
+          apply_now,
+          commit_ok,
+          pending_valid_q,
+          drop_q <= 0,
+          drop_from_active <= 0,
+          drop_from_pending <= 0
+      );
+      beat_q <= in_block_beat;
+      start_q <= blk_start;
     end
   end
 
@@ -573,7 +620,7 @@ module pz_regs
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q));
 
   a_apply_needs_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) apply_now_q |-> pending_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) apply_now |-> pending_valid_q);
 
   a_cfg_blk_checked :
   assert property (@(posedge clk) disable iff (!rst_n) code_ok(
@@ -590,7 +637,7 @@ module pz_regs
   ));
 
   a_lowering_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) apply_now_q |-> drop_q <= $signed(
+  assert property (@(posedge clk) disable iff (!rst_n) apply_now |-> drop_q <= $signed(
       {1'b0, idle_q}
   ));
 
