@@ -499,14 +499,31 @@ module pz_regs
   assign count_clear[CNT_DISCARDS] = write && paddr == ADDR_DISCARDS;
   assign count_clear[CNT_FAILS] = write && paddr == ADDR_FAILS;
 
+  // Each counter is incremented as two halves, with the carry taken from an
+  // and of the low half, to avoid a 32-bit ripple chain.
+  localparam int HALF_W = DATA_W / 2;
+
   for (genvar i = 0; i < COUNTERS; i++) begin : g_count
+    logic [HALF_W-1:0] low;
+    logic [HALF_W-1:0] high;
+    logic              low_full;
+    logic              high_full;
+
+    assign low       = count_q[i][HALF_W-1:0];
+    assign high      = count_q[i][DATA_W-1:HALF_W];
+    assign low_full  = &low;
+    assign high_full = &high;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count_q[i] <= '0;
       end else if (count_clear[i]) begin
         count_q[i] <= DATA_W'(count_event[i]);
-      end else if (count_event[i] && count_q[i] != COUNT_MAX) begin
-        count_q[i] <= count_q[i] + 1'b1;
+      end else if (count_event[i] && !(low_full && high_full)) begin
+        count_q[i][HALF_W-1:0] <= low + 1'b1;
+        if (low_full) begin
+          count_q[i][DATA_W-1:HALF_W] <= high + 1'b1;
+        end
       end
     end
   end
