@@ -76,7 +76,14 @@ module pz_fifo #(
     end
 
     assign head_valid = count != '0;
-    assign head_data  = entries[read_ptr];
+
+    // and-or select, so a pointer past DEPTH reads zero in every model
+    always_comb begin
+      head_data = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        head_data |= entries[i] & {WIDTH{read_ptr == PTR_W'(i)}};
+      end
+    end
 
   end else begin : g_ram
 

@@ -38,6 +38,8 @@ module pz_out_check
 
   localparam int B_MAX = b_max(N_MAX);
   localparam int CODES = $clog2(B_MAX) + 1;
+  localparam int SLOT_W = beat_index_w(B_MAX);
+  localparam int SLOTS = 1 << SLOT_W;
   localparam int SYN_W = M_MAX;
   localparam int POP_W = LANE_W + 1;
 
@@ -158,11 +160,14 @@ module pz_out_check
   // ===========================================================================
 
   // one Horner accumulator per grid row: acc = acc*a + d over the columns
-  logic [B_MAX-1:0][LANES-1:0][SYN_W-1:0] row_syn;
-  logic [B_MAX-1:0][LANES-1:0]            row_par;
+  logic [SLOTS-1:0][LANES-1:0][SYN_W-1:0] row_syn;
+  logic [SLOTS-1:0][LANES-1:0]            row_par;
+  logic [SLOT_W-1:0]                      s1_slot;
   logic [LANES-1:0]                       row_bad;
   logic [SYN_W-1:0]                       lane_sum;
   logic [POP_W-1:0]                       changed_count;
+
+  assign s1_slot = SLOT_W'(s1_beat);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,15 +179,15 @@ module pz_out_check
         shifted = '0;
         for (int code = 0; code < CODES; code++) begin
           if (s1_row_code == code_t'(code)) begin
-            shifted = gf_mul_a(code, row_syn[s1_beat][i]);
+            shifted = gf_mul_a(code, row_syn[s1_slot][i]);
           end
         end
         if (s1_first_column) begin
-          row_syn[s1_beat][i] <= {{(SYN_W - 1) {1'b0}}, s1_decision[i]};
-          row_par[s1_beat][i] <= s1_decision[i];
+          row_syn[s1_slot][i] <= {{(SYN_W - 1) {1'b0}}, s1_decision[i]};
+          row_par[s1_slot][i] <= s1_decision[i];
         end else begin
-          row_syn[s1_beat][i] <= shifted ^ {{(SYN_W - 1) {1'b0}}, s1_decision[i]};
-          row_par[s1_beat][i] <= row_par[s1_beat][i] ^ s1_decision[i];
+          row_syn[s1_slot][i] <= shifted ^ {{(SYN_W - 1) {1'b0}}, s1_decision[i]};
+          row_par[s1_slot][i] <= row_par[s1_slot][i] ^ s1_decision[i];
         end
       end
     end
@@ -192,7 +197,7 @@ module pz_out_check
   // codeword when its accumulator is zero before the last column.
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      row_bad[i] = row_syn[s1_beat][i] != '0 || (row_par[s1_beat][i] ^ s1_decision[i]);
+      row_bad[i] = row_syn[s1_slot][i] != '0 || (row_par[s1_slot][i] ^ s1_decision[i]);
     end
   end
 

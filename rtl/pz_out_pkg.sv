@@ -43,6 +43,12 @@ package pz_out_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Per-beat arrays get a power-of-two count of entries, so that no index
+  // can pass their end.
+  function automatic int beat_index_w(int beats);
+    return beats > 1 ? $clog2(beats) : 1;
+  endfunction
+
   // ===========================================================================
   // Field arithmetic
   // ===========================================================================

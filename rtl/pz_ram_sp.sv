@@ -31,18 +31,26 @@ module pz_ram_sp #(
   localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
   localparam int PAD_W = COLS * TILE_WIDTH;
+  localparam int FULL_ADDR_W = ROWS > 1 ? ROW_W + TILE_ADDR_W : TILE_ADDR_W;
 
   if (WIDTH * DEPTH > MACRO_BITS) begin : g_macro
 
-    logic [PAD_W-1:0]            wdata_pad;
-    logic [ ROWS-1:0][PAD_W-1:0] row_rdata;
-    logic [ROW_W-1:0]            row;
-    logic [ROW_W-1:0]            row_q;
+    logic [      PAD_W-1:0]            wdata_pad;
+    logic [       ROWS-1:0][PAD_W-1:0] row_rdata;
+    logic [FULL_ADDR_W-1:0]            addr_pad;
+    logic [      ROW_W-1:0]            row;
+    logic [      ROW_W-1:0]            row_q;
 
     assign wdata_pad = PAD_W'(wdata);
 
+    // a depth under one tile leaves the address narrower than the macro's
+    always_comb begin
+      addr_pad             = '0;
+      addr_pad[ADDR_W-1:0] = addr;
+    end
+
     if (ROWS > 1) begin : g_rows
-      assign row = addr[ADDR_W-1:TILE_ADDR_W];
+      assign row = addr_pad[FULL_ADDR_W-1:TILE_ADDR_W];
     end else begin : g_one_row
       assign row = '0;
     end
@@ -53,7 +61,7 @@ module pz_ram_sp #(
             .clk    (clk),
             .ce_in  (en && row == ROW_W'(r)),
             .we_in  (we),
-            .addr_in(addr[TILE_ADDR_W-1:0]),
+            .addr_in(addr_pad[TILE_ADDR_W-1:0]),
             .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
         );
@@ -83,14 +91,23 @@ module pz_ram_sp #(
 
   end else begin : g_flops
 
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem      [DEPTH];
+    logic [WIDTH-1:0] mem_read;
+
+    // and-or select, so an address past DEPTH reads zero in every model
+    always_comb begin
+      mem_read = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        mem_read |= mem[i] & {WIDTH{addr == ADDR_W'(i)}};
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (en) begin
         if (we) begin
           mem[addr] <= wdata;
         end else begin
-          rdata <= mem[addr];
+          rdata <= mem_read;
         end
       end
     end
