@@ -49,9 +49,11 @@ module pz_out_reader
 
   localparam int L_TP = tp_lat(N_MAX);
   localparam int QUEUE = L_TP / LANES + 2;
-  localparam int RD_LAT = 2;  // transpose issue to rd_valid
+  localparam int RD_LAT = 2;  // bank read to rd_valid
   localparam int DELAY_N = B_MAX + RD_LAT;  // emission lag behind the reads
   localparam int CYCLE_W = BEAT_W + 1;
+  localparam int SLOT_W = beat_index_w(B_MAX);
+  localparam int SLOTS = 1 << SLOT_W;
 
   typedef struct packed {
     logic [TIME_W-1:0] start;
@@ -99,24 +101,66 @@ module pz_out_reader
   // information beat of a row, reading one beat of both rows in every read slot.
 
   logic                     active;
+  logic                     active_d;
   // The codes and the row beat count are already folded into the other fields.
   // verilator lint_off UNUSEDSIGNAL
   out_shape_t               shape;
+  out_shape_t               shape_d;
   // verilator lint_on UNUSEDSIGNAL
   logic       [ ADDR_W-1:0] base;
+  logic       [ ADDR_W-1:0] base_d;
   logic       [ BEAT_W-1:0] info_beats_m1;
   logic       [CYCLE_W-1:0] cycle;
+  logic       [CYCLE_W-1:0] cycle_d;
   logic       [CYCLE_W-1:0] cycle_last;
   logic       [ LINE_W-1:0] row;
+  logic       [ LINE_W-1:0] row_d;
   logic       [ LINE_W-1:0] row_last;
+  logic                     start_ready_q;
   logic                     start_due;
 
+  // The start compare is made a cycle ahead, off the read address path. A new
+  // head reads as not ready in its first cycle, which is exact because the
+  // reader is still busy after a pop and a pushed block starts L_TP later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_ready_q <= 1'b0;
+    end else begin
+      start_ready_q <= head_valid && !head_pop && $signed(now + TIME_W'(2) - head.start) >= 0;
+    end
+  end
+
   // reads begin in the first read slot at or after the start cycle
-  assign start_due = head_valid && !active && !read_slot && $signed(now + 1'b1 - head.start) >= 0;
+  assign start_due = head_valid && !active && !read_slot && start_ready_q;
   assign head_pop = start_due;
   assign info_beats_m1 = BEAT_W'(shape.info_col_hi >> LANE_W);
   assign cycle_last = {info_beats_m1, 1'b1};
   assign row_last = {shape.info_row_hi[LINE_W-1:1], 1'b0};
+
+  always_comb begin
+    active_d = active;
+    shape_d  = shape;
+    base_d   = base;
+    cycle_d  = cycle;
+    row_d    = row;
+    if (start_due) begin
+      active_d = 1'b1;
+      shape_d  = head.shape;
+      base_d   = head.base;
+      cycle_d  = '0;
+      row_d    = LINE_W'({head.shape.top_skip[LANE_W-1:1], 1'b0});
+    end else if (active) begin
+      if (cycle == cycle_last) begin
+        cycle_d = '0;
+        row_d   = row + LINE_W'(2);
+        if (row == row_last) begin
+          active_d = 1'b0;
+        end
+      end else begin
+        cycle_d = cycle + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,41 +169,33 @@ module pz_out_reader
       base   <= '0;
       cycle  <= '0;
       row    <= '0;
-    end else if (start_due) begin
-      active <= 1'b1;
-      shape  <= head.shape;
-      base   <= head.base;
-      cycle  <= '0;
-      row    <= LINE_W'({head.shape.top_skip[LANE_W-1:1], 1'b0});
-    end else if (active) begin
-      if (cycle == cycle_last) begin
-        cycle <= '0;
-        row   <= row + LINE_W'(2);
-        if (row == row_last) begin
-          active <= 1'b0;
-        end
-      end else begin
-        cycle <= cycle + 1'b1;
-      end
+    end else begin
+      active <= active_d;
+      shape  <= shape_d;
+      base   <= base_d;
+      cycle  <= cycle_d;
+      row    <= row_d;
     end
   end
 
-  assign rd_issue        = active && !cycle[0];
-  assign rd_row          = row;
-  assign rd_group        = cycle[CYCLE_W-1:1];
-  assign rd_base         = base;
-  assign rd_col_beats_m1 = shape.col_beats_m1;
+  // Each read is handed to the transpose a cycle before its slot, from the
+  // next state, so that the bank addresses leave flops.
+  assign rd_issue        = active_d && !cycle_d[0];
+  assign rd_row          = row_d;
+  assign rd_group        = cycle_d[CYCLE_W-1:1];
+  assign rd_base         = base_d;
+  assign rd_col_beats_m1 = shape_d.col_beats_m1;
 
   // ===========================================================================
   // Reorder buffer
   // ===========================================================================
 
-  logic [RD_LAT-1:0][BEAT_W-1:0] group_delay;
-  logic [ B_MAX-1:0][ LANES-1:0] even_words;
-  logic [ B_MAX-1:0][ LANES-1:0] odd_words;
+  logic [RD_LAT-1:0][SLOT_W-1:0] group_delay;
+  logic [ SLOTS-1:0][ LANES-1:0] even_words;
+  logic [ SLOTS-1:0][ LANES-1:0] odd_words;
 
   always_ff @(posedge clk) begin
-    group_delay <= {group_delay[RD_LAT-2:0], rd_group};
+    group_delay <= {group_delay[RD_LAT-2:0], SLOT_W'(cycle[CYCLE_W-1:1])};
     if (rd_valid) begin
       even_words[group_delay[RD_LAT-1]] <= rd_even;
       odd_words[group_delay[RD_LAT-1]]  <= rd_odd;
@@ -216,7 +252,7 @@ module pz_out_reader
   end
 
   always_ff @(posedge clk) begin
-    word       <= odd_row ? odd_words[beat] : even_words[beat];
+    word       <= odd_row ? odd_words[SLOT_W'(beat)] : even_words[SLOT_W'(beat)];
     word_lo    <= beat == '0 ? shape.left_skip : '0;
     word_hi    <= beat == info_beats_m1 ? shape.info_col_hi[LANE_W-1:0] : '1;
     word_first <= beat == '0 && out_row == LINE_W'(shape.top_skip);
@@ -227,8 +263,12 @@ module pz_out_reader
   // Assertions
   // ===========================================================================
 
-  a_issue_in_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> read_slot);
+  a_issue_before_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !read_slot);
+
+  a_start_ready_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid && !active |-> start_ready_q == ($signed(now + 1'b1 - head.start) >= 0));
 
   a_start_on_time :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid && !active |-> $signed(

@@ -4,6 +4,7 @@
 
 module pz_out_tp
   import pz_pkg::*;
+  import pz_out_pkg::*;
 #(
     parameter int N_MAX = LINK_N_MAX,
     parameter int MACRO_BITS = 4096,
@@ -44,6 +45,8 @@ module pz_out_tp
   localparam int PAIR_W = 2;
   localparam int QUEUE = 4;
   localparam int QUEUE_W = $clog2(QUEUE);
+  localparam int SLOT_W = beat_index_w(B_MAX);
+  localparam int SLOTS = 1 << SLOT_W;
 
   typedef logic [LANES-1:0][PAIR_W-1:0] bank_word_t;
 
@@ -66,6 +69,8 @@ module pz_out_tp
   // ===========================================================================
 
   // Banks are written in even slots and read in odd slots, so one port serves both.
+  // A read is issued in the write slot before its own slot, so the bank
+  // addresses leave flops.
   logic phase;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -84,7 +89,7 @@ module pz_out_tp
 
   logic        [LINE_W-1:0]            column_q;
   logic        [LINE_W-1:0]            column;
-  logic        [ B_MAX-1:0][LANES-1:0] even_column;
+  logic        [ SLOTS-1:0][LANES-1:0] even_column;
   logic        [ADDR_W-1:0]            wr_next;
   logic                                pair_push;
   pair_write_t                         pair;
@@ -109,7 +114,7 @@ module pz_out_tp
 
   always_ff @(posedge clk) begin
     if (wr_valid && !column[0]) begin
-      even_column[wr_beat] <= wr_data;
+      even_column[SLOT_W'(wr_beat)] <= wr_data;
     end
   end
 
@@ -121,7 +126,7 @@ module pz_out_tp
     for (int k = 0; k < LANES; k++) begin
       logic [LANE_W-1:0] lane;
       lane = LANE_W'(k) - {column[LANE_W-1:1], 1'b0};
-      pair.data[k] = {wr_data[lane], even_column[wr_beat][lane]};
+      pair.data[k] = {wr_data[lane], even_column[SLOT_W'(wr_beat)][lane]};
     end
   end
 
@@ -164,6 +169,8 @@ module pz_out_tp
   // ===========================================================================
 
   logic [LANES-1:0][ADDR_W-1:0] read_addr;
+  logic [LANES-1:0][ADDR_W-1:0] read_addr_q;
+  logic                         read_issue_q;
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
@@ -175,6 +182,20 @@ module pz_out_tp
       offset       = (ADDR_W + 1)'(rd_row[LINE_W-1:LANE_W])
                    + (ADDR_W + 1)'(pair_index) * (ADDR_W + 1)'({1'b0, rd_col_beats_m1} + 1'b1);
       read_addr[k] = wrap_add(rd_base, offset);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_issue_q <= 1'b0;
+    end else begin
+      read_issue_q <= rd_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_issue) begin
+      read_addr_q <= read_addr;
     end
   end
 
@@ -192,9 +213,9 @@ module pz_out_tp
     ) u_bank (
         .clk  (clk),
         .rst_n (rst_n),
-        .en   (queue_pop || rd_issue),
+        .en   (queue_pop || read_issue_q),
         .we   (!phase),
-        .addr (phase ? read_addr[k] : queue[queue_head].addr),
+        .addr (phase ? read_addr_q[k] : queue[queue_head].addr),
         .wdata(queue[queue_head].data[k]),
         .rdata(bank_rdata[k])
     );
@@ -212,7 +233,7 @@ module pz_out_tp
       read_pending <= 1'b0;
       rd_valid     <= 1'b0;
     end else begin
-      read_pending <= rd_issue;
+      read_pending <= read_issue_q;
       rd_valid     <= read_pending;
     end
   end
@@ -236,7 +257,10 @@ module pz_out_tp
   // ===========================================================================
 
   a_read_in_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> phase);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !phase);
+
+  a_write_beat_range :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> 32'(wr_beat) < B_MAX);
 
   a_read_row_even :
   assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_row[0]);
