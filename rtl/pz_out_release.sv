@@ -124,12 +124,23 @@ module pz_out_release
   // starts one cycle before its due cycle.
 
   rel_state_t state;
+  logic       due_q;
   logic       start;
   logic       cut;
 
-  assign start = state == REL_IDLE && blk_head_valid && buffer_valid && $signed(
-      now + 1'b1 - blk_head.due
-  ) >= 0;
+  // The due compare is made a cycle ahead, to keep the time subtract off the
+  // FIFO write enables. A new head reads as not due in its first cycle, which
+  // is exact because blocks are due at least 32 cycles apart and arrive well
+  // ahead of their due cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_q <= 1'b0;
+    end else begin
+      due_q <= blk_head_valid && !blk_pop && $signed(now + TIME_W'(2) - blk_head.due) >= 0;
+    end
+  end
+
+  assign start = state == REL_IDLE && blk_head_valid && buffer_valid && due_q;
   assign cut = out_full && !out_pop;
 
   assign buffer_pop = start || (state != REL_IDLE && buffer_valid);
@@ -182,6 +193,10 @@ module pz_out_release
 
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> !queue_full);
+
+  a_due_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_head_valid |-> due_q == ($signed(now + 1'b1 - blk_head.due) >= 0));
 
   a_start_on_first :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> buffer_head.first);
