@@ -631,7 +631,7 @@ module pz_regs
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
 
   a_idle_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !pready && !pslverr && !irq);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !pready && !pslverr && !irq);
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q));
