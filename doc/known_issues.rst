@@ -50,13 +50,23 @@ not run yet or a known weakness. Each gives its reason.
 2 Timing
 ========
 
-The figures below come from ``make synth`` on the full link build at the
-ASAP7 slow corner.
+The full link build misses the 480 MHz clock at the ASAP7 slow corner in the
+netlist as synthesized. Two rounds of RTL fixes brought the worst setup
+slack from -684 ps to -109 ps, and the miss is left open at that figure. The
+figures below come from ``make synth``.
 
-=====================================  ================================
-Figure                                 Value
-=====================================  ================================
-Clock target                           2,083 ps (480 MHz)
-Worst setup slack, netlist as written  -684 ps
-Synthesis estimate after repair        +8 ps
-=====================================  ================================
+==========================================  ==============================
+Figure                                      Value
+==========================================  ==============================
+Clock target                                2,083 ps (480 MHz)
+Worst setup slack, netlist as synthesized   -109.4 ps (24 endpoints)
+Total negative slack                        -929 ps
+Synthesis estimate after layout repair      +70 ps (estimate, no layout)
+Hold                                        not timed by synthesis
+==========================================  ==============================
+
+Every failing endpoint is a bank read address of the output transpose
+(``pz_out_tp``). The path runs from the reader's block queue through its
+next-state logic into the per-lane address, which multiplies by the
+column beat count, adds and wraps. Taking the multiply off the per-cycle
+path, by computing each lane's stride once per block, is the expected fix.

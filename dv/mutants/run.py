@@ -35,7 +35,12 @@ def run_mutant(row, tests, build, timeout):
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].rstrip("\n") != row["old"]:
-        return "line gone"
+        # A line that edits above it have moved is still the drawn line when
+        # its text stands exactly once in the file.
+        matches = [index for index, text in enumerate(lines) if text.rstrip("\n") == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        number = matches[0] + 1
     lines[number - 1] = row["new"] + "\n"
     path.write_text("".join(lines))
 
