@@ -24,7 +24,7 @@ MODULES   := $(shell sed -n -E 's/^\s*module\s+(\w+).*/\1/p' $(LINK_FILES))
 LINK_TOPS := $(strip $(if $(filter pz_link_top,$(MODULES)),pz_link_top,\
                $(foreach m,$(MODULES),$(if $(shell grep -l -E '^\s*$(m)(\s|\#|$$)' $(LINK_FILES)),,$(m)))))
 
-.PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw accuracy synth pnr clean
+.PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw coverage accuracy synth pnr clean
 
 ci: lint test elab mutants
 
@@ -85,6 +85,14 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py
+
+# Coverage of the last make test, outside CI for now. COVERAGE_STRICT=1 fails
+# the target below the goal.
+COVERAGE_STRICT ?=
+
+coverage:
+	$(PYTHON) dv/coverage.py --build $(BUILD)/tests --out $(BUILD)/coverage \
+	  $(if $(filter 1,$(COVERAGE_STRICT)),--strict)
 
 # Model accuracy target, outside CI because it runs for minutes
 accuracy:
