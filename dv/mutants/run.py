@@ -15,6 +15,7 @@ import concurrent.futures
 import csv
 import os
 import shutil
+import subprocess
 import sys
 from pathlib import Path
 
@@ -47,6 +48,14 @@ def run_mutant(row, tests, build, timeout):
     test = tests.get(row["test"])
     if test is None:
         return "no test"
+
+    # The simulator reports a compile error like a failed run, so the mutant
+    # must first build on its own: a build error is never a kill.
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                           "--timing", "-f", test["files"], "--top-module", test["top"]],
+                          cwd=root, capture_output=True)
+    if lint.returncode != 0:
+        return "build error"
     # The simulator compiles and runs at once; Verilator only where the test needs it.
     simulators = ("verilator",) if test["only"] else ("sim",)
     status, _ = run_tests.run_testbench(test, root, root / "build", timeout,
@@ -67,7 +76,8 @@ def main():
         print("mutants: no unit has joined CI yet, so no mutant was run")
         return 0
     rows = [row for row in csv.DictReader(TABLE.open())] if TABLE.exists() else []
-    rows = [row for row in rows if row["unit"] in units]
+    # A row whose line is gone has left the table, as its status says.
+    rows = [row for row in rows if row["unit"] in units and not row["status"].startswith("gone:")]
     missing = units - {row["unit"] for row in rows}
     if missing:
         print(f"mutants: FAIL, no table rows for {', '.join(sorted(missing))}")
