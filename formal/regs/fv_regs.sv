@@ -1,0 +1,181 @@
+// =============================================================================
+// fv_regs.sv : active configuration moves only at a block start
+// =============================================================================
+
+module fv_regs
+  import pz_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   psel,
+    input logic                   penable,
+    input logic                   pwrite,
+    input logic [           11:0] paddr,
+    input logic [           31:0] pwdata,
+    input logic [            3:0] pstrb,
+    input logic [            2:0] pprot,
+    input logic [    TOTAL_W-1:0] lat_natural,
+    input logic                   lat_chk_ok,
+    input logic                   blk_start,
+    input logic                   in_block_beat,
+    input logic                   enc_blk_start,
+    input logic                   ev_blk_done,
+    input logic                   ev_blk_abort,
+    input logic [      TAG_W-1:0] ev_abort_tag,
+    input logic                   ev_discard,
+    input logic                   ev_overrun,
+    input logic                   ev_fail
+);
+
+  // ===========================================================================
+  // Unit under proof
+  // ===========================================================================
+
+  logic                   pready;
+  logic [           31:0] prdata;
+  logic                   pslverr;
+  pz_cfg_t                lat_chk_cfg;
+  pz_cfg_t                cfg_blk;
+  logic [CFG_INDEX_W-1:0] cfg_blk_index;
+  logic                   irq;
+  pz_cfg_t                active;
+
+  pz_regs u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .pready       (pready),
+      .prdata       (prdata),
+      .pslverr      (pslverr),
+      .lat_natural  (lat_natural),
+      .lat_chk_cfg  (lat_chk_cfg),
+      .lat_chk_ok   (lat_chk_ok),
+      .cfg_blk      (cfg_blk),
+      .cfg_blk_index(cfg_blk_index),
+      .blk_start    (blk_start),
+      .in_block_beat(in_block_beat),
+      .enc_blk_start(enc_blk_start),
+      .ev_blk_done  (ev_blk_done),
+      .ev_blk_abort (ev_blk_abort),
+      .ev_abort_tag (ev_abort_tag),
+      .ev_discard   (ev_discard),
+      .ev_overrun   (ev_overrun),
+      .ev_fail      (ev_fail),
+`ifdef FORMAL
+      // exposed from the unit's active copy by the proof script
+      .active_q     (active),
+`endif
+      .irq          (irq)
+  );
+
+`ifndef FORMAL
+  assign active = u_dut.active_q;
+`endif
+
+  // ===========================================================================
+  // Active copy history
+  // ===========================================================================
+
+  // The decoder fields follow blk_start and the encoder fields enc_blk_start.
+  function automatic pz_cfg_t decoder_part(input pz_cfg_t cfg);
+    pz_cfg_t part;
+    part         = cfg;
+    part.enc_row = '0;
+    part.enc_col = '0;
+    return part;
+  endfunction
+
+  function automatic pz_cfg_t encoder_part(input pz_cfg_t cfg);
+    pz_cfg_t part;
+    part         = '0;
+    part.enc_row = cfg.enc_row;
+    part.enc_col = cfg.enc_col;
+    return part;
+  endfunction
+
+  logic    known;
+  logic    start_last;
+  logic    enc_start_last;
+  pz_cfg_t active_last;
+  pz_cfg_t started_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known          <= 1'b0;
+      start_last     <= 1'b0;
+      enc_start_last <= 1'b0;
+      active_last    <= '0;
+      started_last   <= '0;
+    end else begin
+      known          <= 1'b1;
+      start_last     <= blk_start;
+      enc_start_last <= enc_blk_start;
+      active_last    <= active;
+      started_last   <= cfg_blk;
+    end
+  end
+
+  logic decoder_held;
+  logic encoder_held;
+  logic start_taken;
+
+  assign decoder_held = decoder_part(active) == decoder_part(active_last);
+  assign encoder_held = encoder_part(active) == encoder_part(active_last);
+  assign start_taken  = decoder_part(active) == decoder_part(started_last);
+
+`ifdef FORMAL
+
+  // ---------------------------------------------------------------------------
+  // Proof form
+  // ---------------------------------------------------------------------------
+
+  logic init = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init <= 1'b0;
+  end
+
+  always_comb begin
+    if (init) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
+  end
+
+  f_decoder_at_start :
+  assert property (@(posedge clk) !rst_n || !known || start_last || decoder_held);
+
+  f_encoder_at_start :
+  assert property (@(posedge clk) !rst_n || !known || enc_start_last || encoder_held);
+
+  f_start_takes_block_cfg :
+  assert property (@(posedge clk) !rst_n || !known || !start_last || start_taken);
+
+  c_decoder_change :
+  cover property (@(posedge clk) rst_n && known && !decoder_held);
+
+`else
+
+  // ---------------------------------------------------------------------------
+  // Simulation form
+  // ---------------------------------------------------------------------------
+
+  a_decoder_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) known && !start_last |-> decoder_held);
+
+  a_encoder_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) known && !enc_start_last |-> encoder_held);
+
+  a_start_takes_block_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n) known && start_last |-> start_taken);
+
+`endif
+
+endmodule

@@ -1,0 +1,21 @@
+# =============================================================================
+# regs.sby : active configuration changes only at a block start, unbounded
+# =============================================================================
+
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --ignore-assertions pz_pkg.sv pz_regs.sv --top pz_regs
+expose pz_regs/w:active_q
+read_slang -DFORMAL pz_pkg.sv fv_regs.sv --top fv_regs
+prep -top fv_regs
+
+[files]
+../../rtl/pz_pkg.sv
+../../rtl/pz_regs.sv
+fv_regs.sv
