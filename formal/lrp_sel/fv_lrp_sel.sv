@@ -10,7 +10,10 @@ module fv_lrp_sel
     parameter logic [LANES-1:0] FREE_LANES = '1
 ) (
     input logic                         clk,
+    // The assertions are disabled on rst_n, which lint counts as a synchronous use.
+    // verilator lint_off SYNCASYNCNET
     input logic                         rst_n,
+    // verilator lint_on SYNCASYNCNET
     input logic                         in_valid,
     input logic                         in_sol,
     input logic                         in_eol,
@@ -53,6 +56,7 @@ module fv_lrp_sel
   // r < 4 must come out as LRP r, and LRP r is valid exactly when more than r
   // positions are unexcluded. A free probe covers every position.
   localparam int COUNT_W = $clog2(N_MAX + 1);
+  localparam int INDEX_W = $clog2(N_MAX);
 
   typedef struct packed {
     logic               excl;
@@ -66,8 +70,8 @@ module fv_lrp_sel
                                         input logic [N_MAX-1:0] excl,
                                         input logic [POS_W-1:0] pos);
     probe_t result;
-    result.excl = excl[pos];
-    result.mag  = mag[pos];
+    result.excl = excl[INDEX_W'(pos)];
+    result.mag  = mag[INDEX_W'(pos)];
     result.pos  = pos;
     result.rank = '0;
     result.open = '0;

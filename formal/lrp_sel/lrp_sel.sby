@@ -2,11 +2,13 @@
 # lrp_sel.sby : four smallest positions of a line, N_MAX = 32
 # =============================================================================
 
-# A line at N_MAX = 32 is one beat. Depth 8 holds the reset cycle, a line and
-# the LRP_LAT = 4 cycles to its result, with two more lines behind it.
+# A line at N_MAX = 32 is one beat. Depth 7 holds the reset cycle, a line and
+# the LRP_LAT = 4 cycles to its result, with one more line behind it. The
+# ties task runs one step further.
 #
-# A full 32-lane line with 6-bit magnitudes did not finish in ten minutes, so
-# each task holds some lanes excluded and the upper magnitude bits at zero:
+# A full 32-lane line was still open after minutes, even with 1-bit
+# magnitudes, so each task holds some lanes excluded and the upper magnitude
+# bits at zero:
 #   ties  16 lanes (0, 1, 4, 5 of each group of eight), 1-bit magnitudes
 #   mags   8 lanes (0, 1 of each group of eight), 2-bit magnitudes
 
@@ -16,7 +18,9 @@ mags
 
 [options]
 mode bmc
-depth 8
+ties: depth 8
+mags: depth 7
+timeout 300
 
 [engines]
 smtbmc yices

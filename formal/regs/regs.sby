@@ -4,7 +4,8 @@
 
 [options]
 mode prove
-depth 4
+timeout 300
+depth 8
 
 [engines]
 smtbmc yices
