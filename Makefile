@@ -100,6 +100,37 @@ accuracy:
 	set -o pipefail; $(PYTHON) dv/model/accuracy.py --jobs 2 | tee $(BUILD)/model/accuracy.log
 
 # -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+
+# Every proof runs, then any result other than PASS fails the target. Each
+# .sby states its own mode and depth and a timeout, which counts as a failure.
+FORMAL_BUILD  := $(abspath $(BUILD))/formal
+FORMAL_PROOFS := $(wildcard formal/*/*.sby)
+
+formal:
+	@rm -rf $(FORMAL_BUILD) && mkdir -p $(FORMAL_BUILD)
+	@for proof in $(FORMAL_PROOFS); do \
+	  name=$$(basename $$proof .sby); \
+	  echo "formal: $$name"; \
+	  (cd $$(dirname $$proof) && sby -f --prefix $(FORMAL_BUILD)/$$name $$name.sby \
+	    > $(FORMAL_BUILD)/$$name.log 2>&1); \
+	done
+	@fail=0; \
+	for run in $(FORMAL_BUILD)/*/; do \
+	  run=$${run%/}; \
+	  status=$$(cut -d' ' -f1 $$run/status 2>/dev/null || echo ERROR); \
+	  mode=$$(sed -n 's/^mode *//p' $$run/config.sby); \
+	  depth=$$(sed -n 's/^depth *//p' $$run/config.sby); \
+	  engine=$$(sed -n '/^\[engines\]/{n;p}' $$run/config.sby); \
+	  seconds=$$(cut -d' ' -f3 $$run/status 2>/dev/null); \
+	  printf '  %-22s %-8s %-6s depth %-10s %-14s %ss\n' $$(basename $$run) $$status $$mode \
+	    "$${depth:-unbounded}" "$$engine" "$${seconds:-?}"; \
+	  test "$$status" = PASS || fail=1; \
+	done; \
+	test $$fail = 0 || { echo "formal: FAIL"; false; }
+
+# -----------------------------------------------------------------------------
 # Release
 # -----------------------------------------------------------------------------
 
