@@ -114,9 +114,10 @@ formal:
 	  name=$$(basename $$proof .sby); \
 	  echo "formal: $$name"; \
 	  (cd $$(dirname $$proof) && sby -f --prefix $(FORMAL_BUILD)/$$name $$name.sby \
-	    > $(FORMAL_BUILD)/$$name.log 2>&1); \
+	    > $(FORMAL_BUILD)/$$name.log 2>&1) || echo $$name >> $(FORMAL_BUILD)/failed; \
 	done
 	@fail=0; \
+	test ! -e $(FORMAL_BUILD)/failed || { echo "  sby failed on: $$(cat $(FORMAL_BUILD)/failed)"; fail=1; }; \
 	for run in $(FORMAL_BUILD)/*/; do \
 	  run=$${run%/}; \
 	  status=$$(cut -d' ' -f1 $$run/status 2>/dev/null || echo ERROR); \
