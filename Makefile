@@ -105,6 +105,8 @@ accuracy:
 
 # Every proof runs, then any result other than PASS fails the target. Each
 # .sby states its own mode and depth and a timeout, which counts as a failure.
+# A proof with tasks leaves a folder of its own next to the task folders, which
+# holds only sby's status database and is skipped.
 FORMAL_BUILD  := $(abspath $(BUILD))/formal
 FORMAL_PROOFS := $(wildcard formal/*/*.sby)
 
@@ -120,6 +122,7 @@ formal:
 	test ! -e $(FORMAL_BUILD)/failed || { echo "  sby failed on: $$(cat $(FORMAL_BUILD)/failed)"; fail=1; }; \
 	for run in $(FORMAL_BUILD)/*/; do \
 	  run=$${run%/}; \
+	  test -e $$run/config.sby || continue; \
 	  status=$$(cut -d' ' -f1 $$run/status 2>/dev/null || echo ERROR); \
 	  mode=$$(sed -n 's/^mode *//p' $$run/config.sby); \
 	  depth=$$(sed -n 's/^depth *//p' $$run/config.sby); \
