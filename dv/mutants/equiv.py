@@ -1,0 +1,64 @@
+#!/usr/bin/env python3
+# =============================================================================
+# equiv.py : prove a surviving mutant equivalent to the RTL
+# =============================================================================
+"""Runs the equivalence passes of Yosys (equiv_make, equiv_simple,
+equiv_induct) between a unit and its mutant, at the parameters given.
+
+    equiv.py ROW TOP [NAME=VALUE ...]
+
+Exit 0 only when every $equiv cell is proven.
+"""
+
+import csv
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+TABLE = Path("dv/mutants/table.csv")
+SOURCES = ["rtl/pz_pkg.sv", "rtl/pz_out_pkg.sv", "rtl/macros/fakeram7_256x32.sv", "rtl/pz_ram_sp.sv"]
+
+
+def read(label, files, top, params):
+    sets = " ".join(f"-G {param}" for param in params)
+    return (f"read_slang --ignore-assertions --unroll-limit=100000 {sets} --top {top} {' '.join(files)}\n"
+            f"hierarchy -top {top}\n"
+            "proc; flatten; async2sync; opt -full; memory; memory_map; opt -full\n"
+            f"rename {top} {label}\n"
+            f"design -stash {label}\n")
+
+
+def main():
+    row_id, top, *params = sys.argv[1:]
+    row = next(row for row in csv.DictReader(TABLE.open()) if row["id"] == row_id)
+    lines = Path(row["file"]).read_text().splitlines(True)
+    matches = [index for index, text in enumerate(lines) if text.rstrip("\n") == row["old"]]
+    number = int(row["line"]) - 1
+    if lines[number].rstrip("\n") != row["old"] and len(matches) != 1:
+        sys.exit(f"equiv: row {row_id}: line gone")
+    number = number if lines[number].rstrip("\n") == row["old"] else matches[0]
+
+    with tempfile.TemporaryDirectory() as folder:
+        gate = Path(folder) / Path(row["file"]).name
+        lines[number] = row["new"] + "\n"
+        gate.write_text("".join(lines))
+        base = [source for source in SOURCES if source != row["file"]]
+        script = (read("gold", base + [row["file"]], top, params)
+                  + read("gate", base + [str(gate)], top, params)
+                  + "design -copy-from gold -as gold gold\n"
+                  + "design -copy-from gate -as gate gate\n"
+                  + "equiv_make gold gate equiv\nhierarchy -top equiv\n"
+                  + "equiv_simple -seq 5\nequiv_induct -seq 5\nequiv_status -assert\n")
+        log = Path(folder) / "equiv.log"
+        code = subprocess.run(["yosys", "-q", "-l", str(log), "-p", script],
+                              capture_output=True).returncode
+        summary = [line for line in log.read_text().splitlines()
+                   if "proven" in line or "ERROR" in line]
+    print("\n".join(summary[-2:]))
+    print(f"equiv: row {row_id}: {'proven equivalent' if code == 0 else 'NOT proven'}")
+    return 0 if code == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
