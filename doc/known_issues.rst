@@ -22,11 +22,19 @@ not run yet or a known weakness. Each gives its reason.
      - Not built yet. The link top has no encoder streams, and the encoder
        setting of the register block is never applied.
    * - Formal proofs
-     - Not written. The engine units do not build at N_MAX = 32, which the
-       narrowed 32-by-32 proofs need.
+     - ``make formal`` proves the selector's ranking at N_MAX = 32 with
+       some lanes held excluded and narrowed magnitudes (bounded, depth 7
+       and 8), the transpose bank map on the write staging and read
+       generator (bounded, depth 40 and 24) and the configuration held
+       between block starts (unbounded, k-induction). Exact latency, no
+       loss or duplication in the transpose and the encoder's syndromes
+       are not proved yet. The harnesses' concurrent SVA copies are not
+       yet run in the simulator, and formal runs outside CI. The engine
+       decoder does not build at N_MAX = 32.
    * - Coverage target
-     - Verilator writes line and branch coverage for every test, but no
-       target merges it or checks the 90 % goal yet.
+     - ``make coverage`` reports 100.0 % of lines and 99.8 % of branches
+       (Verilator's points) but runs outside CI, and the test plan's cover
+       points are not written yet.
    * - Layout and equivalence (make pnr)
      - Not set up. The macro threshold of DR11 is therefore not yet shown
        on a layout.
@@ -43,6 +51,9 @@ not run yet or a known weakness. Each gives its reason.
      - The header and block queues (64 x 96 and 55 x 120 bits) are kept in
        flops rather than behind the RAM wrapper, so synthesis needs its
        memory limit raised to 8,192 bits.
+   * - Mutant row 29
+     - Waived. The mutant writes one entry past the end of an array, which
+       the language drops, and its equivalence proof did not finish.
    * - Counter events
      - Each counter takes one event a cycle. Two events of one counter in a
        cycle cannot occur in the link build and are not exercised.
