@@ -54,6 +54,10 @@ not run yet or a known weakness. Each gives its reason.
    * - Mutant row 29
      - Waived. The mutant writes one entry past the end of an array, which
        the language drops, and its equivalence proof did not finish.
+   * - Synthesis lint warnings
+     - ``make elab`` passes but warns at 19 places that an x written in the
+       RTL can pass an operator into two-state logic, where simulation and
+       the netlist may differ. They have not been reviewed one by one.
    * - Counter events
      - Each counter takes one event a cycle. Two events of one counter in a
        cycle cannot occur in the link build and are not exercised.
