@@ -26,7 +26,9 @@ LINK_TOPS := $(strip $(if $(filter pz_link_top,$(MODULES)),pz_link_top,\
 
 .PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw coverage accuracy formal synth pnr clean
 
+# The test summary closes the run, so it is the last line CI reads.
 ci: lint test elab mutants
+	@cat $(BUILD)/tests/summary.txt
 
 # -----------------------------------------------------------------------------
 # Lint

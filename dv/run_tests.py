@@ -252,7 +252,10 @@ def main():
     # closing line counts only the failures that must stop a landing.
     if failed > unexpected:
         print(f"{failed - unexpected} known failing, see the known-issues list")
-    print(f"{passed} passed, {unexpected} failed")
+    summary = f"{passed} passed, {unexpected} failed"
+    print(summary)
+    Path(args.build).mkdir(parents=True, exist_ok=True)
+    (Path(args.build) / "summary.txt").write_text(summary + "\n")
     return 1 if unexpected else 0
 
 
