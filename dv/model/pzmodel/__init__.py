@@ -13,10 +13,12 @@ Modules:
 * ``engine``      fixed-point half-iteration over lines (vectorised and scalar)
 * ``decoder``     link decode of a block and the output stage
 * ``timing``      input framing, due cycles, release and output FIFO
+* ``terminal``    terminal build decode, pass schedule and input slots
 * ``floatmodel``  floating-point Chase-Pyndiah decoder for the accuracy run
 
 Put ``dv/model`` on ``sys.path`` and ``import pzmodel``.
 """
 
-from . import channel, code, config, decoder, engine, floatmodel, grid, timing  # noqa: F401
+from . import (channel, code, config, decoder, engine, floatmodel, grid, terminal,  # noqa: F401
+               timing)
 from .config import BlockConfig, LineContext  # noqa: F401
