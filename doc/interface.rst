@@ -33,9 +33,16 @@ pready                      out  1      APB4 ready
 prdata                      out  32     APB4 read data
 pslverr                     out  1      APB4 error
 irq                         out  1      interrupt, level, active high
+s_axis_info_tvalid          in   1      information beat valid
+s_axis_info_tready          out  1      information beat ready
+s_axis_info_tdata           in   32     32 information bits, first bit in bit 0
+s_axis_info_tuser           in   1      start-of-block, on the block's first information beat
+m_axis_code_tvalid          out  1      code beat valid
+m_axis_code_tready          in   1      code beat ready
+m_axis_code_tdata           out  32     32 hard code bits, lane i = grid position 32*(q mod Br) + i, 1 = bit one
+m_axis_code_tuser           out  1      start-of-block, on the block's first grid beat
+m_axis_code_tlast           out  1      last grid beat of the block
 ==========================  ===  =====  ===============================================
-
-The encoder streams join these ports when the encoder is built.
 
 2 Streams
 =========
@@ -85,6 +92,60 @@ Bits      Field       Meaning
 
 ``m_axis_tuser[96]`` (truncated) is set only on the ``tlast`` beat of a frame
 that was cut by an overrun.
+
+2.3 Encoder streams
+-------------------
+
+The encoder has its own streams and its own code setting (ENC_CODE) and is
+independent of the decoder streams. A block's information is
+I = ceil((k1-s1)*(k2-s2)/32) beats on ``s_axis_info``, the first with
+``s_axis_info_tuser`` set. Its bits are the information positions in
+row-major order, bit 0 first, and the unused high bits of the last beat are
+ignored. The block leaves on ``m_axis_code`` as its T grid beats in the order
+of the Penzance-TPC specification, section 3, with shortened rows and
+positions as 0, ``m_axis_code_tuser`` on beat 0 and ``m_axis_code_tlast`` on
+beat T-1. With the sink ready, the grid leaves at one beat per cycle on
+back-to-back blocks of any setting, and the first grid beat of a block that
+finds the encoder idle is valid 8 cycles after its start-of-block beat is
+accepted.
+
+A block is open from its start-of-block beat until its I-th beat. The value
+of ``s_axis_info_tready`` follows from that state and from
+``s_axis_info_tuser`` in the same cycle, as the table below gives. The
+buffer holds three words and is full only when the grid has taken fewer bits
+than the beats brought or the sink has stalled.
+
+=================  =================  =============================================
+State              tuser              s_axis_info_tready
+=================  =================  =============================================
+in reset           any                low
+no block open      0                  high, the beat is discarded
+no block open      1                  high unless the buffer is full
+block open         0                  high unless the buffer is full
+block open         1                  low, the block is completed with zeros
+completing         any                low
+=================  =================  =============================================
+
+The cases in which the information stream meets itself are settled as
+follows.
+
+=========================================  ======================================================
+Case                                       Outcome
+=========================================  ======================================================
+tvalid low inside a block                  the encoder waits, nothing is lost
+start-of-block inside an open block        the block is completed with zero information bits and
+                                           leaves whole, the encoder error is reported (IRQ and
+                                           sticky status), then the marked beat is accepted and
+                                           starts the next block
+start-of-block on the block's I-th beat    as above, with one zero word
+beat with no start-of-block outside block  discarded, encoder discard counter increments
+start-of-block beat and ENC_COMMIT write   the block runs with the old setting
+in the same cycle
+=========================================  ======================================================
+
+A reset inside a block loses it. While ``rst_n`` is low,
+``s_axis_info_tready`` and ``m_axis_code_tvalid`` are low, and after reset
+the encoder waits for a start-of-block.
 
 3 Reset
 =======

@@ -572,12 +572,138 @@ configurations can share one total. The terminal build is not built yet.
 14 Encoder
 ==========
 
-The link build's encoder takes information bits densely, 32 per beat, with
-its own code and shortening. Each row's BCH parity comes from a 32-bit
-parallel LFSR, with the overall parity added. Column parity rows are
-accumulated and emitted as the last rows. The output is the code grid in the
-decoder's input order with shortened positions as 0. The encoder is not built
-yet.
+14.1 Operation
+--------------
+
+The link build holds a systematic product encoder (``pz_enc``) with its own
+streams and its own code setting. It takes the information bits of a block
+densely, 32 per beat, and gives the block's code grid (section 3) at one grid
+beat per cycle, with shortened rows and positions as 0. The row code
+(n2, s2) and the column code (n1, s1) are chosen independently from codes 0
+to 2 ((32, 26) to (128, 120)) with 0 <= s <= k - 1.
+
+A block starts with the information beat that carries the start-of-block
+marker. In the cycle that beat is accepted the encoder takes the register
+block's ``enc_cfg_blk`` (the encoder pending copy when one is pending,
+otherwise the encoder active copy) and pulses ``enc_blk_start``, which loads
+that setting into the active copy. The encoder is independent of decoder
+traffic and of the wait of section 9.3.
+
+The information bits of a block are its information positions (rows s1 to
+k1-1, positions s2 to k2-1) in row-major order, 32 per beat, bit 0 first.
+This is the order in which the decoder packs its output frames, so a decoded
+frame carries the encoder's input. A block's information starts on a new beat
+and takes
+
+  I = ceil((k1 - s1)*(k2 - s2)/32)
+
+beats. The unused high bits of its last beat are ignored.
+
+The output is the block grid of section 3: T = 32*Br*Bc beats, grid row
+floor(q/Br) in beat q and grid position 32*(q mod Br) + i in lane i. The
+first beat carries the start-of-block flag and beat T-1 carries ``tlast``.
+Grid rows fall into four kinds, as the table below shows.
+
+================================  ============================================
+Code row                          Content
+================================  ============================================
+0 to s1-1                         zero
+s1 to k1-1                        zero below s2, information at s2 to k2-1,
+                                  BCH parity at k2 to n2-2, overall parity at
+                                  n2-1
+k1 to n1-2                        column BCH parity
+n1-1                              column overall parity
+================================  ============================================
+
+14.2 Row and column parity
+--------------------------
+
+The row parity is the remainder of the row's information polynomial times
+x^m2 divided by the row code's primitive polynomial (section 2.1), with
+position j < n2-1 standing for x^(n2-2-j). A 32-bit parallel LFSR takes one
+grid beat of a row per cycle. Its state is an m2-bit remainder, and a step
+multiplies it by x^32 and adds the beat's 32 positions, each a constant
+element of the field, so a step is a fixed XOR network per code. The
+remainder after the row's last beat is its BCH parity, and position n2-1
+takes the even parity of the row.
+
+Column parity is accumulated for every grid position over the rows s1 to
+k1-1 after their row parity has been inserted. Each position has an m1-bit
+serial LFSR, stepped once per row, and a parity bit. The m1 column BCH
+parity rows are shifted out of these LFSRs, most significant bit first, and
+the overall parity row follows. Because the product code is linear, the
+parity rows are row codewords too, and every row and every column of the
+grid has zero syndrome and even parity.
+
+14.3 Pipeline
+-------------
+
+Accepted words enter a buffer of three 32-bit words. A grid sequencer walks
+the block's grid beats and issues one per cycle when the beat's information
+bits are in the buffer and the output has room. An information beat takes
+its bits from a 64-bit window over the two oldest words. The stages after
+the sequencer are listed below.
+
+======  ======================================================================
+Stage   Work
+======  ======================================================================
+1       issue register: beat kind, lane range, window and bit offset
+2       window rotated and masked, information placed in its lanes
+3       LFSR input term and parity of the beat
+4       row LFSR step, row parity inserted on the row's last beat
+5       column LFSR step, or a column parity row shifted out
+6       output queue of eight beats, read by ``m_axis_code``
+======  ======================================================================
+
+The sequencer counts the beats in stages 1 to 6 and issues only while fewer
+than eight are held, so the pipeline never stalls and ``m_axis_code_tready``
+reaches no stage but the output queue.
+
+When the encoder is idle and the sink is ready, the first grid beat of a block
+is valid L_ENC = 8 cycles after its start-of-block beat is accepted. The
+following beats leave one per cycle as long as the information they need has
+been accepted. A block whose start-of-block beat is accepted before the
+previous block's last grid beat is issued follows that beat with no idle
+cycle, whatever its setting. Information bits are taken at most 32 per
+cycle and the grid needs fewer in every parity beat and zero row, so with
+the source always valid the buffer never runs empty inside a block and the
+grid runs at one beat per cycle.
+
+14.4 Input rules
+----------------
+
+``s_axis_info_tready`` falls only where the buffer is full, which happens
+when the grid takes fewer bits than a beat brings (shortened rows, the
+parity part of rows, parity rows) or when the sink stalls. A block is open
+from the acceptance of its start-of-block beat until I words of it have
+entered the buffer. The cases outside normal operation are settled below.
+
+=======================================  ====================================================
+Case                                     Outcome
+=======================================  ====================================================
+tvalid low inside a block                the encoder waits, nothing is lost, and
+                                         ``m_axis_code_tvalid`` falls once the grid needs
+                                         bits that have not arrived
+start-of-block beat inside an open       the block is completed with its remaining
+block                                    information bits taken as zero, ``enc_error``
+                                         pulses, and the marked beat is not accepted until
+                                         the block is complete, then starts the next block
+beat without start-of-block outside a    accepted and discarded, ``enc_discard`` pulses
+block
+``rst_n`` low inside a block             the block is lost, the encoder then waits for a
+                                         start-of-block
+=======================================  ====================================================
+
+For a start-of-block inside a block, the encoder enters one zero word per
+cycle into the buffer, as space allows, in place of each missing beat. The
+grid of the block is a full product codeword. ``enc_error`` pulses once, in
+the first cycle that the marked beat is presented. Its acceptance is
+delayed by at least one cycle after the last zero word.
+
+While ``rst_n`` is low, ``s_axis_info_tready`` and ``m_axis_code_tvalid`` are
+low, and the buffer, the grid sequencer, the pipeline and the output queue
+are emptied. Ready rises at the first rising edge of ``clk`` at which
+``rst_n`` is high.
 
 15 Unit interfaces
 ==================
@@ -672,3 +798,29 @@ invalid.
 ``pz_out_stage`` takes E8's output beats and the descriptor and due cycle of
 each block, and drives ``m_axis``. It pulses ``overrun`` and ``fail`` events
 for the register block.
+
+15.8 Encoder
+------------
+
+``pz_enc`` has the ports below. It takes the encoder fields of the
+configuration struct and reports four events to the register block.
+
+====================  ===  =====  ==================================================
+Port                  Dir  Width  Meaning
+====================  ===  =====  ==================================================
+s_axis_info_tvalid    in   1      information beat valid
+s_axis_info_tready    out  1      information beat ready
+s_axis_info_tdata     in   32     32 information bits, first bit in bit 0
+s_axis_info_tuser     in   1      start-of-block
+m_axis_code_tvalid    out  1      code beat valid
+m_axis_code_tready    in   1      code beat ready
+m_axis_code_tdata     out  32     lane i = grid position 32*(q mod Br) + i
+m_axis_code_tuser     out  1      first grid beat of a block
+m_axis_code_tlast     out  1      last grid beat of a block
+cfg_blk               in   -      ``pz_cfg_t``, fields enc_row and enc_col
+enc_blk_start         out  1      start-of-block beat accepted
+enc_blk_done          out  1      last grid beat accepted by the sink
+enc_error             out  1      start-of-block presented inside an open block
+enc_discard           out  1      beat without start-of-block outside a block
+====================  ===  =====  ==================================================
+
