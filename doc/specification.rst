@@ -553,21 +553,191 @@ A block in progress when reset is asserted is lost and not counted.
 13 Terminal build
 =================
 
-The terminal build has one engine and one transpose memory that alternates
-orientation on every pass. A pass takes T cycles. To keep the engine busy
-across the turnaround, K blocks of the same configuration are interleaved
-with K = 1 + ceil((L_ENG + L_TP(T) - T)/T), where L_TP(T) = T + 8. Each pass
-of a block starts K*T cycles after its previous pass. Pass 0 reads the input
-stream directly, and the input port offers ready only at the start of a free
-pass-0 slot. A block's natural latency is
+13.1 Datapath
+-------------
 
-  L_TERM = L_FMT + (2I - 1)*K*T + L_ENG + L_TP(T) + L_OUT.
+The terminal build (``pz_term_top``) decodes with one half-iteration engine
+and one transpose memory, both sized for N_MAX = 256. A block makes 2I passes
+through the engine, where I (1 to 8) is the iteration field of its
+configuration. Pass p decodes rows when p is even and columns when p is odd,
+and uses the half-iteration parameter set HIp. Pass 0 takes its beats from
+the input formatter with W = 0. Every later pass takes R and W from the
+transpose memory, which the previous pass wrote. The last pass (2I - 1,
+always a column pass) feeds the output stage, which is the link build's
+unit sized by parameter.
 
-A configuration change waits until the pipeline and the output have drained.
-After an abort, or a start-of-block inside a block, ``s_axis_tready`` stays
-low until the next free pass-0 slot, and the marked beat waits there. P_MAX
-covers the whole spread of natural latencies, so any two terminal
-configurations can share one total. The terminal build is not built yet.
+Units shared with the link build are the same files. Build-dependent values
+(N_MAX, the transpose read lead and depth, the output lead L_OUT_T and
+P_MAX) are parameters that each top sets, so no unit reads a constant that
+belongs to one build only.
+
+13.2 Slots and interleave
+-------------------------
+
+The block time is T = 32*Br*Bc (section 3), which can be any multiple
+32*Br*Bc with Br and Bc from 1 to 8. A slot is T consecutive cycles of the
+engine input. A pass takes one slot. Between two passes of one block the
+engine output must be written and read back from the transpose memory, which
+needs a write-to-read delay of at least T + 8 cycles. K blocks are therefore
+interleaved, with
+
+  K = 1 + ceil((L_ENG + 8)/T),
+
+so K*T - L_ENG >= T + 8 for every T. K is 3 when T = 32 and 2 for every
+larger T, so the unit finds it with a compare and no divide. A block whose
+pass 0 runs in slot j runs pass p in slot j + p*K. All blocks in the decoder
+share one configuration (section 13.6), so they share T and K.
+
+With t0 the cycle in which the start-of-block beat is accepted, the first
+beat of pass p enters the engine at
+
+  S_p = t0 + L_FMT + p*K*T.
+
+The events of pass p are listed below.
+
+=============================================  ==================================
+Event                                          Cycle
+=============================================  ==================================
+first engine input beat                        S_p
+transpose read start (p >= 1)                  S_p - TP_RD_LAT, with TP_RD_LAT = 12
+                                               and rd_w0 = S_(p-1) + L_ENG
+first engine output beat                       S_p + L_ENG
+transpose write start-of-block (p < 2I-1)      S_p + L_ENG
+descriptor and due cycle out (p = 2I-1)        S_p + L_ENG
+output transpose read start                    S_(2I-1) + L_ENG + L_TP
+first ``m_axis`` beat                          t0 + L_TERM, or t0 + L_TOTAL
+=============================================  ==================================
+
+The passes use the engine and the transpose memory as follows.
+
+======================  ====================  =======  ==  ====  ===============
+Pass                    Engine input          Lines    B   Set   Engine output
+======================  ====================  =======  ==  ====  ===============
+0                       formatter beats       rows     Br  HI0   transpose write
+2, 4, ..., 2I-2         transpose read beats  rows     Br  HIp   transpose write
+1, 3, ..., 2I-3         transpose read beats  columns  Bc  HIp   transpose write
+2I-1                    transpose read beats  columns  Bc  HIp   output stage
+======================  ====================  =======  ==  ====  ===============
+
+A transpose write takes the pass's lines as write lines (``wr_bw_m1`` is
+B - 1 of the pass) and the other axis as read lines. The read for pass
+p + 1 gives that pass's lines. Each block is written and read at times that
+follow from its own S_p, so the transpose memory needs no bookkeeping across
+blocks.
+
+13.3 Natural latency
+--------------------
+
+A block's natural latency, from the cycle its start-of-block beat is accepted
+to its first output beat with the sink ready, is
+
+  L_TERM = L_FMT + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T
+         = 2 + (2I - 1)*K*T + 32 + 2,056 + L_OUT_T.
+
+L_TP = T_MAX + 8 = 2,056 is the output transpose's fixed read delay, the same
+rule as in the link build, so one output stage serves both builds. L_OUT_T
+is the terminal output lead (section 8). The extremes are given below.
+
+=====================  ====  =====  ====  ============================
+Code                   I     T      K     L_TERM
+=====================  ====  =====  ====  ============================
+(32,26) x (32,26)      1     32     3     2,186 + L_OUT_T
+(128,120) x (128,120)  4     512    2     9,258 + L_OUT_T
+(256,247) x (256,247)  8     2048   2     63,530 + L_OUT_T
+=====================  ====  =====  ====  ============================
+
+The spread is 61,344 cycles, below P_MAX = 65,536, so any two terminal
+configurations can share one programmed total. In constant-delay mode the
+first output beat of every block is due at t0 + L_TOTAL, with
+L_TERM <= L_TOTAL <= L_TERM + P_MAX checked at COMMIT against the natural
+latency of the shadow configuration.
+
+13.4 Input ready
+----------------
+
+The sequencer keeps a bitmap of the slots from the current one on, with one
+bit for each slot that a block already started will use (at most
+2*8*3 = 48 slots). Slot s is a free pass-0 slot when the slots s, s + K, ...,
+s + (2I - 1)*K are all unused. On the ``s_axis`` timeline a slot starts
+L_FMT cycles before its engine slot.
+
+The decoder is idle in a cycle when no block is at the input and every block
+that was accepted and not aborted has given its last engine output beat
+(the cycle is later than S_(2I-1) + L_ENG + T - 1). While the decoder is
+idle, every cycle counts as the start of a free slot, and the slot grid is
+anchored at the next accepted start-of-block. Otherwise slots start every T
+cycles on the grid of the last anchor.
+
+``s_axis_tready`` is high in these cases:
+
+* outside a block, in a cycle that starts a free pass-0 slot, when no valid
+  commit waits (section 13.6),
+* inside a block, in every cycle except one that presents a start-of-block
+  beat (``tvalid`` and ``tuser[0]`` both high).
+
+Inside a block ``s_axis_tready`` therefore depends on ``s_axis_tvalid`` and
+``s_axis_tuser[0]`` in the same cycle. A block starts only with a
+start-of-block beat accepted at the start of a free pass-0 slot. A beat
+without start-of-block accepted there is discarded and counted as a beat
+outside a block, and the slot stays unused.
+
+A source that is always valid fills each group of K blocks into 2*I*K
+consecutive slots, so the input rate in steady state is exactly 32/(2I)
+soft values per cycle.
+
+13.5 Aborts
+-----------
+
+A gap (``tvalid`` low inside a block) aborts the block in that cycle, as in
+the link build: the abort counter increments, the tag becomes the last
+aborted tag and the interrupt bit is set. A start-of-block beat inside a
+block is not accepted, because ``s_axis_tready`` is low in that cycle. The
+current block is aborted in that cycle, and the marked beat waits for the
+next free pass-0 slot, where it is accepted as a new block. This differs
+from the link build, which accepts the marked beat at once.
+
+An aborted block releases every slot it held from the cycle after the abort,
+and it no longer counts for the idle rule. ``s_axis_tready`` stays low until
+the start of the next free pass-0 slot, which is the next cycle when the
+decoder is then idle. The engine drops the block's beats, and the transpose
+memory discards its staging entries. The block has no descriptor and gives
+no output frame.
+
+13.6 Configuration change
+-------------------------
+
+Every valid COMMIT in the terminal build waits for the decoder and the
+output stage to drain, so one configuration serves every block in flight.
+While a valid commit waits, no new block starts (``s_axis_tready`` stays low
+at slot starts), and blocks already started run to the end on their own
+schedule. The decoder and output stage are drained in a cycle when the
+decoder is idle (section 13.4) and the output stage holds no block. The
+output stage holds a block from its descriptor hand-over until the later of
+the block's release end (due + F - 1, F being the frame's beat count) and
+the ``m_axis`` transfer of its last beat. In the first cycle that is
+drained, ``s_axis_tready`` rises, and the pending configuration applies to
+the next accepted start-of-block, which anchors a new slot grid. A
+start-of-block accepted in the cycle of the COMMIT write still runs with the
+previous configuration. No block's latency moves because of a change.
+
+A sink that never accepts keeps the drain, and so the commit, waiting. The
+lowering-the-total rule of section 9.3 does not apply in the terminal build,
+because the drain already keeps frames in order. The iteration field (1 to
+8) is checked at COMMIT, and a value of 0 or more than 8 refuses the commit.
+
+13.7 Capacity
+-------------
+
+A block's pass data is read back at most K*T - L_ENG + T cycles after its
+first write, which is 6,112 cycles at T = 2,048. The transpose memory
+therefore needs more than 3,056 words per bank, and has DEPTH = 3,072.
+
+At most K + 1 blocks are in the decoder at once, counted from the accepted
+start-of-block to the descriptor hand-over of the last pass. The sequencer
+holds four descriptors. Blocks between the descriptor hand-over and the end
+of their frame number at most (L_TP + L_OUT_T + P_MAX + T_MAX)/64 + 4, about
+1,100, which sizes the output stage's queues. Its release buffer holds about
+33,000 beats of 32 bits.
 
 14 Encoder
 ==========
@@ -729,6 +899,16 @@ the T-th beat it pulses ``blk_done``. In the cycle of a gap or of a
 start-of-block inside a block it pulses ``blk_abort`` with the aborted
 block's sequence number and tag. A beat outside a block pulses ``discard``.
 
+In the terminal form (parameter ``TERMINAL`` = 1) the formatter takes
+``slot_open`` from the sequencer, which is high in the first cycle of a free
+pass-0 slot on the ``s_axis`` timeline when no valid commit waits.
+``s_axis_tready`` is ``slot_open`` outside a block and
+``!(s_axis_tvalid && s_axis_tuser[0])`` inside one, so a start-of-block
+inside a block is refused and aborts the block in that cycle (section 13.5).
+Every other output keeps its link meaning. With ``TERMINAL`` = 0 the
+formatter holds ``s_axis_tready`` high outside reset and ignores
+``slot_open``.
+
 15.3 Register block
 -------------------
 
@@ -824,3 +1004,49 @@ enc_error             out  1      start-of-block presented inside an open block
 enc_discard           out  1      beat without start-of-block outside a block
 ====================  ===  =====  ==================================================
 
+15.9 Terminal sequencer
+-----------------------
+
+``pz_term_seq`` runs the pass schedule of section 13. It keeps the slot
+bitmap, the slot grid, four block descriptors and the configuration of the
+blocks in flight, which it takes at every accepted start-of-block. Its ports
+are listed below. Every output is driven from registers, except
+``slot_open`` and ``drained``, which also follow ``commit_wait`` and
+``out_idle`` in the same cycle, and ``tp_wr_sob``, which is dropped in the
+cycle of an abort of its own block.
+
+==================  ===  =====================================================
+Port                Dir  Meaning
+==================  ===  =====================================================
+now                 in   cycle counter
+blk_start           in   start-of-block accepted, with the block's
+                         ``blk_seq``, ``blk_tag``, ``blk_cfg`` (``pz_cfg_t``),
+                         ``blk_cfg_index`` and ``blk_due``
+blk_done            in   the block's T-th beat accepted
+blk_abort           in   the block at the input aborts, ``abort_seq``
+commit_wait         in   a valid commit is pending in the register block
+out_idle            in   the output stage holds no block
+slot_open           out  first cycle of a free pass-0 slot on the ``s_axis``
+                         timeline, and no commit waits unless drained
+drained             out  decoder idle and ``out_idle`` (section 13.6)
+eng_valid           out  framing of the engine input beat: valid, ``eng_sol``,
+                         ``eng_eol``, ``eng_beat`` and ``eng_ctx``
+eng_from_fmt        out  the engine input is the formatter's beat (pass 0),
+                         otherwise the transpose read beat
+out_to_stage        out  the engine output beat belongs to a last pass and
+                         goes to the output stage, otherwise to the transpose
+tp_wr_sob           out  transpose write start-of-block at S_p + L_ENG, with
+                         ``tp_wr_bw_m1``, ``tp_wr_rb_m1`` and ``tp_wr_seq``
+tp_rd_start         out  transpose read start at S_p - TP_RD_LAT, with
+                         ``tp_rd_w0``, ``tp_rd_bw_m1`` and ``tp_rd_rb_m1``
+desc_valid          out  descriptor (``blk_desc_t``) and ``desc_due`` of the
+                         block whose last pass gives its first output beat
+out_released        out  every block handed to the output stage is past its
+                         release end, due + F - 1
+==================  ===  =====================================================
+
+The register block applies a pending commit at a start-of-block only in a
+cycle in which ``drained`` is high, and ``commit_wait`` falls when it
+applies. Until the output stage reports ``out_idle`` itself, the terminal top
+drives it from ``out_released`` and a low ``m_axis_tvalid``, which is the
+rule of section 13.6.
