@@ -31,6 +31,18 @@ from pzmodel.config import (LANES, PATTERN_FIELD, RP_MAX, W_MAX, LineContext,  #
 SEQ_MODULO = 256
 R_BITS = 5
 W_BITS = 6
+ENG_PIPE = 24
+CASES = Path(__file__).parent / "cases"
+
+
+class Build:
+    """Engine size of one build: N_MAX, B_MAX, L_ENG and the codes it takes."""
+
+    def __init__(self, n_max):
+        self.n_max = n_max
+        self.b_max = n_max // LANES
+        self.latency = self.b_max + ENG_PIPE
+        self.codes = tuple(code for code in range(4) if code_n(code) <= n_max)
 
 # -----------------------------------------------------------------------------
 # Lines
@@ -103,8 +115,9 @@ def junk_line(rng, ctx):
 class Stream:
     """Cycle records of the engine input, with the lines they carry."""
 
-    def __init__(self, rng):
+    def __init__(self, rng, build):
         self.rng = rng
+        self.build = build
         self.records = []
         self.lines = []
         self.aborts = {}
@@ -128,7 +141,8 @@ class Stream:
         if not fields.get("valid"):
             # junk control fields on idle cycles
             record.update(sol=int(self.rng.integers(0, 2)), eol=int(self.rng.integers(0, 2)),
-                          beat=int(self.rng.integers(0, 4)), seq=int(self.rng.integers(0, 256)),
+                          beat=int(self.rng.integers(0, self.build.b_max)),
+                          seq=int(self.rng.integers(0, 256)),
                           void=int(self.rng.integers(0, 2)), alpha=int(self.rng.integers(0, 32)))
         record.update(fields)
         self.records.append(record)
@@ -251,7 +265,8 @@ def add_groups(stream, rng, spec):
 
 def add_void(stream, rng):
     stream.start_case("void lines between decoded lines")
-    for code in (0, 1, 2, 2, 1):
+    codes_in = stream.build.codes
+    for code in codes_in + codes_in[:0:-1]:
         seq = stream.next_seq()
         for void in (True, False, True):
             ctx = make_ctx(rng, code, void=void, seq=seq)
@@ -260,7 +275,7 @@ def add_void(stream, rng):
 
 def add_ties(stream, rng, count):
     stream.start_case("tied least reliable values")
-    for code in (0, 1, 2):
+    for code in stream.build.codes:
         for b in beat_choices(code):
             seq = stream.next_seq()
             for trial in range(count):
@@ -282,7 +297,7 @@ def add_ties(stream, rng, count):
 
 def add_no_codeword(stream, rng, count):
     stream.start_case("lines where no pattern yields a codeword")
-    for code in (0, 1, 2):
+    for code in stream.build.codes:
         for patterns in (4, 8, 16):
             for rule in (0, 1):
                 seq = stream.next_seq()
@@ -306,7 +321,7 @@ def add_no_codeword(stream, rng, count):
 
 def add_max_short(stream, rng):
     stream.start_case("maximum shortening s = k-1, junk on shortened lanes")
-    for code in (0, 1, 2):
+    for code in stream.build.codes:
         for rule in (0, 1):
             for patterns in (4, 16):
                 seq = stream.next_seq()
@@ -327,7 +342,7 @@ def add_saturation(stream, rng):
     """
     stream.start_case("R' and W saturated on every symbol")
     chosen = []
-    for code in (0, 1, 2):
+    for code in stream.build.codes:
         for rule in (0, 1):
             seq = stream.next_seq()
             for b in beat_choices(code):
@@ -359,23 +374,32 @@ def add_saturation(stream, rng):
         raise SystemExit("no saturation line with W at full scale")
 
 
+# every B after every other at least once in the larger build
+BEAT_ORDERS = {
+    4: [1, 4, 2, 3, 1, 1, 4, 4, 2, 1, 3, 3, 2, 2, 4, 1, 2, 4, 3, 1],
+    8: [1, 8, 2, 7, 1, 1, 8, 8, 3, 6, 4, 5, 5, 4, 6, 3, 7, 2, 8, 1, 2, 8, 5, 1, 6, 6, 1, 3,
+        8, 4, 7, 7, 5, 2, 6, 8, 7, 3, 4, 1],
+}
+
+
 def add_beat_mix(stream, rng):
     stream.start_case("back-to-back lines of changing B and context")
-    order = [1, 4, 2, 3, 1, 1, 4, 4, 2, 1, 3, 3, 2, 2, 4, 1, 2, 4, 3, 1]
-    for b in order:
-        code = int(rng.choice([code for code in (0, 1, 2) if b in beat_choices(code)]))
+    for b in BEAT_ORDERS[stream.build.b_max]:
+        code = int(rng.choice([code for code in stream.build.codes if b in beat_choices(code)]))
         ctx = make_ctx(rng, code, b=b, seq=stream.next_seq())
         stream.line(ctx, *noisy_line(rng, ctx, float(rng.choice([2.0, 5.0]))))
 
 
 def context_for_b(rng, b, seq, **fields):
-    code = 0 if b == 1 else 2 if b > 2 else 1
+    code = (b - 1).bit_length()
     return make_ctx(rng, code, b=b, seq=seq, **fields)
 
 
 def add_aborts(stream, rng):
     """Aborts at every beat position, after the line, and of older blocks."""
-    for b in (1, 2, 3, 4):
+    b_max = stream.build.b_max
+    latency = stream.build.latency
+    for b in range(1, b_max + 1):
         stream.start_case(f"abort at each beat of a B={b} line, next line at once")
         for p in range(b):
             seq = stream.next_seq()
@@ -383,7 +407,7 @@ def add_aborts(stream, rng):
             stream.line(ctx, *noisy_line(rng, ctx, 4.0))
             records = stream.line(ctx, *noisy_line(rng, ctx, 4.0), sent=p + 1)
             stream.abort(seq, at=records[-1])
-            ctx = context_for_b(rng, 5 - b, stream.next_seq())
+            ctx = context_for_b(rng, b_max + 1 - b, stream.next_seq())
             stream.line(ctx, *noisy_line(rng, ctx, 4.0))
 
         stream.start_case(f"abort at each beat of a B={b} line, then idle")
@@ -392,7 +416,7 @@ def add_aborts(stream, rng):
             ctx = context_for_b(rng, b, seq)
             records = stream.line(ctx, *noisy_line(rng, ctx, 4.0), sent=p + 1)
             stream.abort(seq, at=records[-1])
-            stream.idle(34)
+            stream.idle(latency + 6)
 
         stream.start_case(f"beats of a B={b} line after its abort, with no sol")
         for p in range(b - 1):
@@ -426,31 +450,31 @@ def add_aborts(stream, rng):
             stream.line(ctx, *noisy_line(rng, ctx, 4.0))
             ctx = context_for_b(rng, b, seq)
             stream.line(ctx, *noisy_line(rng, ctx, 4.0), sent=p + 1)
-            ctx = context_for_b(rng, 1 + (b % 4), stream.next_seq())
+            ctx = context_for_b(rng, 1 + (b % b_max), stream.next_seq())
             stream.line(ctx, *noisy_line(rng, ctx, 4.0))
 
     # Older block aborted while a newer one streams. Its lines that already
     # left stay, and the beat leaving in the abort cycle is either way.
     stream.start_case("abort of an older block, newer block untouched")
-    for delay in (0, 5, 20, 27, 28, 29, 31, 40):
+    for delay in (0, 5, 20, latency - 1, latency, latency + 1, latency + 3, latency + 12):
         old = stream.next_seq()
         for _ in range(6):
-            ctx = context_for_b(rng, int(rng.integers(1, 5)), old)
+            ctx = context_for_b(rng, int(rng.integers(1, b_max + 1)), old)
             stream.line(ctx, *noisy_line(rng, ctx, 4.0))
         new = stream.next_seq()
         abort_at = len(stream.records) + delay
         while len(stream.records) < abort_at + 8:
-            ctx = context_for_b(rng, int(rng.integers(1, 5)), new)
+            ctx = context_for_b(rng, int(rng.integers(1, b_max + 1)), new)
             stream.line(ctx, *noisy_line(rng, ctx, 4.0))
         stream.abort(old, at=abort_at)
         stream.abort((new + 17) % SEQ_MODULO, at=abort_at + 3)
 
     stream.start_case("abort of the current block in the cycle a newer line starts")
-    for b in (1, 2, 4):
+    for b in (1, 2, 4, 8)[:b_max.bit_length()]:
         old = stream.next_seq()
         ctx = context_for_b(rng, b, old)
         stream.line(ctx, *noisy_line(rng, ctx, 4.0))
-        ctx = context_for_b(rng, 5 - b if b > 1 else 3, stream.next_seq())
+        ctx = context_for_b(rng, b_max + 1 - b if b > 1 else 3, stream.next_seq())
         records = stream.line(ctx, *noisy_line(rng, ctx, 4.0))
         stream.abort(old, at=records[0])
         stream.abort(ctx.seq, at=records[-1] + 2)
@@ -462,7 +486,7 @@ def add_mixed(stream, rng, spec):
     low, high = spec["mixed_lines_per_block"]
     for _ in range(spec["mixed_blocks"]):
         seq = stream.next_seq()
-        base = make_ctx(rng, int(rng.choice([0, 1, 2])), seq=seq)
+        base = make_ctx(rng, int(rng.choice(stream.build.codes)), seq=seq)
         ebn0 = float(rng.choice(spec["noise_db"]))
         lines = int(rng.integers(low, high + 1))
         for index in range(lines):
@@ -485,10 +509,10 @@ def add_reset(stream, rng, count):
     for cycles in (1, 3):
         seq = stream.next_seq()
         for _ in range(count):
-            ctx = make_ctx(rng, int(rng.choice([0, 1, 2])), seq=seq)
+            ctx = make_ctx(rng, int(rng.choice(stream.build.codes)), seq=seq)
             stream.line(ctx, *noisy_line(rng, ctx, 4.0))
         stream.reset(cycles)
-        ctx = make_ctx(rng, 2, b=4, seq=stream.next_seq())
+        ctx = make_ctx(rng, stream.build.codes[-1], b=stream.build.b_max, seq=stream.next_seq())
         stream.line(ctx, *noisy_line(rng, ctx, 4.0))
         stream.line(ctx, *noisy_line(rng, ctx, 4.0))
     stream.idle(40)
@@ -498,11 +522,12 @@ def add_reset(stream, rng, count):
 # Coverage of the outcomes
 # -----------------------------------------------------------------------------
 
-def tally(lines, details):
+def tally(lines, details, build):
     seen = dict(no_codeword=0, corrected=0, zero_syndrome=0, beta_position=0, competitor=0,
-                void=0, shortened=0)
+                void=0, shortened=0, widest=0)
     for line, detail in zip(lines, details):
         ctx = line["ctx"]
+        seen["widest"] += int(ctx.beats == build.b_max)
         if detail is None:
             seen["void"] += 1
             continue
@@ -525,13 +550,19 @@ def tally(lines, details):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--cases", default=str(Path(__file__).parent / "cases" / "hi_engine.json"))
+    parser.add_argument("--n-max", type=int, choices=(128, 256), default=128,
+                        help="engine build, N_MAX")
+    parser.add_argument("--cases", help="case settings (default: by N_MAX)")
     parser.add_argument("--out", required=True, help="vector file")
     args = parser.parse_args()
 
-    spec = json.loads(Path(args.cases).read_text())
+    build = Build(args.n_max)
+    default_cases = "hi_engine.json" if args.n_max == 128 else f"hi_engine_{args.n_max}.json"
+    spec = json.loads(Path(args.cases or CASES / default_cases).read_text())
+    if any(code not in build.codes for code in spec["codes"]):
+        raise SystemExit(f"codes {spec['codes']} do not fit N_MAX = {args.n_max}")
     rng = channel.generator(spec["seed"])
-    stream = Stream(rng)
+    stream = Stream(rng, build)
     stream.start_case("start")
     stream.idle(2)
     add_groups(stream, rng, spec)
@@ -546,7 +577,7 @@ def main():
     add_reset(stream, rng, spec["reset_lines"])
 
     lines, _, details = stream.solve()
-    seen = tally(lines, details)
+    seen = tally(lines, details, build)
     missing = [name for name, count in seen.items() if count == 0]
     if missing:
         raise SystemExit(f"vectors miss outcomes: {', '.join(missing)}")
