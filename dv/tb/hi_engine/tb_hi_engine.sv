@@ -2,10 +2,13 @@
 // tb_hi_engine.sv : half-iteration engine against model vectors
 // =============================================================================
 
-module tb_hi_engine;
+module tb_hi_engine
   import pz_pkg::*;
+#(
+    parameter int    N_MAX = LINK_N_MAX,
+    parameter string TEST  = "hi_engine"
+);
 
-  localparam int N_MAX   = LINK_N_MAX;
   localparam int L_ENG   = eng_lat(N_MAX);
   localparam int RING    = 64;
   localparam int DRAIN   = L_ENG + 16;
@@ -293,7 +296,7 @@ module tb_hi_engine;
              records, checks, quiet_checks, dropped_beats);
     if (records == 0 || reset_cycles == 0) $fatal(1, "tb_hi_engine: vector file is incomplete");
     if (errors != 0) $fatal(1, "tb_hi_engine: %0d errors", errors);
-    $display("PASS hi_engine checks=%0d", checks);
+    $display("PASS %s checks=%0d", TEST, checks);
     $finish;
   end
 
