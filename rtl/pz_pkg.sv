@@ -280,4 +280,23 @@ package pz_pkg;
 
   localparam int M_USER_W = 97;          // status, tag, truncated
 
+  // ===========================================================================
+  // Register reset configuration
+  // ===========================================================================
+
+  localparam code_cfg_t CODE_RESET = '{code: CODE_32, short_len: '0};
+
+  localparam pz_cfg_t CFG_RESET = '{
+      row: CODE_RESET,
+      col: CODE_RESET,
+      patterns: PAT_16,
+      rule: RULE_COMPETITOR,
+      iterations: ITER_W'(4),
+      const_delay: 1'b0,
+      total: TOTAL_W'(link_latency()),
+      hi: HI_RESET,
+      enc_row: CODE_RESET,
+      enc_col: CODE_RESET
+  };
+
 endpackage
