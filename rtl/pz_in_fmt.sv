@@ -5,7 +5,8 @@
 module pz_in_fmt
   import pz_pkg::*;
 #(
-    parameter  int N_MAX  = LINK_N_MAX,
+    parameter  int N_MAX    = LINK_N_MAX,
+    parameter  bit TERMINAL = 1'b0,
     localparam int DATA_W = LANES * R_W,
     localparam int USER_W = TAG_W + 1
 ) (
@@ -20,6 +21,11 @@ module pz_in_fmt
     output logic              s_axis_tready,
     input  logic [DATA_W-1:0] s_axis_tdata,
     input  logic [USER_W-1:0] s_axis_tuser,
+
+    // terminal build: first cycle of a free pass-0 slot
+    // verilator lint_off UNUSEDSIGNAL
+    input logic slot_open,
+    // verilator lint_on UNUSEDSIGNAL
 
     // configuration of a block starting this cycle
     // verilator lint_off UNUSEDSIGNAL
@@ -90,6 +96,7 @@ module pz_in_fmt
   logic ready_q;
   logic accept;
   logic start_marker;
+  logic in_block_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,15 +106,22 @@ module pz_in_fmt
     end
   end
 
-  assign s_axis_tready = ready_q;
-  assign accept = s_axis_tvalid && ready_q;
   assign start_marker = s_axis_tuser[0];
+  assign accept = s_axis_tvalid && s_axis_tready;
+
+  // The terminal build refuses a start marker inside a block, so the block
+  // aborts and the marked beat waits for a free slot. Ready therefore
+  // follows tvalid and the marker in the same cycle.
+  if (TERMINAL) begin : g_term_ready
+    assign s_axis_tready = in_block_q ? !(s_axis_tvalid && start_marker) : slot_open && ready_q;
+  end else begin : g_link_ready
+    assign s_axis_tready = ready_q;
+  end
 
   // ===========================================================================
   // Block framing
   // ===========================================================================
 
-  logic in_block_q;
   shape_t shape_q;
   logic [SEQ_W-1:0] seq_q;
   logic [SEQ_W-1:0] next_seq_q;
@@ -262,8 +276,17 @@ module pz_in_fmt
   // Assertions
   // ===========================================================================
 
-  a_ready_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |=> s_axis_tready);
+  if (TERMINAL) begin : g_term_checks
+    a_marker_refused :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_block_q && s_axis_tvalid && start_marker |-> !s_axis_tready && blk_abort);
+
+    a_start_in_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) blk_start |-> slot_open);
+  end else begin : g_link_checks
+    a_ready_holds :
+    assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |=> s_axis_tready);
+  end
 
   a_abort_in_block :
   assert property (@(posedge clk) disable iff (!rst_n) blk_abort |-> in_block_q);

@@ -52,6 +52,7 @@ module tb_in_fmt;
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tuser (s_axis_tuser),
+      .slot_open    (1'b0),
       .cfg_blk      (cfg_blk),
       .cfg_index    (cfg_index),
       .blk_start    (blk_start),
