@@ -1,0 +1,772 @@
+// =============================================================================
+// pz_term_seq.sv : terminal-build pass schedule and slot grid
+// =============================================================================
+
+module pz_term_seq
+  import pz_pkg::*;
+#(
+    parameter type ctx_t     = eng_ctx_t,
+    parameter type desc_t    = blk_desc_t,
+    parameter int  N_MAX     = TERM_N_MAX,
+    parameter int  RD_LAT    = TERM_TP_RD_LAT,
+    parameter int  ITER_MAX  = 8,
+    parameter int  BLOCKS    = 4
+) (
+    input logic clk,
+    // Assertions are disabled on rst_n, which lint counts as a synchronous use.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    input logic [TIME_W-1:0] now,
+
+    // input formatter, register block and latency controller
+    input logic                   blk_start,
+    input logic [      SEQ_W-1:0] blk_seq,
+    input logic [      TAG_W-1:0] blk_tag,
+    // verilator lint_off UNUSEDSIGNAL
+    input pz_cfg_t                blk_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [CFG_INDEX_W-1:0] blk_cfg_index,
+    input logic                   blk_due_valid,
+    input logic [     TIME_W-1:0] blk_due,
+    input logic                   blk_done,
+    input logic                   blk_abort,
+    input logic [      SEQ_W-1:0] abort_seq,
+
+    input  logic commit_wait,
+    input  logic out_idle,
+    output logic slot_open,
+    output logic drained,
+
+    // engine input
+    output logic              eng_valid,
+    output logic              eng_sol,
+    output logic              eng_eol,
+    output logic [BEAT_W-1:0] eng_beat,
+    output ctx_t              eng_ctx,
+    output logic              eng_from_fmt,
+
+    // engine output
+    output logic out_to_stage,
+
+    // transpose memory
+    output logic              tp_wr_sob,
+    output logic [BEAT_W-1:0] tp_wr_bw_m1,
+    output logic [BEAT_W-1:0] tp_wr_rb_m1,
+    output logic [ SEQ_W-1:0] tp_wr_seq,
+    output logic              tp_rd_start,
+    output logic [TIME_W-1:0] tp_rd_w0,
+    output logic [BEAT_W-1:0] tp_rd_bw_m1,
+    output logic [BEAT_W-1:0] tp_rd_rb_m1,
+
+    // output stage
+    output logic               desc_valid,
+    output desc_t              desc,
+    output logic  [TIME_W-1:0] desc_due,
+    output logic               out_released
+);
+
+  // ===========================================================================
+  // Build constants
+  // ===========================================================================
+
+  localparam int L_ENG = eng_lat(N_MAX);
+  localparam int TURN = L_ENG + 8;  // write-to-read delay beyond T
+  localparam int K_MAX = 3;
+  localparam int SLOTS = 2 * ITER_MAX * K_MAX;
+  localparam int PHASE_W = $clog2(t_max(N_MAX));
+  localparam int PASS_W = $clog2(2 * ITER_MAX);
+  localparam int ENTRY_W = $clog2(BLOCKS);
+  localparam int GRID_W = 2 * BEAT_W + 1;  // Br*Bc
+  localparam int SPAN_W = GRID_W + 2 + PASS_W + LANE_W;  // (2I-1)*K*T
+  localparam int INFO_W = 2 * POS_W;  // information bits of a block
+  localparam int HOLD_W = $clog2(L_ENG);
+
+  // s_axis phases of the slot grid: the engine slot starts L_FMT later
+  localparam int PHASE_GO = 1;
+  localparam int RD_AHEAD = RD_LAT - FMT_LAT;  // rd_start ahead of the slot's s_axis start
+
+  if (TURN > 2 * LANES || TURN <= LANES) begin : g_turn_check
+    $error("pz_term_seq: K must be 3 at T = 32 and 2 above");
+  end
+
+  if (RD_AHEAD + PHASE_GO + 2 > LANES) begin : g_lead_check
+    $error("pz_term_seq: the transpose read lead must fit inside the smallest slot");
+  end
+
+  // ===========================================================================
+  // Configuration shape
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [BEAT_W-1:0]  br_m1;      // row line beats - 1
+    logic [BEAT_W-1:0]  bc_m1;      // column line beats - 1
+    logic [GRID_W-1:0]  grid;       // Br*Bc
+    logic [PHASE_W-1:0] t_m1;       // T - 1
+    logic               k3;         // K = 3, else 2
+    logic [PASS_W-1:0]  last_pass;  // 2I - 1
+    logic [SLOTS-1:0]   mask;       // slots p*K of one block
+    logic [LANE_W-1:0]  row_void;   // void rows, from s1
+    logic [LANE_W-1:0]  col_void;   // void columns, from s2
+  } shape_t;
+
+  function automatic logic [BEAT_W-1:0] line_beats_m1(code_cfg_t code);
+    logic [BEAT_W:0] beats;
+    beats = ((BEAT_W + 1)'(1) << code.code) - (BEAT_W + 1)'(code.short_len[SHORT_W-1:LANE_W]);
+    return BEAT_W'(beats - 1'b1);
+  endfunction
+
+  function automatic logic [SLOTS-1:0] pass_mask(logic k3, logic [ITER_W-1:0] iterations);
+    logic [SLOTS-1:0] mask;
+    mask = '0;
+    for (int pass = 0; pass < 2 * ITER_MAX; pass++) begin
+      if (pass < 2 * int'(iterations)) begin
+        mask[pass*(k3?3 : 2)] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic shape_t shape_of(pz_cfg_t cfg);
+    shape_t            shape;
+    logic [BEAT_W-1:0] br_m1;
+    logic [BEAT_W-1:0] bc_m1;
+    logic [GRID_W-1:0] grid;
+    br_m1           = line_beats_m1(cfg.row);
+    bc_m1           = line_beats_m1(cfg.col);
+    grid            = GRID_W'((int'(br_m1) + 1) * (int'(bc_m1) + 1));
+    shape.br_m1     = br_m1;
+    shape.bc_m1     = bc_m1;
+    shape.grid      = grid;
+    shape.t_m1      = (PHASE_W'(grid - 1'b1) << LANE_W) | PHASE_W'(LANES - 1);
+    shape.k3        = grid == GRID_W'(1);
+    shape.last_pass = PASS_W'({cfg.iterations, 1'b0} - 1'b1);
+    shape.mask      = pass_mask(shape.k3, cfg.iterations);
+    shape.row_void  = cfg.col.short_len[LANE_W-1:0];
+    shape.col_void  = cfg.row.short_len[LANE_W-1:0];
+    return shape;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [POS_W-1:0] info_len(code_cfg_t code);
+    return POS_W'(code_k(code.code)) - code.short_len;
+  endfunction
+
+  // ===========================================================================
+  // Start of a block
+  // ===========================================================================
+
+  logic                   started_q;
+  logic [SEQ_W-1:0]       start_seq_q;
+  logic [TAG_W-1:0]       start_tag_q;
+  logic [TIME_W-1:0]      start_time_q;
+  logic                   due_valid_q;
+  logic [TIME_W-1:0]      due_q;
+  pz_cfg_t                start_cfg_q;
+  logic [CFG_INDEX_W-1:0] start_index_q;
+  shape_t                 start_shape;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q   <= 1'b0;
+      due_valid_q <= 1'b0;
+    end else begin
+      started_q   <= blk_start;
+      due_valid_q <= blk_due_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (blk_start) begin
+      start_seq_q   <= blk_seq;
+      start_tag_q   <= blk_tag;
+      start_time_q  <= now;
+      start_cfg_q   <= blk_cfg;
+      start_index_q <= blk_cfg_index;
+    end
+    if (blk_due_valid) begin
+      due_q <= blk_due;
+    end
+  end
+
+  assign start_shape = shape_of(start_cfg_q);
+
+  // ===========================================================================
+  // Configuration of the blocks in flight
+  // ===========================================================================
+
+  // Every block in flight runs one configuration, because a commit waits for
+  // the drain. Each start reloads it, and the derived registers below settle
+  // a few cycles later, long before a later pass or the block's end uses them.
+  shape_t                 run_q;
+  pz_cfg_t                run_cfg_q;
+  logic [CFG_INDEX_W-1:0] run_index_q;
+  logic [TIME_W-1:0]      slot_kt_q;
+  logic [TIME_W-1:0]      end_off_q;
+  logic [PHASE_W-1:0]     rd_phase_q;
+  logic [INFO_W-1:0]      info_bits_q;
+  logic [TIME_W-1:0]      frame_m1_q;
+  logic [SPAN_W-1:0]      span_q;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [INFO_W:0]        info_round;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign info_round = {1'b0, info_bits_q} + (INFO_W + 1)'(LANES - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q       <= '0;
+      run_cfg_q   <= CFG_RESET;
+      run_index_q <= '0;
+      slot_kt_q   <= '0;
+      end_off_q   <= '0;
+      rd_phase_q  <= '0;
+      info_bits_q <= '0;
+      frame_m1_q  <= '0;
+      span_q      <= '0;
+    end else begin
+      if (started_q) begin
+        run_q       <= start_shape;
+        run_cfg_q   <= start_cfg_q;
+        run_index_q <= start_index_q;
+      end
+      slot_kt_q   <= TIME_W'(run_q.k3 ? 3 * int'(run_q.grid) : 2 * int'(run_q.grid)) << LANE_W;
+      span_q      <= SPAN_W'(int'(run_q.last_pass) * (run_q.k3 ? 3 : 2) * int'(run_q.grid)) << LANE_W;
+      end_off_q   <= TIME_W'(FMT_LAT + L_ENG) + TIME_W'(span_q) + TIME_W'(run_q.t_m1);
+      rd_phase_q  <= run_q.t_m1 - PHASE_W'(RD_AHEAD);
+      info_bits_q <= info_len(run_cfg_q.row) * info_len(run_cfg_q.col);
+      frame_m1_q  <= TIME_W'(info_round[INFO_W:LANE_W]) - 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Block descriptors
+  // ===========================================================================
+
+  typedef struct packed {
+    logic               valid;
+    logic [SEQ_W-1:0]   seq;
+    logic [TIME_W-1:0]  start;
+    logic [TAG_W-1:0]   tag;
+    logic [TIME_W-1:0]  due;
+    logic [PASS_W-1:0]  pass;   // next pass to run
+  } entry_t;
+
+  entry_t [BLOCKS-1:0] entry_q;
+  logic [ENTRY_W-1:0]  free_q;
+  logic                free_any_q;
+  logic [ENTRY_W-1:0]  input_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q     <= '0;
+      free_any_q <= 1'b1;
+    end else begin
+      free_q     <= '0;
+      free_any_q <= 1'b0;
+      for (int index = BLOCKS - 1; index >= 0; index--) begin
+        if (!entry_q[index].valid) begin
+          free_q     <= ENTRY_W'(index);
+          free_any_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Input block and idle
+  // ===========================================================================
+
+  // The decoder is idle once no block is at the input and the last engine
+  // output beat of every finished block has left. An aborted block never
+  // becomes finished, so it stops counting at once.
+  logic              input_busy_q;
+  logic              abort_q;
+  logic [TIME_W-1:0] input_end_q;
+  logic              finish_live_q;
+  logic [TIME_W-1:0] finish_end_q;
+  logic              finish_live_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      input_busy_q  <= 1'b0;
+      abort_q       <= 1'b0;
+      input_entry_q <= '0;
+      input_end_q   <= '0;
+      finish_live_q <= 1'b0;
+      finish_end_q  <= '0;
+    end else begin
+      abort_q <= blk_abort;
+      if (blk_start) begin
+        input_busy_q <= 1'b1;
+      end else if (blk_done || blk_abort) begin
+        input_busy_q <= 1'b0;
+      end
+      if (started_q) begin
+        input_entry_q <= free_q;
+      end
+      input_end_q <= start_time_q + end_off_q;
+      if (blk_done) begin
+        finish_live_q <= 1'b1;
+        finish_end_q  <= input_end_q;
+      end else begin
+        finish_live_q <= finish_live_next;
+      end
+    end
+  end
+
+  assign finish_live_next = finish_live_q && now != finish_end_q;
+
+  // ===========================================================================
+  // Slot grid and occupancy
+  // ===========================================================================
+
+  // Phase 0 is the first s_axis cycle of a slot, and the engine slot starts
+  // L_FMT cycles later. Bit 0 of the bitmap is the slot whose s_axis cycles
+  // hold the current cycle.
+  logic [PHASE_W-1:0]             phase_q;
+  logic [  SLOTS-1:0]             occ_q;
+  logic [  SLOTS-1:0][ENTRY_W-1:0] owner_q;
+  logic                           slot_end;
+  logic [  SLOTS-1:0]             release_mask;
+  logic [  SLOTS-1:0]             set_mask;
+  logic                           grid_free;
+  logic                           open_q;
+
+  assign slot_end = phase_q == run_q.t_m1;
+  assign set_mask = started_q ? start_shape.mask : '0;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      release_mask[slot] = abort_q && owner_q[slot] == input_entry_q;
+    end
+  end
+
+  assign grid_free = ((occ_q >> 1) & run_q.mask) == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+      occ_q   <= '0;
+      owner_q <= '0;
+      open_q  <= 1'b0;
+    end else begin
+      if (blk_start) begin
+        phase_q <= PHASE_W'(1);
+      end else if (slot_end) begin
+        phase_q <= '0;
+      end else begin
+        phase_q <= phase_q + 1'b1;
+      end
+
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (set_mask[slot]) begin
+          owner_q[slot] <= free_q;
+        end else if (slot_end && !blk_start) begin
+          owner_q[slot] <= slot == SLOTS - 1 ? '0 : owner_q[slot+1];
+        end
+      end
+      if (slot_end && !blk_start) begin
+        occ_q <= (occ_q & ~release_mask) >> 1;
+      end else begin
+        occ_q <= (occ_q & ~release_mask) | set_mask;
+      end
+
+      // open in the next cycle: a free grid slot starts, or the decoder is
+      // idle once the input block has left
+      if (input_busy_q && !blk_abort) begin
+        open_q <= slot_end && grid_free;
+      end else begin
+        open_q <= !finish_live_next || (slot_end && grid_free);
+      end
+    end
+  end
+
+  assign drained   = !input_busy_q && !finish_live_q && out_idle;
+  assign slot_open = open_q && (!commit_wait || drained);
+
+  // ===========================================================================
+  // Pass in the next engine slot
+  // ===========================================================================
+
+  typedef struct packed {
+    logic               valid;
+    logic [PASS_W-1:0]  pass;
+    logic [SEQ_W-1:0]   seq;
+    logic [ENTRY_W-1:0] entry;
+    logic               last;
+  } pass_t;
+
+  logic   go;
+  pass_t  go_pass;
+  // verilator lint_off UNUSEDSIGNAL
+  shape_t go_shape;
+  entry_t owner_entry;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign go = phase_q == PHASE_W'(PHASE_GO);
+  assign owner_entry = entry_q[owner_q[0]];
+  assign go_shape = started_q ? start_shape : run_q;
+
+  always_comb begin
+    go_pass = '0;
+    if (started_q) begin
+      go_pass.valid = 1'b1;
+      go_pass.seq   = start_seq_q;
+      go_pass.entry = free_q;
+    end else if (go && occ_q[0] && !release_mask[0]) begin
+      go_pass.valid = 1'b1;
+      go_pass.pass  = owner_entry.pass;
+      go_pass.seq   = owner_entry.seq;
+      go_pass.entry = owner_q[0];
+      go_pass.last  = owner_entry.pass == run_q.last_pass;
+    end
+  end
+
+  // descriptor updates
+  logic              hand_over;
+  logic [ENTRY_W-1:0] hand_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_q <= '0;
+    end else begin
+      if (started_q) begin
+        entry_q[free_q] <= '{
+            valid: 1'b1,
+            seq: start_seq_q,
+            start: start_time_q,
+            tag: start_tag_q,
+            due: '0,
+            pass: PASS_W'(1)
+        };
+      end
+      // The due cycle follows the start by the latency controller's own
+      // pipeline, which is shorter than any block.
+      if (due_valid_q) begin
+        entry_q[started_q ? free_q : input_entry_q].due <= due_q;
+      end
+      if (go_pass.valid && !started_q) begin
+        entry_q[go_pass.entry].pass <= go_pass.pass + 1'b1;
+      end
+      if (abort_q) begin
+        entry_q[input_entry_q].valid <= 1'b0;
+      end
+      if (hand_over) begin
+        entry_q[hand_entry].valid <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Engine framing
+  // ===========================================================================
+
+  typedef struct packed {
+    logic               running;
+    pass_t              pass;
+    logic [BEAT_W-1:0]  beats_m1;
+    logic [LINE_W-1:0]  last_line;
+    logic [LANE_W-1:0]  void_lines;
+    code_cfg_t          code;
+  } frame_t;
+
+  frame_t            frame_q;
+  logic [BEAT_W-1:0] beat_q;
+  logic [LINE_W-1:0] line_q;
+  logic              line_end;
+  logic              frame_end;
+  logic              frame_kill;
+  // verilator lint_off UNUSEDSIGNAL
+  pz_cfg_t           go_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign go_cfg     = started_q ? start_cfg_q : run_cfg_q;
+  assign line_end   = beat_q == frame_q.beats_m1;
+  assign frame_end  = line_end && line_q == frame_q.last_line;
+  assign frame_kill = abort_q && frame_q.pass.pass == '0 && frame_q.pass.entry == input_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_q <= '0;
+      beat_q  <= '0;
+      line_q  <= '0;
+    end else begin
+      if (go_pass.valid) begin
+        frame_q.running    <= 1'b1;
+        frame_q.pass       <= go_pass;
+        frame_q.beats_m1   <= go_pass.pass[0] ? go_shape.bc_m1 : go_shape.br_m1;
+        frame_q.last_line  <= {go_pass.pass[0] ? go_shape.br_m1 : go_shape.bc_m1, LANE_W'(LANES - 1)};
+        frame_q.void_lines <= go_pass.pass[0] ? go_shape.col_void : go_shape.row_void;
+        frame_q.code       <= go_pass.pass[0] ? go_cfg.col : go_cfg.row;
+        beat_q             <= '0;
+        line_q             <= '0;
+      end else if (frame_q.running) begin
+        if (frame_end || frame_kill) begin
+          frame_q.running <= 1'b0;
+        end
+        if (line_end) begin
+          beat_q <= '0;
+          line_q <= line_q + 1'b1;
+        end else begin
+          beat_q <= beat_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    eng_ctx           = '0;
+    eng_ctx.code      = frame_q.code.code;
+    eng_ctx.short_len = frame_q.code.short_len;
+    eng_ctx.beats_m1  = frame_q.beats_m1;
+    eng_ctx.void_line = line_q < LINE_W'(frame_q.void_lines);
+    eng_ctx.patterns  = run_cfg_q.patterns;
+    eng_ctx.rule      = run_cfg_q.rule;
+    eng_ctx.hi        = run_cfg_q.hi[frame_q.pass.pass];
+    eng_ctx.seq       = frame_q.pass.seq;
+  end
+
+  assign eng_valid    = frame_q.running;
+  assign eng_sol      = beat_q == '0;
+  assign eng_eol      = line_end;
+  assign eng_beat     = beat_q;
+  assign eng_from_fmt = frame_q.running && frame_q.pass.pass == '0;
+
+  // ===========================================================================
+  // First output beat of each pass
+  // ===========================================================================
+
+  // A pass's first output beat comes L_ENG cycles after its first input beat,
+  // and passes can start L_ENG cycles apart, so two holders take turns. Each
+  // fires a cycle early so that the outputs leave from registers.
+  typedef struct packed {
+    logic              valid;
+    logic [HOLD_W-1:0] count;
+    pass_t             pass;
+  } hold_t;
+
+  hold_t [1:0] hold_q;
+  logic        hold_turn_q;
+  logic [1:0]  hold_fire;
+  logic [1:0]  hold_kill;
+  pass_t       fire_pass;
+
+  always_comb begin
+    fire_pass = '0;
+    for (int index = 0; index < 2; index++) begin
+      hold_kill[index] = abort_q && hold_q[index].pass.pass == '0
+          && hold_q[index].pass.entry == input_entry_q;
+      hold_fire[index] = hold_q[index].valid && hold_q[index].count == '0 && !hold_kill[index];
+      if (hold_fire[index]) begin
+        fire_pass = hold_q[index].pass;
+      end
+    end
+  end
+
+  assign hand_over  = fire_pass.valid && fire_pass.last;
+  assign hand_entry = fire_pass.entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q      <= '0;
+      hold_turn_q <= 1'b0;
+    end else begin
+      for (int index = 0; index < 2; index++) begin
+        if (go_pass.valid && hold_turn_q == 1'(index)) begin
+          hold_q[index].valid <= 1'b1;
+          hold_q[index].count <= HOLD_W'(L_ENG - 1);
+          hold_q[index].pass  <= go_pass;
+        end else if (hold_fire[index] || hold_kill[index]) begin
+          hold_q[index].valid <= 1'b0;
+        end else if (hold_q[index].valid) begin
+          hold_q[index].count <= hold_q[index].count - 1'b1;
+        end
+      end
+      if (go_pass.valid) begin
+        hold_turn_q <= !hold_turn_q;
+      end
+    end
+  end
+
+  // transpose write start and output routing
+  logic              wr_sob_q;
+  logic [SEQ_W-1:0]  wr_seq_q;
+  logic              abort_seq_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_sob_q     <= 1'b0;
+      wr_seq_q     <= '0;
+      tp_wr_bw_m1  <= '0;
+      tp_wr_rb_m1  <= '0;
+      out_to_stage <= 1'b0;
+    end else begin
+      wr_sob_q <= fire_pass.valid && !fire_pass.last;
+      if (fire_pass.valid) begin
+        wr_seq_q     <= fire_pass.seq;
+        tp_wr_bw_m1  <= fire_pass.pass[0] ? run_q.bc_m1 : run_q.br_m1;
+        tp_wr_rb_m1  <= fire_pass.pass[0] ? run_q.br_m1 : run_q.bc_m1;
+        out_to_stage <= fire_pass.last;
+      end
+    end
+  end
+
+  // A pass-0 block that aborts in the cycle of its first output beat, or in
+  // the cycle before, has no beat left for the transpose to write.
+  logic [SEQ_W-1:0] abort_seq_q;
+
+  always_ff @(posedge clk) begin
+    if (blk_abort) begin
+      abort_seq_q <= abort_seq;
+    end
+  end
+
+  assign abort_seq_hit = (blk_abort && abort_seq == wr_seq_q)
+      || (abort_q && abort_seq_q == wr_seq_q);
+  assign tp_wr_sob = wr_sob_q && !abort_seq_hit;
+  assign tp_wr_seq = wr_seq_q;
+
+  // ===========================================================================
+  // Transpose read start
+  // ===========================================================================
+
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t next_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   read_next;
+
+  assign next_entry = entry_q[owner_q[1]];
+  assign read_next  = phase_q == rd_phase_q && occ_q[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_rd_start <= 1'b0;
+      tp_rd_w0    <= '0;
+      tp_rd_bw_m1 <= '0;
+      tp_rd_rb_m1 <= '0;
+    end else begin
+      tp_rd_start <= read_next;
+      if (read_next) begin
+        tp_rd_w0    <= now + TIME_W'(RD_AHEAD + FMT_LAT + 1 + L_ENG) - slot_kt_q;
+        tp_rd_bw_m1 <= next_entry.pass[0] ? run_q.br_m1 : run_q.bc_m1;
+        tp_rd_rb_m1 <= next_entry.pass[0] ? run_q.bc_m1 : run_q.br_m1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Descriptor to the output stage
+  // ===========================================================================
+
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t            hand_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic              release_wait_q;
+  logic [TIME_W-1:0] release_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_valid     <= 1'b0;
+      hand_q         <= '0;
+      release_wait_q <= 1'b0;
+      release_end_q  <= '0;
+    end else begin
+      desc_valid <= hand_over;
+      if (hand_over) begin
+        hand_q <= entry_q[hand_entry];
+      end
+      if (desc_valid) begin
+        release_wait_q <= 1'b1;
+        release_end_q  <= hand_q.due + frame_m1_q;
+      end else if (now == release_end_q) begin
+        release_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    desc               = '0;
+    desc.seq           = hand_q.seq;
+    desc.start         = hand_q.start;
+    desc.tag           = hand_q.tag;
+    desc.cfg.row       = run_cfg_q.row;
+    desc.cfg.col       = run_cfg_q.col;
+    desc.cfg.patterns  = run_cfg_q.patterns;
+    desc.cfg.rule      = run_cfg_q.rule;
+    desc.cfg.hi        = run_cfg_q.hi[HI_LINK-1:0];
+    desc.cfg.cfg_index = run_index_q;
+  end
+
+  assign desc_due     = hand_q.due;
+  assign out_released = !release_wait_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // no two passes in one slot
+  a_slot_single :
+  assert property (@(posedge clk) disable iff (!rst_n) (occ_q & set_mask) == '0);
+
+  // one engine input beat per cycle: a pass starts only as the last one ends
+  a_frame_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go_pass.valid |-> !frame_q.running || frame_end || frame_kill);
+
+  a_start_open :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_start |-> slot_open);
+
+  a_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |-> free_any_q);
+
+  a_hold_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go_pass.valid |-> !hold_q[hold_turn_q].valid || hold_fire[hold_turn_q]);
+
+  a_read_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_next |-> next_entry.valid && next_entry.pass != '0);
+
+  a_pass_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go && occ_q[0] && !started_q |-> owner_entry.valid && owner_entry.pass <= run_q.last_pass);
+
+  a_phase_range :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_q <= run_q.t_m1);
+
+  // blocks in flight share one configuration
+  a_one_config :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_start && !drained && (input_busy_q || finish_live_q) |-> blk_cfg_index == run_index_q);
+
+  logic due_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_seen_q <= 1'b0;
+    end else if (blk_start) begin
+      due_seen_q <= 1'b0;
+    end else if (due_valid_q) begin
+      due_seen_q <= 1'b1;
+    end
+  end
+
+  a_due_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_done |-> due_seen_q || due_valid_q);
+
+  a_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_done || blk_abort |-> input_busy_q);
+
+  a_hand_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) hand_over |-> entry_q[hand_entry].valid);
+
+  // the read lands on the engine slot of its pass
+  a_read_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_rd_start |-> ##RD_LAT eng_valid && !eng_from_fmt && eng_sol && eng_beat == '0
+      && line_q == '0);
+
+endmodule
