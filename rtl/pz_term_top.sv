@@ -1,0 +1,445 @@
+// =============================================================================
+// pz_term_top.sv : terminal build, one time-shared engine
+// =============================================================================
+
+module pz_term_top
+  import pz_pkg::*;
+#(
+    parameter  int N_MAX      = TERM_N_MAX,
+    parameter  int TP_DEPTH   = TERM_TP_DEPTH,
+    parameter  int MACRO_BITS = 4096,
+    localparam int SYM_W      = R_W + W_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // soft input
+    input  logic                     s_axis_tvalid,
+    output logic                     s_axis_tready,
+    input  logic [  LANES*R_W-1:0]   s_axis_tdata,
+    input  logic [      TAG_W:0]     s_axis_tuser,
+
+    // hard output
+    output logic                     m_axis_tvalid,
+    input  logic                     m_axis_tready,
+    output logic [      LANES-1:0]   m_axis_tdata,
+    output logic                     m_axis_tlast,
+    output logic [   M_USER_W-1:0]   m_axis_tuser,
+
+    // APB4
+    input  logic                     psel,
+    input  logic                     penable,
+    input  logic                     pwrite,
+    input  logic [             11:0] paddr,
+    input  logic [             31:0] pwdata,
+    input  logic [              3:0] pstrb,
+    input  logic [              2:0] pprot,
+    output logic                     pready,
+    output logic [             31:0] prdata,
+    output logic                     pslverr,
+
+    output logic                     irq
+);
+
+  localparam int BUILD_TERM = 2;
+  localparam int P_MAX = 65536;
+
+  // The output stage's terminal packing lead replaces this value once it is
+  // in the package. The latency controller and the output stage must agree.
+  localparam int L_OUT_T = OUT_LAT;
+
+  // ===========================================================================
+  // Time base
+  // ===========================================================================
+
+  logic [TIME_W-1:0] now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= '0;
+    end else begin
+      now <= now + TIME_W'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Registers and latency
+  // ===========================================================================
+
+  pz_cfg_t                    cfg_blk;
+  logic    [CFG_INDEX_W-1:0]  cfg_blk_index;
+  pz_cfg_t                    lat_act_cfg;
+  pz_cfg_t                    lat_chk_cfg;
+  logic                       lat_chk_ok;
+  logic                       lat_chk_ready;
+  logic    [    TOTAL_W-1:0]  lat_natural;
+  logic                       blk_due_valid;
+  logic    [     TIME_W-1:0]  blk_due;
+  logic                       cfg_wait;
+  logic                       drained;
+
+  logic                       blk_start;
+  logic    [      SEQ_W-1:0]  blk_seq;
+  logic    [      TAG_W-1:0]  blk_tag;
+  logic                       blk_done;
+  logic    [      SEQ_W-1:0]  done_seq;
+  logic                       blk_abort;
+  logic    [      SEQ_W-1:0]  abort_seq;
+  logic    [      TAG_W-1:0]  abort_tag;
+  logic                       discard;
+  logic                       in_block_beat;
+  logic                       out_overrun;
+  logic                       out_fail;
+
+  // no encoder in this build
+  // verilator lint_off UNUSEDSIGNAL
+  pz_cfg_t                    unused_enc_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+
+  pz_regs #(
+      .N_MAX(N_MAX),
+      .BUILD(BUILD_TERM)
+  ) u_regs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .pready       (pready),
+      .prdata       (prdata),
+      .pslverr      (pslverr),
+      .lat_natural  (lat_natural),
+      .lat_act_cfg  (lat_act_cfg),
+      .lat_chk_cfg  (lat_chk_cfg),
+      .lat_chk_ok   (lat_chk_ok),
+      .lat_chk_ready(lat_chk_ready),
+      .cfg_blk      (cfg_blk),
+      .cfg_blk_index(cfg_blk_index),
+      .blk_start    (blk_start),
+      .in_block_beat(in_block_beat),
+      .cfg_wait     (cfg_wait),
+      .drained      (drained),
+      .enc_cfg_blk  (unused_enc_cfg),
+      .enc_blk_start(1'b0),
+      .ev_blk_done  (blk_done),
+      .ev_blk_abort (blk_abort),
+      .ev_abort_tag (abort_tag),
+      .ev_discard   (discard),
+      .ev_overrun   (out_overrun),
+      .ev_fail      (out_fail),
+      .enc_blk_done (1'b0),
+      .enc_error    (1'b0),
+      .enc_discard  (1'b0),
+      .irq          (irq)
+  );
+
+  pz_lat_ctrl #(
+      .BUILD    (BUILD_TERM),
+      .N_MAX    (N_MAX),
+      .P_MAX    (P_MAX),
+      .OUT_LAT_T(L_OUT_T)
+  ) u_lat_ctrl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now),
+      .act_cfg        (lat_act_cfg),
+      .natural_latency(lat_natural),
+      .chk_cfg        (lat_chk_cfg),
+      .chk_ok         (lat_chk_ok),
+      .chk_ready      (lat_chk_ready),
+      .blk_cfg        (cfg_blk),
+      .blk_start      (blk_start),
+      .blk_due_valid  (blk_due_valid),
+      .blk_due        (blk_due)
+  );
+
+  // ===========================================================================
+  // Input formatter
+  // ===========================================================================
+
+  logic                       slot_open;
+  logic                       fmt_valid;
+  logic                       fmt_sol;
+  logic                       fmt_eol;
+  logic [BEAT_W-1:0]          fmt_beat;
+  logic [ LANES-1:0][R_W-1:0] fmt_r;
+  logic [ SEQ_W-1:0]          fmt_seq;
+
+  // The sequencer keeps the whole configuration, so the link-build snapshot
+  // and the done sequence number stay unread here.
+  // verilator lint_off UNUSEDSIGNAL
+  blk_cfg_t                   fmt_blk_cfg;
+  logic [ SEQ_W-1:0]          unused_done_seq;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign unused_done_seq = done_seq;
+
+  pz_in_fmt #(
+      .N_MAX   (N_MAX),
+      .TERMINAL(1'b1)
+  ) u_in_fmt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tuser (s_axis_tuser),
+      .slot_open    (slot_open),
+      .cfg_blk      (cfg_blk),
+      .cfg_index    (cfg_blk_index),
+      .blk_start    (blk_start),
+      .blk_seq      (blk_seq),
+      .blk_tag      (blk_tag),
+      .blk_cfg      (fmt_blk_cfg),
+      .blk_done     (blk_done),
+      .done_seq     (done_seq),
+      .blk_abort    (blk_abort),
+      .abort_seq    (abort_seq),
+      .abort_tag    (abort_tag),
+      .discard      (discard),
+      .in_block_beat(in_block_beat),
+      .e1_valid     (fmt_valid),
+      .e1_sol       (fmt_sol),
+      .e1_eol       (fmt_eol),
+      .e1_beat      (fmt_beat),
+      .e1_r         (fmt_r),
+      .e1_seq       (fmt_seq)
+  );
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  logic                seq_valid;
+  logic                seq_sol;
+  logic                seq_eol;
+  logic   [BEAT_W-1:0] seq_beat;
+  eng_ctx_t            seq_ctx;
+  logic                seq_from_fmt;
+  logic                out_to_stage;
+
+  logic                tp_wr_sob;
+  logic   [BEAT_W-1:0] tp_wr_bw_m1;
+  logic   [BEAT_W-1:0] tp_wr_rb_m1;
+  logic   [ SEQ_W-1:0] tp_wr_seq;
+  logic                tp_rd_start;
+  logic   [TIME_W-1:0] tp_rd_w0;
+  logic   [BEAT_W-1:0] tp_rd_bw_m1;
+  logic   [BEAT_W-1:0] tp_rd_rb_m1;
+
+  logic                out_desc_valid;
+  blk_desc_t           out_desc;
+  logic   [TIME_W-1:0] out_due;
+  logic                out_released;
+  logic                out_idle;
+
+  // Until the output stage reports its own idle state, it counts as empty
+  // once every frame handed to it is past its release end and m_axis has
+  // nothing to offer.
+  assign out_idle = out_released && !m_axis_tvalid;
+
+  pz_term_seq #(
+      .N_MAX (N_MAX),
+      .RD_LAT(TERM_TP_RD_LAT)
+  ) u_term_seq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .blk_start    (blk_start),
+      .blk_seq      (blk_seq),
+      .blk_tag      (blk_tag),
+      .blk_cfg      (cfg_blk),
+      .blk_cfg_index(cfg_blk_index),
+      .blk_due_valid(blk_due_valid),
+      .blk_due      (blk_due),
+      .blk_done     (blk_done),
+      .blk_abort    (blk_abort),
+      .abort_seq    (abort_seq),
+      .commit_wait  (cfg_wait),
+      .out_idle     (out_idle),
+      .slot_open    (slot_open),
+      .drained      (drained),
+      .eng_valid    (seq_valid),
+      .eng_sol      (seq_sol),
+      .eng_eol      (seq_eol),
+      .eng_beat     (seq_beat),
+      .eng_ctx      (seq_ctx),
+      .eng_from_fmt (seq_from_fmt),
+      .out_to_stage (out_to_stage),
+      .tp_wr_sob    (tp_wr_sob),
+      .tp_wr_bw_m1  (tp_wr_bw_m1),
+      .tp_wr_rb_m1  (tp_wr_rb_m1),
+      .tp_wr_seq    (tp_wr_seq),
+      .tp_rd_start  (tp_rd_start),
+      .tp_rd_w0     (tp_rd_w0),
+      .tp_rd_bw_m1  (tp_rd_bw_m1),
+      .tp_rd_rb_m1  (tp_rd_rb_m1),
+      .desc_valid   (out_desc_valid),
+      .desc         (out_desc),
+      .desc_due     (out_due),
+      .out_released (out_released)
+  );
+
+  // ===========================================================================
+  // Engine
+  // ===========================================================================
+
+  logic                                eng_in_valid;
+  eng_req_t                            eng_req;
+  logic                                eng_out_valid;
+  eng_rsp_t                            eng_rsp;
+
+  logic                                tp_rd_valid;
+  logic                                tp_rd_sol;
+  logic                                tp_rd_eol;
+  logic     [BEAT_W-1:0]               tp_rd_beat;
+  logic     [ LANES-1:0][SYM_W-1:0]    tp_rd_data;
+  logic     [ LANES-1:0][SYM_W-1:0]    tp_wr_data;
+
+  // pass 0 from the formatter, later passes from the transpose
+  always_comb begin
+    eng_req.ctx = seq_ctx;
+    if (seq_from_fmt) begin
+      eng_in_valid = fmt_valid;
+      eng_req.sol  = fmt_sol;
+      eng_req.eol  = fmt_eol;
+      eng_req.beat = fmt_beat;
+      eng_req.r    = fmt_r;
+      eng_req.w    = '0;
+    end else begin
+      eng_in_valid = tp_rd_valid;
+      eng_req.sol  = seq_sol;
+      eng_req.eol  = seq_eol;
+      eng_req.beat = seq_beat;
+      for (int lane = 0; lane < LANES; lane++) begin
+        eng_req.r[lane] = tp_rd_data[lane][SYM_W-1:W_W];
+        eng_req.w[lane] = tp_rd_data[lane][W_W-1:0];
+      end
+    end
+  end
+
+  pz_hi_engine #(
+      .N_MAX(N_MAX),
+      .req_t(eng_req_t),
+      .rsp_t(eng_rsp_t)
+  ) u_engine (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (eng_in_valid),
+      .in_req     (eng_req),
+      .abort_valid(blk_abort),
+      .abort_seq  (abort_seq),
+      .out_valid  (eng_out_valid),
+      .out_rsp    (eng_rsp)
+  );
+
+  // ===========================================================================
+  // Transpose memory
+  // ===========================================================================
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_pack
+    assign tp_wr_data[lane] = {eng_rsp.r[lane], eng_rsp.w[lane]};
+  end
+
+  pz_tmem #(
+      .N_MAX     (N_MAX),
+      .SYM_W     (SYM_W),
+      .DEPTH     (TP_DEPTH),
+      .RD_LAT    (TERM_TP_RD_LAT),
+      .MACRO_BITS(MACRO_BITS)
+  ) u_tmem (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (now),
+      .wr_valid   (eng_out_valid && !out_to_stage),
+      .wr_sob     (tp_wr_sob),
+      .wr_bw_m1   (tp_wr_bw_m1),
+      .wr_rb_m1   (tp_wr_rb_m1),
+      .wr_seq     (tp_wr_seq),
+      .wr_data    (tp_wr_data),
+      .abort_valid(blk_abort),
+      .abort_seq  (abort_seq),
+      .rd_start   (tp_rd_start),
+      .rd_w0      (tp_rd_w0),
+      .rd_bw_m1   (tp_rd_bw_m1),
+      .rd_rb_m1   (tp_rd_rb_m1),
+      .rd_valid   (tp_rd_valid),
+      .rd_sol     (tp_rd_sol),
+      .rd_eol     (tp_rd_eol),
+      .rd_beat    (tp_rd_beat),
+      .rd_data    (tp_rd_data)
+  );
+
+  // ===========================================================================
+  // Output stage
+  // ===========================================================================
+
+  pz_out_stage #(
+      .N_MAX     (N_MAX),
+      .rsp_t     (eng_rsp_t),
+      .L_OUT     (L_OUT_T),
+      .P_MAX     (P_MAX),
+      .MACRO_BITS(MACRO_BITS)
+  ) u_out_stage (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .in_valid     (eng_out_valid && out_to_stage),
+      .in_rsp       (eng_rsp),
+      .desc_valid   (out_desc_valid),
+      .desc         (out_desc),
+      .due          (out_due),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser),
+      .overrun      (out_overrun),
+      .fail         (out_fail)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // the formatter and the sequencer agree on pass 0 framing
+  a_fmt_framing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fmt_valid |-> seq_valid && seq_from_fmt && fmt_sol == seq_sol && fmt_eol == seq_eol
+      && fmt_beat == seq_beat && fmt_seq == seq_ctx.seq);
+
+  // transpose reads land exactly on the later passes' framing
+  a_read_framing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_rd_valid |-> seq_valid && !seq_from_fmt && tp_rd_sol == seq_sol && tp_rd_eol == seq_eol
+      && tp_rd_beat == seq_beat);
+
+  // one engine input beat per cycle
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fmt_valid && tp_rd_valid));
+
+  a_read_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_valid && !seq_from_fmt |-> tp_rd_valid);
+
+  // the descriptor meets the last pass's first output beat
+  a_desc_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_desc_valid |-> eng_out_valid && out_to_stage && eng_rsp.sol && eng_rsp.beat == '0
+      && eng_rsp.seq == out_desc.seq);
+
+  a_write_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_wr_sob |-> eng_out_valid && !out_to_stage && eng_rsp.sol && eng_rsp.beat == '0
+      && eng_rsp.seq == tp_wr_seq);
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+`endif
+
+endmodule
