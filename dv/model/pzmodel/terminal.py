@@ -334,13 +334,14 @@ class Terminal:
         complete = [block for block in self.blocks if block.complete]
         if not complete:
             return -1
-        if self._drain[0] != len(complete):
+        key = (len(complete), len(self.sink))
+        if self._drain[0] != key:
             horizon = complete[-1].due + complete[-1].cfg.frame_beats + 64 * len(complete) + 1
             ready = [self.sink.get(cycle, 1) for cycle in range(horizon)]
             output = timing.release(complete, ready)
             end = max(frame.block.due + frame.beats - 1 for frame in output.frames)
             end = max([end] + [cycle for cycle, *_ in output.transfers])
-            self._drain = (len(complete), end)
+            self._drain = (key, end)
         return self._drain[1]
 
     def drained(self, cycle):

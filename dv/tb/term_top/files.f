@@ -1,0 +1,3 @@
+-f rtl/sim_models.f
+-f rtl/term.f
+dv/tb/term_top/tb_term_top.sv

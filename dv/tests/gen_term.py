@@ -1,0 +1,728 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_term.py : terminal top stimulus and expected frames from the model
+# =============================================================================
+"""Writes one case of the terminal top testbench as three files.
+
+``<case>.stim`` holds one line per clock cycle, in hexadecimal:
+
+    rst_n tvalid tuser tdata tready apb_op paddr pwdata rdata mask irq
+    s_ready window
+
+The first eleven fields are those of the link top's case files. ``s_ready``
+is the expected ``s_axis_tready`` of the cycle. ``window`` is 0 or the
+measuring window that a start-of-block accepted in the cycle belongs to.
+
+``<case>.exp`` holds one line per expected m_axis transfer:
+
+    cycle tdata tlast tuser
+
+``<case>.win`` holds one line per measuring window:
+
+    window iterations latency throughput
+
+with latency the first-beat delay of every frame started in the window, and
+throughput 1 when the window's starts are to be measured against 32/(2I).
+
+The source holds every beat until it is accepted, as AXI4-Stream requires, so
+the model steps cycle by cycle and register accesses are placed as the case
+goes along.
+"""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from pzmodel import channel, decoder, grid, terminal  # noqa: E402
+from pzmodel.config import LANES, code_k  # noqa: E402
+from pzmodel.terminal import (BUILD_TERM, TERM_OUT_LAT, TERM_P_MAX,  # noqa: E402
+                              TermConfig)
+
+ROOT = Path(__file__).resolve().parents[2]
+
+# -----------------------------------------------------------------------------
+# Registers
+# -----------------------------------------------------------------------------
+
+ID, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE = 0x000, 0x004, 0x008, 0x00C, 0x010
+CODE, DECODE, TOTAL, HI = 0x014, 0x018, 0x01C, 0x040
+BLOCKS, ABORTS, OVERRUNS, DISCARDS, FAILS = 0x080, 0x084, 0x088, 0x08C, 0x090
+ABORT_TAG_LO, ABORT_TAG_HI = 0x0A0, 0x0A4
+
+COMMIT = 1
+IRQ_ABORT, IRQ_OVERRUN, IRQ_CFG_ERROR, IRQ_DISCARD, IRQ_FAIL, IRQ_APPLIED = (
+    1, 2, 4, 8, 16, 32)
+IRQ_ALL = 0x3F
+OPEN_RESET = 5
+
+
+def package_out_lat():
+    """TERM_OUT_LAT of the RTL package, which the model must share."""
+    text = (ROOT / "rtl" / "pz_pkg.sv").read_text()
+    match = re.search(r"localparam\s+int\s+TERM_OUT_LAT\s*=\s*([0-9_]+)", text)
+    return int(match.group(1).replace("_", "")) if match else None
+
+
+# -----------------------------------------------------------------------------
+# Cycle bench
+# -----------------------------------------------------------------------------
+
+class Bench:
+    """Source, sink and register accesses around the model, cycle by cycle.
+
+    ``offer`` holds a start-of-block beat until the model accepts it and
+    queues the block's further beats. Register accesses and sink stalls may
+    be placed at any cycle the model has not stepped yet.
+    """
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.sink = {}
+        self.term = terminal.Terminal(self.sink)
+        self.cycle = 0
+        self.rst = {}
+        self.lines = {}           # cycle -> (valid, tuser, tdata)
+        self.apb = {}             # setup cycle -> [op, addr, wdata, rdata, mask]
+        self.reads = {}           # setup cycle -> expectation callable
+        self.writes = {}          # access cycle -> (addr, value)
+        self.irq = {}
+        self.window = 0
+        self.windows = {}         # window -> (iterations, latency, measure)
+        self.window_of = {}
+        self.queue = []
+        self.grids = {}           # tag -> (R grid, intended configuration)
+        self.commits = []
+
+    # Stepping
+    def advance(self, hold=None):
+        """Steps one cycle; returns True when ``hold`` was accepted."""
+        cycle = self.cycle
+        check = self.reads.pop(cycle, None)
+        if check is not None:
+            value = check(self.term)
+            self.apb[cycle][3] = value & self.apb[cycle][4]
+        rst_n = self.rst.get(cycle, 1)
+        if hold is not None:
+            beat = hold
+        elif self.queue:
+            beat = self.queue.pop(0)
+        else:
+            beat = None
+        if beat is None:
+            ready = self.term.step(cycle, rst_n, 0, 0)
+        else:
+            ready = self.term.step(cycle, rst_n, 1, beat[0] & 1, tag=beat[0] >> 1)
+            self.lines[cycle] = beat
+        self.window_of[cycle] = self.window
+        write = self.writes.get(cycle)
+        if write is not None:
+            self.term.write(cycle, *write)
+        self.cycle += 1
+        return hold is not None and bool(ready)
+
+    def run_to(self, cycle):
+        while self.cycle < cycle:
+            self.advance()
+
+    def idle(self, count):
+        self.run_to(self.cycle + count)
+
+    def wait_idle(self):
+        """Steps until no block is at the input or in the decoder."""
+        self.drain_queue()
+        while self.term.current is not None or self.term.flight:
+            self.advance()
+        self.advance()
+
+    def drain_queue(self):
+        while self.queue:
+            self.advance()
+
+    # Stream
+    def new_tag(self):
+        return int(self.rng.integers(0, 1 << 63)) << 1 | int(self.rng.integers(0, 2))
+
+    def offer(self, cfg, ebn0_db=6.0, sent=None, gap=True, tag=None, limit=200000):
+        """Holds a block's start-of-block beat until accepted, then queues its beats.
+
+        ``sent`` below T stops the block after that many beats, with a gap
+        (``gap``) or with the next offer's marker right behind it.
+        """
+        _, _, y = channel.random_blocks(cfg, 1, ebn0_db, self.rng)
+        r = grid.fill_empty(channel.quantize(y[0]), cfg, self.rng)
+        beats = grid.input_beats(r, cfg)
+        tag = self.new_tag() if tag is None else tag
+        sent = len(beats) if sent is None else sent
+        words = [grid.pack_lanes(beats[q]) for q in range(sent)]
+        self.drain_queue()
+        first = (tag << 1 | 1, words[0])
+        waited = 0
+        while not self.advance(hold=first):
+            waited += 1
+            if waited > limit:
+                raise SystemExit(f"block offered at cycle {self.cycle - waited} never accepted")
+        start = self.cycle - 1
+        block = self.term.blocks[-1]
+        if block.start != start:
+            raise SystemExit(f"model started no block at cycle {start}")
+        self.check_config(block.cfg, cfg, start)
+        self.grids[tag] = r
+        self.queue = [(self.new_tag() << 1, word) for word in words[1:]]
+        if sent < len(beats) and gap:
+            self.queue.append(None)
+        return block
+
+    def bare(self, sob=False):
+        """One beat held until accepted, with no block behind it."""
+        self.drain_queue()
+        beat = (self.new_tag() << 1 | int(sob), int(self.rng.integers(0, 1 << 62)) << 98)
+        while not self.advance(hold=beat):
+            pass
+        return self.cycle - 1
+
+    @staticmethod
+    def check_config(seen, intended, start):
+        fields = ("row_code", "col_code", "row_short", "col_short", "patterns", "rule", "hi",
+                  "iterations", "const_delay")
+        for name in fields:
+            if getattr(seen, name) != getattr(intended, name):
+                raise SystemExit(f"block at cycle {start} runs with {name} = "
+                                 f"{getattr(seen, name)}, planned {getattr(intended, name)}")
+        if intended.const_delay and seen.total != intended.total:
+            raise SystemExit(f"block at cycle {start} runs with total {seen.total}")
+
+    # Windows
+    def open_window(self, cfg, measure=True, latency=True):
+        """Starts from here belong to a new window; ``latency`` checks their frames' delay."""
+        self.window = len(self.windows) + 1
+        self.windows[self.window] = (cfg.iterations, cfg.latency if latency else 0, int(measure))
+
+    def close_window(self):
+        self.window = 0
+
+    # Registers
+    def free(self, cycle):
+        return all(c not in self.apb for c in (cycle - 1, cycle, cycle + 1))
+
+    def place(self, cycle):
+        if cycle < self.cycle:
+            raise SystemExit(f"register access at cycle {cycle}, already stepped to {self.cycle}")
+        while not self.free(cycle):
+            cycle += 1
+        return cycle
+
+    def apb_write(self, addr, value, cycle=None):
+        cycle = self.place(self.cycle if cycle is None else cycle)
+        self.apb[cycle] = [1, addr, value, 0, 0]
+        self.writes[cycle + 1] = (addr, value)
+        if addr == CTRL and value & COMMIT:
+            self.commits.append(cycle + 1)
+        return cycle + 2
+
+    def apb_read(self, addr, expect, mask=0xFFFFFFFF, cycle=None):
+        """A read; ``expect`` is a value or a callable of the model at the setup cycle."""
+        cycle = self.place(self.cycle if cycle is None else cycle)
+        self.apb[cycle] = [2, addr, 0, 0 if callable(expect) else expect & mask, mask]
+        if callable(expect):
+            self.reads[cycle] = expect
+        return cycle + 2
+
+    def writes_from(self, cycle, pairs):
+        for addr, value in pairs:
+            cycle = self.apb_write(addr, value, cycle)
+        return cycle
+
+    def commit(self, cfg, cycle=None, total=True):
+        cycle = self.cycle if cycle is None else cycle
+        return self.writes_from(cycle, terminal.config_writes(cfg, total) + [(CTRL, COMMIT)])
+
+    # Sink and reset
+    def stall(self, first, last):
+        if first < self.cycle:
+            raise SystemExit(f"stall from cycle {first}, already stepped to {self.cycle}")
+        for cycle in range(first, last + 1):
+            self.sink[cycle] = 0
+
+    def reset(self, count):
+        for offset in range(count):
+            self.rst[self.cycle + offset] = 0
+        self.queue = []
+        self.idle(count)
+
+    def expect_irq(self, cycle, high):
+        self.irq[cycle] = 2 if high else 1
+
+
+# -----------------------------------------------------------------------------
+# Expected frames and registers
+# -----------------------------------------------------------------------------
+
+class Result:
+    pass
+
+
+def status_of(term):
+    return int(term.registers.pending is not None) | term.registers.index << 8
+
+
+def solve(bench):
+    term = bench.term
+    result = Result()
+    output = term.release()
+    decoded = {}
+    for block in term.complete:
+        decoded[block.start] = terminal.decode_block(bench.grids[block.tag], block.cfg, block.tag)
+    fails = 0
+    for frame in output.frames:
+        if not decoded[frame.block.start].passed and frame.kept > 0:
+            fails += 1
+    result.transfers = []
+    for cycle, index, beat, last, truncated in output.transfers:
+        frame = output.frames[index]
+        word = decoded[frame.block.start].beats[beat]
+        user = word.user | int(truncated) << decoder.TRUNCATED_BIT
+        result.transfers.append((cycle, word.data, int(last), user))
+    registers = term.registers
+    result.counters = {BLOCKS: len(term.complete), ABORTS: term.aborts,
+                       OVERRUNS: output.overruns, DISCARDS: term.discards, FAILS: fails}
+    result.abort_tag = term.last_aborted.tag if term.last_aborted else None
+    result.irq_status = ((IRQ_ABORT if term.aborts else 0)
+                         | (IRQ_OVERRUN if output.overruns else 0)
+                         | (IRQ_CFG_ERROR if registers.refused else 0)
+                         | (IRQ_DISCARD if term.discards else 0)
+                         | (IRQ_FAIL if fails else 0)
+                         | (IRQ_APPLIED if registers.applied else 0))
+    result.status = status_of(term)
+    result.frames = output.frames
+    result.decoded = decoded
+    result.output = output
+    return result
+
+
+def closing(bench, cycle):
+    """Counters, tag, identity and interrupt state after the last frame."""
+    bench.run_to(cycle)
+    result = solve(bench)
+    last = max((t[0] for t in result.transfers), default=0)
+    bench.run_to(max(cycle, last + 8))
+    for addr, value in result.counters.items():
+        bench.apb_read(addr, value)
+    if result.abort_tag is not None:
+        bench.apb_read(ABORT_TAG_LO, result.abort_tag & 0xFFFFFFFF)
+        bench.apb_read(ABORT_TAG_HI, result.abort_tag >> 32)
+    bench.apb_read(ID, BUILD_TERM << 16, 0xFFFF0000)
+    bench.apb_read(STATUS, result.status, 0xFF01)
+    end = bench.apb_read(IRQ_STATUS, result.irq_status, IRQ_ALL)
+    bench.expect_irq(end + 1, result.irq_status & bench.irq_enable != 0)
+    end = bench.apb_write(IRQ_STATUS, IRQ_ALL, end + 2)
+    end = bench.apb_read(IRQ_STATUS, 0, IRQ_ALL, end + 1)
+    bench.expect_irq(end + 1, False)
+    bench.run_to(end + 8)
+    again = solve(bench)
+    if again.transfers != result.transfers:
+        raise SystemExit("closing reads changed the expected frames")
+    return result
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+
+def opening(bench):
+    bench.reset(OPEN_RESET)
+    bench.irq_enable = IRQ_ALL
+    end = bench.apb_write(IRQ_ENABLE, IRQ_ALL)
+    bench.run_to(end + 4)
+
+
+def random_hi(rng, alpha=(2, 12), beta=(8, 40), gamma=(16, 48)):
+    return tuple((int(rng.integers(alpha[0], alpha[1] + 1)), int(rng.integers(beta[0], beta[1] + 1)),
+                  int(rng.integers(gamma[0], gamma[1] + 1))) for _ in range(16))
+
+
+def make_config(entry, iterations, rng):
+    row, col = entry["codes"]
+    shorts = entry.get("short", [0, 0])
+    short = [code_k(code) - 1 if value == "max" else value for code, value in zip((row, col),
+                                                                                   shorts)]
+    return TermConfig(row_code=row, col_code=col, row_short=short[0], col_short=short[1],
+                      patterns=int(rng.choice([4, 8, 16])), rule=int(rng.integers(0, 2)),
+                      hi=random_hi(rng), iterations=iterations)
+
+
+def snr_ebn0(cfg, snr_db):
+    """Eb/N0 that gives one symbol SNR whatever the rate."""
+    return snr_db - 10.0 * np.log10(cfg.rate)
+
+
+def run_group(bench, cfg, blocks, snr_db, measure=True):
+    """Commit ``cfg`` and send ``blocks`` blocks back to back from an always-valid source.
+
+    The commit waits for the drain, so a status read behind it shows it pending.
+    """
+    end = bench.commit(cfg)
+    end = bench.apb_read(STATUS, status_of, 0x1, end)
+    bench.run_to(end)
+    bench.open_window(cfg, measure)
+    started = [bench.offer(cfg, snr_ebn0(cfg, snr_db)) for _ in range(blocks)]
+    bench.drain_queue()
+    bench.close_window()
+    return started
+
+
+def case_b2b(bench, spec, rng):
+    """Back-to-back blocks over every code at one iteration count."""
+    opening(bench)
+    iterations = spec["iterations"]
+    for entry in spec["configs"]:
+        cfg = make_config(entry, iterations, rng)
+        blocks = entry.get("blocks", 2 * cfg.interleave + 1)
+        run_group(bench, cfg, blocks, spec["snr_db"], measure=blocks > cfg.interleave)
+        bench.report.append((cfg, blocks))
+    return bench.cycle
+
+
+def case_changes(bench, spec, rng):
+    """Code, shortening, parameters and iterations change between blocks."""
+    opening(bench)
+    for entry in spec["configs"]:
+        cfg = make_config(entry, entry["iterations"], rng)
+        run_group(bench, cfg, entry.get("blocks", 2), spec["snr_db"], measure=False)
+        bench.report.append((cfg, entry.get("blocks", 2)))
+    return bench.cycle
+
+
+def case_const_delay(bench, spec, rng):
+    """One programmed total over the largest and smallest natural latencies."""
+    opening(bench)
+    configs = [make_config(entry, entry["iterations"], rng) for entry in spec["configs"]]
+    total = max(cfg.natural for cfg in configs) + spec["total_above_largest"]
+    held = [cfg.with_(const_delay=True, total=total) for cfg in configs]
+    if not all(cfg.total_in_range for cfg in held):
+        raise SystemExit("the shared total is outside a configuration's range")
+
+    # refused totals leave the active configuration alone
+    smallest = min(held, key=lambda cfg: cfg.natural)
+    largest = max(held, key=lambda cfg: cfg.natural)
+    end = bench.commit(smallest.with_(total=smallest.natural + TERM_P_MAX + 1))
+    end = bench.commit(largest.with_(total=largest.natural - 1), end)
+    bench.apb_read(STATUS, status_of, 0x1, end)
+    bench.run_to(end + 8)
+    bench.apb_read(IRQ_STATUS, IRQ_CFG_ERROR, IRQ_CFG_ERROR)
+    bench.run_to(bench.cycle + 6)
+    for cfg, entry in zip(held, spec["configs"]):
+        run_group(bench, cfg, entry["blocks"], spec["snr_db"], measure=False)
+        bench.report.append((cfg, entry["blocks"]))
+    # back to natural latency
+    natural = held[0].with_(const_delay=False)
+    run_group(bench, natural, 2, spec["snr_db"], measure=False)
+    bench.report.append((natural, 2))
+    bench.const_total = total
+    return bench.cycle
+
+
+def case_abort(bench, spec, rng):
+    """Aborts at the first, a middle and the last beat, each followed by a good block."""
+    opening(bench)
+    for entry in spec["configs"]:
+        cfg = make_config(entry, entry["iterations"], rng)
+        bench.run_to(bench.commit(cfg))
+        bench.open_window(cfg, measure=False)
+        t = cfg.block_time
+        for behind in (False, True):
+            for sent in (1, t // 2 + 3, t - 1):
+                for gap in (True, False):
+                    if behind:
+                        # a good block in flight keeps the slot grid anchored
+                        bench.offer(cfg, spec["ebn0_db"])
+                    else:
+                        bench.wait_idle()
+                    bench.offer(cfg, spec["ebn0_db"], sent=sent, gap=gap)
+                    bench.offer(cfg, spec["ebn0_db"])
+                    bench.drain_queue()
+                    bench.plan.append((cfg, sent, gap, behind))
+        bench.close_window()
+    # a beat outside a block at a free slot start, then a good block
+    bench.idle(20)
+    bench.bare()
+    bench.bare()
+    bench.offer(cfg, spec["ebn0_db"])
+    bench.drain_queue()
+    return bench.cycle
+
+
+def case_sob_storm(bench, spec, rng):
+    """A start-of-block on every offered beat, alone and behind a block in flight."""
+    opening(bench)
+    cfg = make_config(spec["config"], spec["iterations"], rng)
+    bench.run_to(bench.commit(cfg))
+    bench.open_window(cfg, measure=False)
+    bench.offer(cfg, spec["ebn0_db"])
+    for _ in range(spec["storm_blocks"]):
+        bench.offer(cfg, spec["ebn0_db"], sent=1, gap=False)
+    bench.wait_idle()
+    start = bench.cycle
+    while bench.cycle < start + spec["storm_cycles"]:
+        bench.offer(cfg, spec["ebn0_db"], sent=1, gap=False)
+    for _ in range(spec["good_blocks"]):
+        bench.offer(cfg, spec["ebn0_db"])
+    bench.drain_queue()
+    bench.close_window()
+    return bench.cycle
+
+
+def case_backpressure(bench, spec, rng):
+    """Random sink ready, an absorbed 63-cycle stall and cuts at chosen beats."""
+    opening(bench)
+    cfg = make_config(spec["config"], spec["iterations"], rng)
+    bench.run_to(bench.commit(cfg))
+    bench.open_window(cfg, measure=False, latency=False)
+    beats = cfg.frame_beats
+    blocks = [bench.offer(cfg, spec["ebn0_db"]) for _ in range(spec["random_blocks"])]
+    bench.drain_queue()
+    for cycle in range(blocks[0].due, blocks[-1].due + beats + 100):
+        if rng.random() > spec["ready_chance"]:
+            bench.sink[cycle] = 0
+    plans = [("absorbed", None)] + [("cut", where) for where in spec["cut_beats"]]
+    for kind, where in plans:
+        group = [bench.offer(cfg, spec["ebn0_db"]) for _ in range(3)]
+        bench.drain_queue()
+        target = group[2]
+        if kind == "absorbed":
+            first = target.due + beats // 2 - 63
+            bench.stall(first, first + 62)
+            bench.plan.append((target.start, None))
+        else:
+            beat = {"first": 0, "middle": beats // 2, "last": beats - 1}[where]
+            first = find_cut(bench, target, beat)
+            bench.plan.append((target.start, beat))
+    bench.close_window()
+    return bench.cycle
+
+
+def find_cut(bench, target, beat):
+    """Places a sink stall up to the release of ``beat`` that cuts ``target`` exactly there.
+
+    A cut at a middle beat needs 64 stalled cycles. A cut at the first beat
+    needs the FIFO filled by the frame ahead, so the stall starts inside it.
+    """
+    term = bench.term
+    release = target.due + beat
+    for first in range(release - 63, max(bench.cycle, release - 2 * TERM_P_MAX) - 1, -1):
+        trial = dict(bench.sink)
+        for cycle in range(first, release + 1):
+            trial[cycle] = 0
+        saved = term.sink
+        term.sink = trial
+        output = term.release()
+        term.sink = saved
+        term._drain = (None, None)
+        frames = {frame.block.start: frame for frame in output.frames}
+        frame = frames[target.start]
+        planned = {start for start, _ in bench.plan}
+        others = [f for f in output.frames
+                  if f.cut and f.block.start != target.start and f.block.start not in planned]
+        if frame.cut and frame.kept == beat and not others:
+            bench.stall(first, release)
+            return first
+        if others:
+            break
+    raise SystemExit(f"no sink stall cuts block {target.start} at beat {beat}")
+
+
+def case_reset(bench, spec, rng):
+    """Reset in mid-traffic, then a register access and a beat at once."""
+    opening(bench)
+    cfg = make_config(spec["config"], spec["iterations"], rng)
+    bench.run_to(bench.commit(cfg))
+    for _ in range(spec["blocks_before"]):
+        bench.offer(cfg, spec["ebn0_db"])
+    bench.offer(cfg, spec["ebn0_db"], sent=spec["reset_at_beat"])
+    bench.queue = bench.queue[:-1] if bench.queue and bench.queue[-1] is None else bench.queue
+    bench.drain_queue()
+    if bench.term.current is None:
+        raise SystemExit("the reset must fall inside a block")
+    bench.reset(spec["reset_cycles"])
+    # first cycle out of reset is not ready; the held beat goes in the next one
+    after = bench.cycle + 1
+    bench.apb_read(STATUS, 0, 0xFF01, after)
+    bench.apb_write(IRQ_ENABLE, IRQ_ALL, after + 2)
+    bench.open_window(TermConfig(), measure=False)
+    block = bench.offer(TermConfig(), spec["ebn0_db"])
+    if block.start != after:
+        raise SystemExit(f"first block after reset starts at {block.start}, planned {after}")
+    for _ in range(spec["blocks_after"] - 1):
+        bench.offer(TermConfig(), spec["ebn0_db"])
+    bench.drain_queue()
+    bench.close_window()
+    return bench.cycle
+
+
+def case_commit_race(bench, spec, rng):
+    """Commits in, just before and just after the cycle of a block start."""
+    opening(bench)
+    configs = [make_config(entry, entry["iterations"], rng) for entry in spec["configs"]]
+    a, b, c, d = configs
+    if b.interleave < 3:
+        raise SystemExit("the second configuration needs K = 3 to leave a free slot")
+
+    # drained decoder: a commit in the start's own cycle leaves that block on
+    # the old configuration, and the next block waits for the drain
+    bench.run_to(bench.commit(a))
+    bench.offer(a, spec["ebn0_db"])
+    bench.drain_queue()
+    bench.run_to(bench.term.output_end() + 20)
+    start = bench.cycle + 60
+    end = bench.writes_from(bench.cycle, terminal.config_writes(b))
+    if end > start - 2:
+        raise SystemExit("register writes do not fit before the race")
+    bench.apb_write(CTRL, COMMIT, start - 1)
+    bench.run_to(start)
+    if bench.offer(a, spec["ebn0_db"]).start != start:
+        raise SystemExit("the racing block did not start with its commit")
+    previous = bench.offer(b, spec["ebn0_db"])
+
+    # anchored grid: the commit lands in the cycle before a free slot start,
+    # so the held block waits for the drain and takes the new configuration
+    end = bench.writes_from(bench.cycle, terminal.config_writes(c))
+    slot = previous.start + 2 * b.block_time
+    if end > slot - 2:
+        raise SystemExit("register writes do not fit inside the group")
+    bench.apb_write(CTRL, COMMIT, slot - 2)
+    if bench.offer(b, spec["ebn0_db"]).start != previous.start + b.block_time:
+        raise SystemExit("the second block of the group missed its slot")
+    if bench.offer(c, spec["ebn0_db"]).start == slot:
+        raise SystemExit("the block at the slot start did not wait for the drain")
+
+    # a second valid commit replaces the first while it waits, a refused one
+    # leaves it, and a shadow write after it is not seen
+    bench.offer(c, spec["ebn0_db"])
+    cycle = bench.commit(a)
+    cycle = bench.commit(d, cycle)
+    cycle = bench.writes_from(cycle, [(DECODE, terminal.decode_word(d) & ~0xF00 | 9 << 8),
+                                      (CTRL, COMMIT), (CODE, terminal.code_word(a))])
+    bench.apb_read(STATUS, status_of, 0x1, cycle)
+    bench.offer(d, spec["ebn0_db"])
+    bench.offer(d, spec["ebn0_db"])
+    bench.drain_queue()
+    return bench.cycle
+
+
+CASES = {"b2b": case_b2b, "changes": case_changes, "const_delay": case_const_delay,
+         "abort": case_abort, "sob_storm": case_sob_storm, "backpressure": case_backpressure,
+         "reset": case_reset, "commit_race": case_commit_race}
+
+
+# -----------------------------------------------------------------------------
+# Checks of the plan against the model
+# -----------------------------------------------------------------------------
+
+def check_frames(bench, result):
+    for frame in result.frames:
+        if frame.cut:
+            continue
+        cfg = frame.block.cfg
+        if frame.first != frame.block.start + cfg.latency:
+            raise SystemExit(f"block at {frame.block.start} leaves at {frame.first}")
+
+
+def check_case(kind, bench, result):
+    if kind != "backpressure":
+        check_frames(bench, result)
+    if kind == "abort":
+        aborted = [block for block in bench.term.blocks if block.aborted]
+        if len(aborted) != len(bench.plan):
+            raise SystemExit(f"{len(aborted)} aborts for {len(bench.plan)} planned")
+    if kind == "backpressure":
+        cuts = {(frame.block.start, frame.kept) for frame in result.frames if frame.cut}
+        for start, beat in bench.plan:
+            if beat is not None and (start, beat) not in cuts:
+                raise SystemExit(f"planned cut of block {start} at beat {beat} not met")
+        if len(cuts) != len([plan for plan in bench.plan if plan[1] is not None]):
+            raise SystemExit("cuts other than the planned ones")
+    if kind == "const_delay":
+        for frame in result.frames:
+            cfg = frame.block.cfg
+            if cfg.const_delay and frame.first != frame.block.start + bench.const_total:
+                raise SystemExit("a constant-delay frame misses the total")
+    if kind == "sob_storm" and bench.term.aborts < 100:
+        raise SystemExit("the storm aborted too few blocks")
+
+
+# -----------------------------------------------------------------------------
+# Files
+# -----------------------------------------------------------------------------
+
+def write(bench, result, folder, name):
+    folder.mkdir(parents=True, exist_ok=True)
+    rng = bench.rng
+    term = bench.term
+    with open(folder / f"{name}.stim", "w") as out:
+        for cycle in range(bench.cycle):
+            beat = bench.lines.get(cycle)
+            if beat is not None:
+                valid, user, data = 1, beat[0], beat[1]
+            else:
+                valid = 0
+                user = int(rng.integers(0, 1 << 63)) << 2 | int(rng.integers(0, 4))
+                data = int(rng.integers(0, 1 << 62)) << 98 | int(rng.integers(0, 1 << 62))
+            op, addr, wdata, rdata, mask = bench.apb.get(cycle, (0, 0, 0, 0, 0))
+            fields = [f"{bench.rst.get(cycle, 1):x}", f"{valid:x}", f"{user:017x}",
+                      f"{data:040x}", f"{bench.sink.get(cycle, 1):x}", f"{op:x}",
+                      f"{addr:03x}", f"{wdata:08x}", f"{rdata:08x}", f"{mask:08x}",
+                      f"{bench.irq.get(cycle, 0):x}", f"{term.ready_trace[cycle]:x}",
+                      f"{bench.window_of.get(cycle, 0):x}"]
+            out.write(" ".join(fields) + "\n")
+    with open(folder / f"{name}.exp", "w") as out:
+        for cycle, data, last, user in result.transfers:
+            out.write(f"{cycle:x} {data:08x} {last:x} {user:025x}\n")
+    with open(folder / f"{name}.win", "w") as out:
+        for window, (iterations, latency, measure) in sorted(bench.windows.items()):
+            out.write(f"{window:x} {iterations:x} {latency:x} {measure:x}\n")
+
+
+def build(name, spec):
+    rng = channel.generator(spec["seed"])
+    bench = Bench(rng)
+    bench.report = []
+    bench.plan = []
+    CASES[spec["kind"]](bench, spec, rng)
+    result = closing(bench, bench.cycle + 8)
+    check_case(spec["kind"], bench, result)
+    return bench, result
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--cases", default=str(Path(__file__).parent / "cases" / "term.json"))
+    parser.add_argument("--out", required=True, help="folder of the case files")
+    parser.add_argument("names", nargs="*", help="cases to write (all by default)")
+    args = parser.parse_args()
+
+    in_package = package_out_lat()
+    if in_package != TERM_OUT_LAT:
+        raise SystemExit(f"the model's TERM_OUT_LAT is {TERM_OUT_LAT}, the RTL package "
+                         f"gives {in_package}")
+    specs = json.loads(Path(args.cases).read_text())
+    for name in args.names or list(specs):
+        bench, result = build(name, specs[name])
+        write(bench, result, Path(args.out), name)
+        passed = sum(int(r.passed) for r in result.decoded.values())
+        print(f"{args.out}/{name}: {bench.cycle} cycles, {len(result.decoded)} complete blocks "
+              f"({passed} pass), {len(result.transfers)} output beats, counters "
+              + ", ".join(f"{hex(a)}={v}" for a, v in result.counters.items()))
+        for cfg, blocks in bench.report:
+            print(f"  ({cfg.n2},{cfg.k2})/s2={cfg.s2} x ({cfg.n1},{cfg.k1})/s1={cfg.s1} "
+                  f"I={cfg.iterations} T={cfg.block_time} K={cfg.interleave} blocks={blocks} "
+                  f"L_TERM={cfg.natural} latency={cfg.latency} "
+                  f"rate={LANES / cfg.passes:g} values/cycle")
+
+
+if __name__ == "__main__":
+    main()
