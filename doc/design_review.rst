@@ -51,7 +51,8 @@ that none does yet.
      - serious
      - P_MAX of the terminal build covers the whole spread (specification,
        section 13).
-     - not yet covered, terminal build not built
+     - term_const_delay (one total over (32,26)^2 at I = 1, (256,247)^2 at
+       I = 8 and a shortened mixed code at I = 3, every frame at the total)
    * - DR5
      - A source sending only transmitted values on shortened codes carries
        fewer than 32 values per cycle against the grid time.
@@ -73,7 +74,9 @@ that none does yet.
      - serious
      - Ready stays low until the next free pass-0 slot (specification,
        section 13).
-     - not yet covered, terminal build not built
+     - term_abort (gap and start-of-block at the first, a middle and the
+       last beat, each followed directly by a good block, with the decoder
+       idle and with a block in flight); term_sob_storm
    * - DR8
      - A gap at beat 6 of a (128,120) block followed by a (32,26) block leaves
        E1 framed for the old block and T1 staging pairing old data with the

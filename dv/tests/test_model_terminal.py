@@ -48,6 +48,7 @@ def test_natural_latency_hand_worked():
     assert SMALLEST.natural == 2 + 96 + 32 + 2056 + TERM_OUT_LAT
     assert LARGEST.natural == 2 + 15 * 2 * 2048 + 32 + 2056 + TERM_OUT_LAT
     assert LARGEST.natural - SMALLEST.natural == 61344 < TERM_P_MAX
+    assert TermConfig(row_code=2, col_code=2).natural == 9258 + TERM_OUT_LAT
     # (128,120) rows over (64,57) columns at three iterations: T = 256, K = 2
     cfg = TermConfig(row_code=2, col_code=1, iterations=3)
     assert (cfg.block_time, cfg.interleave) == (256, 2)
