@@ -217,7 +217,7 @@ module pz_term_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q       <= '0;
+      run_q       <= shape_of(CFG_RESET);
       run_cfg_q   <= CFG_RESET;
       run_index_q <= '0;
       slot_kt_q   <= '0;

@@ -1,0 +1,3 @@
+rtl/pz_pkg.sv
+rtl/pz_term_seq.sv
+dv/tb/term_seq/tb_term_seq.sv
