@@ -194,6 +194,29 @@ module tb_term_seq;
     end
   endtask
 
+  // a lone block aborted at its sixth beat leaves no event, and the decoder
+  // is idle again in the next cycle (section 13.5)
+  task automatic run_abort();
+    blk_cfg = CFG_RESET;
+    blk_cfg.iterations = ITER_W'(1);
+    @(negedge clk);
+    while (!slot_open) @(negedge clk);
+    blk_start = 1'b1;
+    blk_seq = blk_seq + 1'b1;
+    @(negedge clk);
+    blk_start = 1'b0;
+    blk_due_valid = 1'b1;
+    @(negedge clk);
+    blk_due_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    blk_abort = 1'b1;
+    @(negedge clk);
+    blk_abort = 1'b0;
+    check(slot_open, "no free slot right after the abort of a lone block");
+    repeat (400) @(negedge clk);
+    check(drained, "not drained after the abort");
+  endtask
+
   initial begin
     blk_cfg = CFG_RESET;
     repeat (3) @(negedge clk);
@@ -201,6 +224,8 @@ module tb_term_seq;
     run(CODE_32, 1, 7);
     run(CODE_64, 2, 5);
     run(CODE_32, 4, 4);
+    run_abort();
+    run(CODE_32, 1, 4);
     if (errors == 0 && checks > 0) $display("PASS term_seq checks=%0d", checks);
     else $fatal(1, "FAIL term_seq errors=%0d checks=%0d", errors, checks);
     $finish;
