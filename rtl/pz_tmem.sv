@@ -8,6 +8,7 @@ module pz_tmem
     parameter int N_MAX      = LINK_N_MAX,
     parameter int SYM_W      = R_W + W_W,
     parameter int DEPTH      = 576,
+    parameter int RD_LAT     = LINK_TP_RD_LAT,
     parameter int MACRO_BITS = 4096
 ) (
     input logic clk,
@@ -44,7 +45,7 @@ module pz_tmem
   localparam int WORD_W = 2 * SYM_W;
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int PAIRS = LANES / 2;
-  localparam int DUE_W = $clog2(TP_RD_LAT + B_MAX);
+  localparam int DUE_W = $clog2(RD_LAT + B_MAX);
 
   // ===========================================================================
   // Write slot address
@@ -103,7 +104,7 @@ module pz_tmem
   pz_tmem_rdgen #(
       .B_MAX (B_MAX),
       .DEPTH (DEPTH),
-      .RD_LAT(TP_RD_LAT)
+      .RD_LAT(RD_LAT)
   ) u_rdgen (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -176,7 +177,7 @@ module pz_tmem
   pz_tmem_reorder #(
       .B_MAX (B_MAX),
       .SYM_W (SYM_W),
-      .RD_LAT(TP_RD_LAT)
+      .RD_LAT(RD_LAT)
   ) u_reorder (
       .clk           (clk),
       .rst_n         (rst_n),

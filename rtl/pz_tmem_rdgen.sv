@@ -7,7 +7,7 @@ module pz_tmem_rdgen
 #(
     parameter  int B_MAX  = 4,
     parameter  int DEPTH  = 576,
-    parameter  int RD_LAT = TP_RD_LAT,
+    parameter  int RD_LAT = LINK_TP_RD_LAT,
     localparam int ADDR_W = $clog2(DEPTH),
     localparam int PAIRS  = LANES / 2,
     localparam int DUE_W  = $clog2(RD_LAT + B_MAX)

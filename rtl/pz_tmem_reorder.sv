@@ -7,7 +7,7 @@ module pz_tmem_reorder
 #(
     parameter  int B_MAX  = 4,
     parameter  int SYM_W  = 11,
-    parameter  int RD_LAT = TP_RD_LAT,
+    parameter  int RD_LAT = LINK_TP_RD_LAT,
     localparam int WORD_W = 2 * SYM_W,
     localparam int DUE_W  = $clog2(RD_LAT + B_MAX)
 ) (

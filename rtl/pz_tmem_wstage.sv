@@ -29,8 +29,9 @@ module pz_tmem_wstage
     output logic [LANES-1:0][WORD_W-1:0] slot_words
 );
 
-  localparam int ENTRIES = 4;
-  localparam int PTR_W = $clog2(ENTRIES);
+  // at most B_MAX/2 pair-beats wait when another arrives
+  localparam int ENTRIES = B_MAX / 2 + 1;
+  localparam int PTR_W = ENTRIES > 1 ? $clog2(ENTRIES) : 1;
   localparam int COUNT_W = $clog2(ENTRIES + 1);
   localparam int TARGET_W = $clog2(B_MAX) + 4;
   localparam int ROT_W = LANE_W - 1;
@@ -186,11 +187,11 @@ module pz_tmem_wstage
 
       if (push) begin
         live[tail] <= 1'b1;
-        tail       <= tail + 1'b1;
+        tail       <= tail == PTR_W'(ENTRIES - 1) ? '0 : tail + 1'b1;
       end
 
       if (pop) begin
-        head <= head + 1'b1;
+        head <= head == PTR_W'(ENTRIES - 1) ? '0 : head + 1'b1;
       end
 
       count <= count + COUNT_W'(push) - COUNT_W'(pop);
