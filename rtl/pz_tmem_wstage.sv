@@ -19,10 +19,8 @@ module pz_tmem_wstage
     input logic                         wr_sob,
     input logic [BEAT_W-1:0]            wr_bw_m1,
     input logic [BEAT_W-1:0]            wr_rb_m1,
-    input logic [ SEQ_W-1:0]            wr_seq,
     input logic [ LANES-1:0][SYM_W-1:0] wr_data,
     input logic                         abort_valid,
-    input logic [ SEQ_W-1:0]            abort_seq,
 
     // pair-beat for the write slot of the next cycle, by bank
     output logic                         slot_write,
@@ -38,7 +36,6 @@ module pz_tmem_wstage
   localparam int LEAD = B_MAX + 2;
 
   typedef struct packed {
-    logic [SEQ_W-1:0]             seq;
     logic [TARGET_W-1:0]          target;
     logic [LANES-1:0][WORD_W-1:0] words;
   } entry_t;
@@ -48,8 +45,6 @@ module pz_tmem_wstage
   // ===========================================================================
 
   logic                active;
-  logic                dead;
-  logic [   SEQ_W-1:0] seq;
   logic [  BEAT_W-1:0] bw_m1;
   logic [  BEAT_W-1:0] rb_m1;
   logic [  BEAT_W-1:0] beat;
@@ -61,8 +56,6 @@ module pz_tmem_wstage
   logic [  LINE_W-1:0] cur_line;
   logic [  BEAT_W-1:0] cur_bw_m1;
   logic [  BEAT_W-1:0] cur_rb_m1;
-  logic [   SEQ_W-1:0] cur_seq;
-  logic                cur_dead;
   logic                line_end;
   logic                block_end;
   logic                push;
@@ -72,31 +65,21 @@ module pz_tmem_wstage
   assign cur_line  = wr_sob ? '0 : line;
   assign cur_bw_m1 = wr_sob ? wr_bw_m1 : bw_m1;
   assign cur_rb_m1 = wr_sob ? wr_rb_m1 : rb_m1;
-  assign cur_seq   = wr_sob ? wr_seq : seq;
-  assign cur_dead  = (!wr_sob && dead) || (abort_valid && abort_seq == cur_seq);
   assign line_end  = cur_beat == cur_bw_m1;
   assign block_end = line_end && cur_line == {cur_rb_m1, 5'h1f};
-  assign push      = accept && cur_line[0] && !cur_dead;
+  assign push      = accept && cur_line[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active <= 1'b0;
-      dead   <= 1'b0;
-      seq    <= '0;
       bw_m1  <= '0;
       rb_m1  <= '0;
       beat   <= '0;
       line   <= '0;
       target <= '0;
     end else begin
-      if (abort_valid && abort_seq == seq) begin
-        dead <= 1'b1;
-      end
-
       if (accept) begin
         if (wr_sob) begin
-          dead <= 1'b0;
-          seq <= wr_seq;
           bw_m1 <= wr_bw_m1;
           rb_m1 <= wr_rb_m1;
           // first write slot at or after w0 + B_MAX + 2, on an even cycle
@@ -157,7 +140,6 @@ module pz_tmem_wstage
   // ===========================================================================
 
   entry_t [ ENTRIES-1:0] entry;
-  logic   [ ENTRIES-1:0] live;
   logic   [   PTR_W-1:0] head;
   logic   [   PTR_W-1:0] tail;
   logic   [ COUNT_W-1:0] count;
@@ -167,7 +149,7 @@ module pz_tmem_wstage
   // a write slot is an even cycle, so the head leaves in the odd cycle before it
   assign now_next   = TARGET_W'(now) + 1'b1;
   assign pop        = count != '0 && now[0] && entry[head].target == now_next;
-  assign slot_write = pop && live[head];
+  assign slot_write = pop;
   assign slot_words = entry[head].words;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -175,19 +157,9 @@ module pz_tmem_wstage
       head  <= '0;
       tail  <= '0;
       count <= '0;
-      live  <= '0;
     end else begin
-      if (abort_valid) begin
-        for (int e = 0; e < ENTRIES; e++) begin
-          if (entry[e].seq == abort_seq) begin
-            live[e] <= 1'b0;
-          end
-        end
-      end
-
       if (push) begin
-        live[tail] <= 1'b1;
-        tail       <= tail == PTR_W'(ENTRIES - 1) ? '0 : tail + 1'b1;
+        tail <= tail == PTR_W'(ENTRIES - 1) ? '0 : tail + 1'b1;
       end
 
       if (pop) begin
@@ -200,7 +172,6 @@ module pz_tmem_wstage
 
   always_ff @(posedge clk) begin
     if (push) begin
-      entry[tail].seq    <= cur_seq;
       entry[tail].target <= target;
       entry[tail].words  <= bank_words;
     end
@@ -224,10 +195,6 @@ module pz_tmem_wstage
   a_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_sob |-> 32'(wr_bw_m1) < B_MAX && 32'(wr_rb_m1) < B_MAX);
-
-  a_abort_not_new :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_sob && abort_valid |-> abort_seq != wr_seq);
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> count < COUNT_W'(ENTRIES) || pop);
