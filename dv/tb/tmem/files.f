@@ -1,5 +1,5 @@
 rtl/pz_pkg.sv
-rtl/macros/fakeram7_256x32.sv
+-f rtl/sim_models.f
 rtl/pz_ram_sp.sv
 rtl/pz_tmem_wstage.sv
 rtl/pz_tmem_rdgen.sv

@@ -9,6 +9,7 @@ module tb_tmem;
   localparam int B_MAX = b_max(N_MAX);
   localparam int T_MAX = t_max(N_MAX);
   localparam int L_TP = tp_lat(N_MAX);
+  localparam int RD_LAT = LINK_TP_RD_LAT;
   localparam int SYM_W = R_W + W_W;
   localparam int DEPTH = 576;
   localparam int LINES_MAX = LANES * B_MAX;
@@ -48,6 +49,7 @@ module tb_tmem;
       .N_MAX     (N_MAX),
       .SYM_W     (SYM_W),
       .DEPTH     (DEPTH),
+      .RD_LAT    (RD_LAT),
       .MACRO_BITS(4096)
   ) u_dut (
       .clk        (clk),
@@ -279,7 +281,7 @@ module tb_tmem;
     if (beat_index == block_t && block.cut == 0) begin
       writing = 1'b0;
       idle    = block.gap;
-      start_queue.push_back('{cycle: model_w0[slot] + longint'(L_TP) - longint'(TP_RD_LAT),
+      start_queue.push_back('{cycle: model_w0[slot] + longint'(L_TP) - longint'(RD_LAT),
                             slot: slot});
     end
   endtask
@@ -292,7 +294,7 @@ module tb_tmem;
       rd_w0     = TIME_W'(NOW_START + model_w0[read_slot]);
       rd_bw_m1  = BEAT_W'(model_bw[read_slot] - 1);
       rd_rb_m1  = BEAT_W'(model_br[read_slot] - 1);
-      read_queue.push_back('{cycle: cycle + longint'(TP_RD_LAT), slot: read_slot});
+      read_queue.push_back('{cycle: cycle + longint'(RD_LAT), slot: read_slot});
       void'(start_queue.pop_front());
     end
   endtask
