@@ -362,7 +362,7 @@ A transpose memory (``pz_tmem``) is written along one axis of the block and
 read along the other, 32 positions per cycle each way. It is one circular
 buffer of 32 single-port SRAM banks behind the RAM wrapper
 (``pz_ram_sp``). A memory word holds two symbols of write lines 2p and 2p+1
-at the same position x. In the link build a symbol is R and W (11 bits), so a
+at the same position x. A symbol is R and W (11 bits) in both builds, so a
 word is 22 bits.
 
 * **Time division.** Banks are written on even cycles and read on odd
@@ -375,7 +375,8 @@ word is 22 bits.
 * **Write staging** holds the beats of write line 2p until line 2p+1
   arrives. Pair-beat k = p*Bw + b of a block is written at the first even
   cycle at or after w0 + 2k + B_MAX + 2, where w0 is the cycle of the
-  block's first write beat.
+  block's first write beat. At most B_MAX/2 pair-beats wait when another
+  arrives, so the staging queue holds B_MAX/2 + 1 of them.
 * **Time-based allocation.** A slot counter steps once per write cycle,
   modulo DEPTH, and every bank writes that address in its write cycle. A
   block's words therefore sit at addresses that follow from its start cycle,
@@ -387,20 +388,88 @@ word is 22 bits.
   read at the lead that the largest B needs, so any block size can follow
   any other.
 
+The memory has no orientation of its own. The writer gives a block's shape
+at its start-of-block (beats per write line Bw, beats per read line Br'),
+and the reader gives the same shape again with the read start. A block
+written as rows is read as columns and the reverse, so the terminal build
+alternates row-written and column-written blocks on its one memory.
+
+Read beat q' of a block leaves exactly RD_LAT + q' cycles after its read
+start. The data of the first access reaches the reorder buffer three or four
+cycles after the start, access b' of a pair comes 2b' cycles after the
+first, and beat b' of line x is due at RD_LAT + b', so the read lead must be
+at least B_MAX + 4. It is a parameter of the unit, set by each top as listed
+below (the terminal depth is the package constant TERM_TP_DEPTH).
+
+========  =====  ======  =====  ==============
+Build     B_MAX  RD_LAT  DEPTH  Read lead name
+========  =====  ======  =====  ==============
+link      4      8       576    LINK_TP_RD_LAT
+terminal  8      12      3,072  TERM_TP_RD_LAT
+========  =====  ======  =====  ==============
+
+The memory does not depend on the write-to-read delay. With d the number of
+cycles from the block's first write beat (``rd_w0``) to its read start, a
+read is correct whenever
+
+  T - 2*(Bw + Br') + B_MAX + 4 <= d < 2*DEPTH - T + 2*(Bw + Br') + B_MAX - 3.
+
+The lower bound places every access after the write of its words, and the
+upper bound (section 7.2) before their overwrite. The link build reads at
+d = L_TP - RD_LAT = T_MAX, and the terminal build at d = K*T - L_ENG - RD_LAT,
+which is longer than the smallest delay for every T. Any d in the range
+serves, so a read later than the smallest lead is correct.
+
 7.2 Capacity
 ------------
 
-A word written at cycle w is overwritten at w + 2*DEPTH. The last word of a
-block to be read is read at most L_TP + T_MAX cycles after the block's first
-write, so DEPTH must exceed (L_TP + T_MAX)/2 = 516 words in the link build.
-Each link transpose has DEPTH = 576 words per bank.
+A word written at cycle w is overwritten at w + 2*DEPTH, when the slot
+counter returns to its address. The upper bound of section 7.1 keeps the
+last access of a block ahead of the overwrite of the first word it reads.
+The sizes that follow from it are given below, at the largest block of each
+build and its delay d.
+
+========================================  ==========  ==============
+Quantity                                  Link        Terminal
+========================================  ==========  ==============
+largest T, with Bw = Br' = B_MAX          512         2,048
+delay d at that T                         512         4,052
+smallest DEPTH by the bound of 7.1        504         3,032
+DEPTH                                     576         3,072
+memories                                  7           1
+bits in all memories                      2,838,528   2,162,688
+========================================  ==========  ==============
+
+The terminal build's schedule rule (section 13.7), that a pass is read back
+at most K*T - L_ENG + T cycles after its first write, asks for more than
+3,056 words. DEPTH = 3,072 meets it as the next multiple of 256 words. The
+address arithmetic needs no particular depth. A read address is the block's
+base plus an offset below T_MAX/2 and wraps with one compare, which needs
+only 2*DEPTH >= T_MAX + 2*B_MAX.
 
 7.3 Abort
 ---------
 
-Write staging entries carry the block's sequence number. An abort discards
-only the entries of the aborted block, and entries of an older block still
-drain to the SRAM. Words already written for an aborted block are never read.
+The memory takes no action on an abort, and its write staging keeps no
+block identity. The beats of an aborted block that reach it are paired and
+written like any others, each at the write slot that its own arrival cycle
+gives. The next block's start-of-block restarts the line count at an even
+line, so its first line is never paired with the aborted block's data.
+
+No stale word can land on a live one. The write stream is one sequence in
+time, and pair-beat k of every block is written B_MAX + 2 to B_MAX + 3
+cycles after its odd line's beat arrives, so the queue leaves in arrival
+order. Every word of the aborted block is written before the first word of
+the block that follows it, and an address is a write cycle modulo 2*DEPTH.
+A stale word therefore overwrites only the word written 2*DEPTH cycles
+earlier, which section 7.2 has already read. The sequencer never starts a
+read for an aborted block, so its words are never read.
+
+The terminal build releases the later slots of an aborted block, and another
+block's pass may then run in them. That pass writes at its own cycles, which
+follow every write of the aborted block, so it owns its addresses alone.
+Discarding the staging entries of an aborted block would change nothing at
+the ports in either build, so the memory does not do it.
 
 8 Output stage
 ==============
@@ -934,8 +1003,21 @@ the cycle of E8's first output beat of the block.
 15.5 Transpose memory
 ---------------------
 
-``pz_tmem`` has the ports below. Read beats leave exactly TP_RD_LAT = 8
-cycles after ``rd_start`` plus the beat index.
+``pz_tmem`` is sized by the parameters below. Each top sets them, with
+N_MAX, DEPTH and RD_LAT as in section 7.1.
+
+==========  ===============  ============================================
+Parameter   Default          Meaning
+==========  ===============  ============================================
+N_MAX       128              largest code length, B_MAX = N_MAX/32
+SYM_W       11               bits per symbol
+DEPTH       576              words per bank
+RD_LAT      LINK_TP_RD_LAT   cycles from ``rd_start`` to the first read beat
+MACRO_BITS  4096             RAM wrapper threshold for macros
+==========  ===============  ============================================
+
+``pz_tmem`` has the ports below. Read beats leave exactly RD_LAT cycles after
+``rd_start`` plus the beat index.
 
 ==================  ===  ===============================================
 Port                Dir  Meaning
@@ -945,10 +1027,9 @@ wr_valid            in   write beat valid
 wr_sob              in   first beat of a block
 wr_bw_m1            in   beats per write line minus 1, taken at wr_sob
 wr_rb_m1            in   beats per read line minus 1, taken at wr_sob
-wr_seq              in   block sequence number, taken at wr_sob
 wr_data             in   32 symbols
-abort_valid         in   abort of the block abort_seq
-abort_seq           in   sequence number
+abort_valid         in   abort cycle, read only by the write framing check
+wr_seq, abort_seq   in   not used (section 7.3), may be tied to zero
 rd_start            in   start reading a block
 rd_w0               in   cycle of that block's first write beat
 rd_bw_m1, rd_rb_m1  in   shape of that block
