@@ -32,6 +32,8 @@ module pz_tp_dec
   localparam int HIGH_W = POS_W - LANE_W;  // beat part of a position
   localparam int PAIR_W = MAG_W + 1;
   localparam int LRP_SUM_W = MAG_W + 2;
+  localparam int HALF_LRPS = LRPS / 2;
+  localparam int HALF_PATTERNS = 1 << HALF_LRPS;
 
   typedef logic [N_MAX-1:0][MAG_W-1:0] mag_line_t;
   typedef logic [LRPS-1:0][POS_W-1:0] lrp_pos_t;
@@ -72,18 +74,37 @@ module pz_tp_dec
     end
   end
 
-  logic                                s1_valid;
-  code_t                               s1_code;
-  logic      [ SHORT_W-1:0]            s1_short;
-  logic      [  HIGH_W-1:0]            s1_offset;
-  logic      [   M_MAX-1:0]            s1_syn;
-  logic                                s1_par;
-  logic      [PATTERNS-1:0]            s1_limit;
-  logic      [    LRPS-1:0]            s1_lrp_valid;
-  lrp_pos_t                            s1_lrp_pos;
-  lrp_mag_t                            s1_lrp_mag;
-  logic      [    LRPS-1:0][M_MAX-1:0] s1_column;
-  mag_line_t                           s1_mag_line;
+  // The syndrome of pattern t is split by the low and high halves of t. The
+  // low half takes the line syndrome here, so that stage 2 needs one XOR in
+  // front of the locate table, whose 256-entry decode fills the cycle.
+  logic [HALF_PATTERNS-1:0][M_MAX-1:0] low_syn;
+  logic [HALF_PATTERNS-1:0][M_MAX-1:0] high_syn;
+
+  always_comb begin
+    for (int h = 0; h < HALF_PATTERNS; h++) begin
+      low_syn[h]  = in_syn & field_mask;
+      high_syn[h] = '0;
+      for (int i = 0; i < HALF_LRPS; i++) begin
+        if (h[i]) begin
+          low_syn[h]  = low_syn[h] ^ lrp_column[i];
+          high_syn[h] = high_syn[h] ^ lrp_column[HALF_LRPS+i];
+        end
+      end
+    end
+  end
+
+  logic                                     s1_valid;
+  code_t                                    s1_code;
+  logic      [      SHORT_W-1:0]            s1_short;
+  logic      [       HIGH_W-1:0]            s1_offset;
+  logic      [HALF_PATTERNS-1:0][M_MAX-1:0] s1_low_syn;
+  logic      [HALF_PATTERNS-1:0][M_MAX-1:0] s1_high_syn;
+  logic                                     s1_par;
+  logic      [     PATTERNS-1:0]            s1_limit;
+  logic      [         LRPS-1:0]            s1_lrp_valid;
+  lrp_pos_t                                 s1_lrp_pos;
+  lrp_mag_t                                 s1_lrp_mag;
+  mag_line_t                                s1_mag_line;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,13 +118,13 @@ module pz_tp_dec
     s1_code      <= in_code;
     s1_short     <= in_short;
     s1_offset    <= grid_offset;
-    s1_syn       <= in_syn & field_mask;
+    s1_low_syn   <= low_syn;
+    s1_high_syn  <= high_syn;
     s1_par       <= in_par;
     s1_limit     <= pattern_limit;
     s1_lrp_valid <= in_lrp.valid;
     s1_lrp_pos   <= lrp_code_pos;
     s1_lrp_mag   <= in_lrp.mag;
-    s1_column    <= lrp_column;
     s1_mag_line  <= in_mag_line;
   end
 
@@ -118,12 +139,7 @@ module pz_tp_dec
 
   always_comb begin
     for (int t = 0; t < PATTERNS; t++) begin
-      pattern_syn[t] = s1_syn;
-      for (int i = 0; i < LRPS; i++) begin
-        if (t[i]) begin
-          pattern_syn[t] = pattern_syn[t] ^ s1_column[i];
-        end
-      end
+      pattern_syn[t] = s1_low_syn[t%HALF_PATTERNS] ^ s1_high_syn[t/HALF_PATTERNS];
       pattern_par[t] = s1_par ^ (^t[LRPS-1:0]);
       pattern_allowed[t] = s1_limit[t] && ((t[LRPS-1:0] & ~s1_lrp_valid) == '0);
     end
