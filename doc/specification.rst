@@ -279,7 +279,31 @@ age L_ENG               output register
 Ages 4 and 5 are spare, so the pipeline has three cycles of margin within
 L_ENG.
 
-5.3 Abort
+5.3 Build sizes
+---------------
+
+The stage ages above hold in both builds, because the line stages move with
+B_MAX and L_ENG together. What grows with N_MAX is listed below.
+
+==================================  ==========  ==========
+Quantity                            Link        Terminal
+==================================  ==========  ==========
+line buffer, ages 3 to L_ENG - 2    24 beats    28 beats
+alignment stages, B_MAX - 1         3           7
+line syndromes accumulated          m = 5 to 7  m = 5 to 8
+mags handed to ``pz_tp_dec``        128         256
+column and locate tables            m = 5 to 7  m = 5 to 8
+==================================  ==========  ==========
+
+A position is 8 bits in both builds, so the selector keys and the
+reliability entries are the same width. The locate table of m = 8 has 256
+entries and takes most of a cycle. The pattern decoder therefore forms two
+sets of partial syndromes in its first stage: the line syndrome with the
+columns of LRP0 and LRP1, for each of their four flip combinations, and the
+columns of LRP2 and LRP3 likewise. The syndrome of a pattern is then one XOR
+of the two in the stage that reads the table.
+
+5.4 Abort
 ---------
 
 The engine has an abort input with a sequence number. In the cycle it is
@@ -1052,6 +1076,12 @@ parity, ``lrp_set_t``, code, shortening, B, pattern count and the line's mag
 at every grid position) and gives a ``cand_t`` for each of the 16 patterns
 exactly TPD_LAT = 6 cycles later. Patterns at and beyond P are returned
 invalid.
+
+Both units take N_MAX as a parameter, as ``pz_hi_engine`` does. A line of
+either build may have any B from 1 to B_MAX, and a code longer than N_MAX
+is never presented. The column and locate tables of ``pz_tp_dec``
+(``pz_tpd_hcol_rom`` and ``pz_tpd_locate_rom``) are generated from the
+field polynomials of section 2.1 and committed with their generator.
 
 15.7 Output stage
 -----------------
