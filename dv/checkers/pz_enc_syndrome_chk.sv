@@ -1,0 +1,241 @@
+// =============================================================================
+// pz_enc_syndrome_chk.sv : zero syndromes of every encoded block
+// =============================================================================
+
+module pz_enc_syndrome_chk
+  import pz_pkg::*;
+#(
+    parameter  int N_MAX = LINK_N_MAX,
+    localparam int B_MAX = b_max(N_MAX)
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    // code stream, as the sink sees it
+    input logic             tvalid,
+    input logic             tready,
+    input logic [LANES-1:0] tdata,
+    input logic             tuser,
+    input logic             tlast,
+
+    // setting of the block, read on its first beat
+    input code_cfg_t row_cfg,
+    input code_cfg_t col_cfg
+);
+
+  // ===========================================================================
+  // Field tables
+  // ===========================================================================
+
+  localparam int CODES = $clog2(B_MAX) + 1;
+  localparam int PAR_W = M_MIN + CODES - 1;
+  localparam int COLUMNS = LANES * B_MAX;
+  localparam int BEAT_IDX_W = B_MAX > 1 ? $clog2(B_MAX) : 1;
+  localparam int ROW_IDX_W = $clog2(COLUMNS);
+
+  typedef logic [COLUMNS-1:0][PAR_W-1:0] powers_t;
+
+  function automatic logic [PAR_W-1:0] poly_of(int code);
+    case (code)
+      0:       return PAR_W'(POLY_M5);
+      1:       return PAR_W'(POLY_M6);
+      default: return PAR_W'(POLY_M7);
+    endcase
+  endfunction
+
+  // a^e for e = 0 to COLUMNS-1, written out by repeated multiplication by a
+  function automatic powers_t powers(int code);
+    powers_t result;
+    logic [PAR_W-1:0] value;
+    logic top;
+    value = PAR_W'(1);
+    for (int e = 0; e < COLUMNS; e++) begin
+      result[e] = value;
+      top       = value[M_MIN+code-1];
+      value     = (value << 1) & PAR_W'((1 << (M_MIN + code)) - 1);
+      if (top) value = value ^ poly_of(code);
+    end
+    return result;
+  endfunction
+
+  powers_t [CODES-1:0] power_table;
+
+  for (genvar code = 0; code < CODES; code++) begin : g_powers
+    assign power_table[code] = powers(code);
+  end
+
+  // H column of a grid line position counted from the line's end: the last
+  // position holds the overall parity and weighs 0.
+  function automatic logic [PAR_W-1:0] h_column(powers_t table_of_code, int from_end);
+    return from_end == 0 ? '0 : table_of_code[(from_end-1)%COLUMNS];
+  endfunction
+
+  // ===========================================================================
+  // Block framing
+  // ===========================================================================
+
+  logic                  fire;
+  logic                  in_block_q;
+  code_cfg_t             row_cfg_q;
+  code_cfg_t             col_cfg_q;
+  logic [BEAT_IDX_W-1:0] beat_q;
+  logic [ ROW_IDX_W-1:0] row_q;
+
+  code_cfg_t             row_now;
+  code_cfg_t             col_now;
+  logic [BEAT_IDX_W-1:0] beat_now;
+  logic [ ROW_IDX_W-1:0] row_now_idx;
+  int                    row_beats;
+  int                    grid_rows;
+  logic                  row_end;
+  logic                  block_end;
+
+  assign fire        = tvalid && tready;
+  assign row_now     = tuser ? row_cfg : row_cfg_q;
+  assign col_now     = tuser ? col_cfg : col_cfg_q;
+  assign beat_now    = tuser ? '0 : beat_q;
+  assign row_now_idx = tuser ? '0 : row_q;
+
+  // grid shape (Penzance-TPC specification, section 3)
+  assign row_beats = (1 << int'(row_now.code)) - int'(row_now.short_len) / LANES;
+  assign grid_rows = LANES * ((1 << int'(col_now.code)) - int'(col_now.short_len) / LANES);
+  assign row_end   = int'(beat_now) == row_beats - 1;
+  assign block_end = row_end && int'(row_now_idx) == grid_rows - 1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_block_q <= 1'b0;
+      row_cfg_q  <= '0;
+      col_cfg_q  <= '0;
+      beat_q     <= '0;
+      row_q      <= '0;
+    end else if (fire) begin
+      in_block_q <= !block_end;
+      row_cfg_q  <= row_now;
+      col_cfg_q  <= col_now;
+      beat_q     <= row_end ? '0 : beat_now + 1'b1;
+      row_q      <= row_end ? row_now_idx + 1'b1 : row_now_idx;
+    end
+  end
+
+  // ===========================================================================
+  // Syndromes
+  // ===========================================================================
+
+  logic [  PAR_W-1:0]              row_syn_q;
+  logic                            row_par_q;
+  logic [COLUMNS-1:0][PAR_W-1:0]   col_syn_q;
+  logic [COLUMNS-1:0]              col_par_q;
+
+  logic [  PAR_W-1:0]              row_syn;
+  logic                            row_par;
+  logic [COLUMNS-1:0][PAR_W-1:0]   col_syn;
+  logic [COLUMNS-1:0]              col_par;
+  logic                            short_clear;
+  powers_t                         row_powers;
+  powers_t                         col_powers;
+
+  always_comb begin
+    row_powers = power_table[0];
+    col_powers = power_table[0];
+    for (int code = 1; code < CODES; code++) begin
+      if (int'(row_now.code) == code) row_powers = power_table[code];
+      if (int'(col_now.code) == code) col_powers = power_table[code];
+    end
+  end
+
+  always_comb begin
+    logic first_of_row;
+    int   pos_from_end;
+    int   row_from_end;
+    int   column;
+    first_of_row = beat_now == '0;
+    row_syn      = first_of_row ? '0 : row_syn_q;
+    row_par      = first_of_row ? 1'b0 : row_par_q;
+    col_syn      = tuser ? '0 : col_syn_q;
+    col_par      = tuser ? '0 : col_par_q;
+    short_clear  = 1'b1;
+    row_from_end = grid_rows - 1 - int'(row_now_idx);
+    for (int lane = 0; lane < LANES; lane++) begin
+      pos_from_end = LANES * (row_beats - 1 - int'(beat_now)) + LANES - 1 - lane;
+      column       = LANES * int'(beat_now) + lane;
+      if (tdata[lane]) begin
+        row_syn ^= h_column(row_powers, pos_from_end);
+        row_par ^= 1'b1;
+        col_syn[column%COLUMNS] ^= h_column(col_powers, row_from_end);
+        col_par[column%COLUMNS] ^= 1'b1;
+        // grid rows and positions below the shortening
+        if (int'(row_now_idx) < int'(col_now.short_len) % LANES
+            || (beat_now == '0 && lane < int'(row_now.short_len) % LANES)) begin
+          short_clear = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_syn_q <= '0;
+      row_par_q <= 1'b0;
+      col_syn_q <= '0;
+      col_par_q <= '0;
+    end else if (fire) begin
+      row_syn_q <= row_syn;
+      row_par_q <= row_par;
+      col_syn_q <= col_syn;
+      col_par_q <= col_par;
+    end
+  end
+
+  logic row_zero;
+  logic columns_zero;
+  logic first_marked;
+  logic last_marked;
+
+  assign row_zero     = row_syn == '0 && !row_par;
+  assign columns_zero = col_syn == '0 && col_par == '0;
+  assign first_marked = tuser == !in_block_q;
+  assign last_marked  = tlast == block_end;
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+`ifdef FORMAL
+  f_row_zero_syndrome :
+  assert property (@(posedge clk) !rst_n || !(fire && row_end) || row_zero);
+
+  f_column_zero_syndrome :
+  assert property (@(posedge clk) !rst_n || !(fire && block_end) || columns_zero);
+
+  f_shortened_clear :
+  assert property (@(posedge clk) !rst_n || !fire || short_clear);
+
+  f_first_marked :
+  assert property (@(posedge clk) !rst_n || !fire || first_marked);
+
+  f_last_marked :
+  assert property (@(posedge clk) !rst_n || !fire || last_marked);
+
+  c_block_end :
+  cover property (@(posedge clk) rst_n && fire && block_end);
+`else
+  a_row_zero_syndrome :
+  assert property (@(posedge clk) disable iff (!rst_n) fire && row_end |-> row_zero);
+
+  a_column_zero_syndrome :
+  assert property (@(posedge clk) disable iff (!rst_n) fire && block_end |-> columns_zero);
+
+  a_shortened_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> short_clear);
+
+  a_first_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> first_marked);
+
+  a_last_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> last_marked);
+`endif
+
+endmodule
