@@ -1,5 +1,6 @@
 rtl/pz_pkg.sv
 rtl/pz_lat_ctrl.sv
+rtl/pz_regs_cfg.sv
 rtl/pz_regs.sv
 rtl/pz_in_fmt.sv
 rtl/pz_tpd_hcol_rom.sv

@@ -62,8 +62,18 @@ module pz_link_top
 
   pz_cfg_t                    cfg_blk;
   logic    [CFG_INDEX_W-1:0]  cfg_blk_index;
+  pz_cfg_t                    lat_act_cfg;
   pz_cfg_t                    lat_chk_cfg;
   logic                       lat_chk_ok;
+  logic                       lat_chk_ready;
+
+  // The link build never waits for drain, its due cycle is valid in the
+  // block start cycle, and the encoder is not built yet.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                       cfg_wait;
+  logic                       blk_due_valid;
+  pz_cfg_t                    enc_cfg_blk;
+  // verilator lint_on UNUSEDSIGNAL
   logic    [    TOTAL_W-1:0]  lat_natural;
   logic    [     TIME_W-1:0]  blk_due;
 
@@ -98,13 +108,18 @@ module pz_link_top
       .prdata       (prdata),
       .pslverr      (pslverr),
       .lat_natural  (lat_natural),
+      .lat_act_cfg  (lat_act_cfg),
       .lat_chk_cfg  (lat_chk_cfg),
       .lat_chk_ok   (lat_chk_ok),
+      .lat_chk_ready(lat_chk_ready),
       .cfg_blk      (cfg_blk),
       .cfg_blk_index(cfg_blk_index),
       .blk_start    (blk_start),
       .in_block_beat(in_block_beat),
+      .cfg_wait     (cfg_wait),
+      .drained      (1'b0),
       // encoder not built yet, so its setting never applies
+      .enc_cfg_blk  (enc_cfg_blk),
       .enc_blk_start(1'b0),
       .ev_blk_done  (blk_done),
       .ev_blk_abort (blk_abort),
@@ -112,6 +127,9 @@ module pz_link_top
       .ev_discard   (discard),
       .ev_overrun   (out_overrun),
       .ev_fail      (out_fail),
+      .enc_blk_done (1'b0),
+      .enc_error    (1'b0),
+      .enc_discard  (1'b0),
       .irq          (irq)
   );
 
@@ -121,10 +139,14 @@ module pz_link_top
       .clk            (clk),
       .rst_n          (rst_n),
       .now            (now),
+      .act_cfg        (lat_act_cfg),
       .natural_latency(lat_natural),
       .chk_cfg        (lat_chk_cfg),
       .chk_ok         (lat_chk_ok),
+      .chk_ready      (lat_chk_ready),
       .blk_cfg        (cfg_blk),
+      .blk_start      (blk_start),
+      .blk_due_valid  (blk_due_valid),
       .blk_due        (blk_due)
   );
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// pz_regs.sv : APB4 registers, configuration copies, counters
+// pz_regs.sv : APB4 registers, commit checks, counters, interrupts
 // =============================================================================
 
 module pz_regs
@@ -32,17 +32,22 @@ module pz_regs
 
     // latency controller
     input  logic    [TOTAL_W-1:0] lat_natural,
+    output pz_cfg_t               lat_act_cfg,
     output pz_cfg_t               lat_chk_cfg,
     input  logic                  lat_chk_ok,
+    input  logic                  lat_chk_ready,
 
-    // configuration of a block starting this cycle
+    // configuration of a decoder block starting this cycle
     output pz_cfg_t                   cfg_blk,
     output logic    [CFG_INDEX_W-1:0] cfg_blk_index,
     input  logic                      blk_start,
     input  logic                      in_block_beat,
-    // The link top holds this low until the encoder is built, so an
-    // ENC_COMMIT stays pending there.
-    input  logic                      enc_blk_start,
+    output logic                      cfg_wait,
+    input  logic                      drained,
+
+    // encoder codes of an encoder block starting this cycle
+    output pz_cfg_t enc_cfg_blk,
+    input  logic    enc_blk_start,
 
     // events
     input logic             ev_blk_done,
@@ -51,6 +56,12 @@ module pz_regs
     input logic             ev_discard,
     input logic             ev_overrun,
     input logic             ev_fail,
+    // The terminal build has no encoder, so it leaves these unread.
+    // verilator lint_off UNUSEDSIGNAL
+    input logic             enc_blk_done,
+    input logic             enc_error,
+    input logic             enc_discard,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic irq
 );
@@ -74,6 +85,8 @@ module pz_regs
   localparam logic [ADDR_W-1:0] ADDR_OVERRUNS = 12'h088;
   localparam logic [ADDR_W-1:0] ADDR_DISCARDS = 12'h08C;
   localparam logic [ADDR_W-1:0] ADDR_FAILS = 12'h090;
+  localparam logic [ADDR_W-1:0] ADDR_ENC_BLOCKS = 12'h094;
+  localparam logic [ADDR_W-1:0] ADDR_ENC_DISCARDS = 12'h098;
   localparam logic [ADDR_W-1:0] ADDR_ABORT_TAG_LO = 12'h0A0;
   localparam logic [ADDR_W-1:0] ADDR_ABORT_TAG_HI = 12'h0A4;
   localparam logic [ADDR_W-1:0] ADDR_LATENCY = 12'h0B0;
@@ -81,6 +94,11 @@ module pz_regs
 
   localparam int HI_SEL_W = $clog2(HI_MAX);
   localparam int HI_BASE_LSB = 2 + HI_SEL_W;
+
+  // the encoder registers exist in the link build only
+  localparam int BUILD_LINK = 1;
+  localparam logic HAS_ENC = BUILD == BUILD_LINK;
+  localparam int ITER_MAX = 8;
 
   // CTRL bits
   localparam int CTRL_COMMIT = 0;
@@ -93,7 +111,11 @@ module pz_regs
   localparam int IRQ_DISCARD = 3;
   localparam int IRQ_FAIL = 4;
   localparam int IRQ_APPLIED = 5;
-  localparam int IRQS = 6;
+  localparam int IRQ_ENC_DONE = 6;
+  localparam int IRQ_ENC_ERROR = 7;
+  localparam int IRQ_ENC_DISCARD = 8;
+  localparam int IRQS = 9;
+  localparam logic [IRQS-1:0] IRQ_BUILT = HAS_ENC ? 9'h1FF : 9'h03F;
 
   // counters
   localparam int CNT_BLOCKS = 0;
@@ -101,28 +123,11 @@ module pz_regs
   localparam int CNT_OVERRUNS = 2;
   localparam int CNT_DISCARDS = 3;
   localparam int CNT_FAILS = 4;
-  localparam int COUNTERS = 5;
+  localparam int CNT_ENC_BLOCKS = 5;
+  localparam int CNT_ENC_DISCARDS = 6;
+  localparam int COUNTERS = 7;
 
   localparam logic [DATA_W-1:0] COUNT_MAX = '1;
-
-  // ===========================================================================
-  // Reset configuration
-  // ===========================================================================
-
-  localparam code_cfg_t CODE_RESET = '{code: CODE_32, short_len: '0};
-
-  localparam pz_cfg_t CFG_RESET = '{
-      row: CODE_RESET,
-      col: CODE_RESET,
-      patterns: PAT_16,
-      rule: RULE_COMPETITOR,
-      iterations: ITER_W'(4),
-      const_delay: 1'b0,
-      total: TOTAL_W'(link_latency()),
-      hi: HI_RESET,
-      enc_row: CODE_RESET,
-      enc_col: CODE_RESET
-  };
 
   // ===========================================================================
   // Register images
@@ -177,14 +182,19 @@ module pz_regs
 
   pz_cfg_t shadow_q;
   logic [IRQS-1:0] irq_enable_q;
+  logic iterations_ok;
   logic dec_ok;
   logic enc_ok;
+
+  // the link build ignores the iteration field
+  assign iterations_ok = HAS_ENC || (shadow_q.iterations != '0
+      && shadow_q.iterations <= ITER_W'(ITER_MAX));
 
   assign dec_ok = code_ok(
       shadow_q.row
   ) && code_ok(
       shadow_q.col
-  ) && shadow_q.patterns != 2'd3 && lat_chk_ok;
+  ) && shadow_q.patterns != 2'd3 && iterations_ok && lat_chk_ok;
   assign enc_ok = code_ok(shadow_q.enc_row) && code_ok(shadow_q.enc_col);
 
   // ===========================================================================
@@ -200,6 +210,8 @@ module pz_regs
   logic              read_hit;
   logic [DATA_W-1:0] read_data;
   logic              write;
+  logic              commit_request;
+  logic              setup_ready;
 
   assign pready  = ready_q;
   assign pslverr = error_q;
@@ -207,13 +219,18 @@ module pz_regs
 
   assign write   = psel && penable && pwrite && ready_q;
 
+  // A COMMIT holds pready low until the latency check has settled on the
+  // shadow, and completes in the cycle after it has.
+  assign commit_request = pwrite && paddr == ADDR_CTRL && pstrb[0] && pwdata[CTRL_COMMIT];
+  assign setup_ready = !commit_request || lat_chk_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q <= 1'b0;
       error_q <= 1'b0;
       rdata_q <= '0;
     end else begin
-      ready_q <= psel && !penable;
+      ready_q <= psel && (penable ? !ready_q && lat_chk_ready : setup_ready);
       error_q <= psel && !penable && !read_hit;
       if (psel && !penable) begin
         rdata_q <= read_data;
@@ -242,7 +259,7 @@ module pz_regs
       irq_enable_q <= '0;
     end else if (write) begin
       case (paddr)
-        ADDR_IRQ_ENABLE: irq_enable_q <= write_word[IRQS-1:0];
+        ADDR_IRQ_ENABLE: irq_enable_q <= write_word[IRQS-1:0] & IRQ_BUILT;
         ADDR_CODE: begin
           shadow_q.row <= '{code: code_t'(write_word[1:0]), short_len: write_word[15:8]};
           shadow_q.col <= '{code: code_t'(write_word[17:16]), short_len: write_word[31:24]};
@@ -255,8 +272,10 @@ module pz_regs
         end
         ADDR_TOTAL:      shadow_q.total <= write_word[TOTAL_W-1:0];
         ADDR_ENC_CODE: begin
-          shadow_q.enc_row <= '{code: code_t'(write_word[1:0]), short_len: write_word[15:8]};
-          shadow_q.enc_col <= '{code: code_t'(write_word[17:16]), short_len: write_word[31:24]};
+          if (HAS_ENC) begin
+            shadow_q.enc_row <= '{code: code_t'(write_word[1:0]), short_len: write_word[15:8]};
+            shadow_q.enc_col <= '{code: code_t'(write_word[17:16]), short_len: write_word[31:24]};
+          end
         end
         default: begin
           if (hi_hit) begin
@@ -286,7 +305,7 @@ module pz_regs
 
   assign ctrl_write = write && paddr == ADDR_CTRL && pstrb[0];
   assign commit = ctrl_write && pwdata[CTRL_COMMIT];
-  assign enc_commit = ctrl_write && pwdata[CTRL_ENC_COMMIT];
+  assign enc_commit = ctrl_write && pwdata[CTRL_ENC_COMMIT] && HAS_ENC;
   assign commit_ok = commit && dec_ok;
   assign enc_commit_ok = enc_commit && enc_ok;
   assign cfg_error = (commit && !dec_ok) || (enc_commit && !enc_ok);
@@ -295,188 +314,37 @@ module pz_regs
   // Pending and active copies
   // ===========================================================================
 
-  // The decoder fields and the encoder codes of one struct are pending and
-  // applied independently.
-  pz_cfg_t pending_q;
-  pz_cfg_t pending_d;
-  pz_cfg_t active_q;
-  pz_cfg_t active_d;
-  logic pending_valid_q;
-  logic pending_valid_d;
-  logic enc_pending_q;
-  logic apply_now;
-  logic apply;
-  logic [CFG_INDEX_W-1:0] cfg_index_q;
+  pz_cfg_t                   active_q;
+  logic                      pending_valid_q;
+  logic                      enc_pending_q;
+  logic                      apply;
+  logic    [CFG_INDEX_W-1:0] cfg_index_q;
 
-  assign apply = blk_start && apply_now;
+  pz_regs_cfg #(
+      .BUILD(BUILD)
+  ) u_cfg (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .shadow         (shadow_q),
+      .commit_ok      (commit_ok),
+      .enc_commit_ok  (enc_commit_ok),
+      .lat_natural    (lat_natural),
+      .in_block_beat  (in_block_beat),
+      .drained        (drained),
+      .blk_start      (blk_start),
+      .enc_blk_start  (enc_blk_start),
+      .cfg_blk        (cfg_blk),
+      .cfg_blk_index  (cfg_blk_index),
+      .enc_cfg_blk    (enc_cfg_blk),
+      .cfg_wait       (cfg_wait),
+      .active_q       (active_q),
+      .pending_valid_q(pending_valid_q),
+      .enc_pending_q  (enc_pending_q),
+      .apply          (apply),
+      .cfg_index_q    (cfg_index_q)
+  );
 
-  always_comb begin
-    cfg_blk         = apply_now ? pending_q : active_q;
-    cfg_blk.enc_row = enc_pending_q ? pending_q.enc_row : active_q.enc_row;
-    cfg_blk.enc_col = enc_pending_q ? pending_q.enc_col : active_q.enc_col;
-  end
-
-  assign cfg_blk_index = apply_now ? cfg_index_q + 1'b1 : cfg_index_q;
-
-  always_comb begin
-    pending_d = pending_q;
-    if (commit_ok) begin
-      pending_d         = shadow_q;
-      pending_d.enc_row = pending_q.enc_row;
-      pending_d.enc_col = pending_q.enc_col;
-    end
-    if (enc_commit_ok) begin
-      pending_d.enc_row = shadow_q.enc_row;
-      pending_d.enc_col = shadow_q.enc_col;
-    end
-  end
-
-  always_comb begin
-    active_d = active_q;
-    if (blk_start) begin
-      active_d         = cfg_blk;
-      active_d.enc_row = active_q.enc_row;
-      active_d.enc_col = active_q.enc_col;
-    end
-    if (enc_blk_start) begin
-      active_d.enc_row = cfg_blk.enc_row;
-      active_d.enc_col = cfg_blk.enc_col;
-    end
-  end
-
-  assign pending_valid_d = commit_ok || (pending_valid_q && !apply);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_q       <= CFG_RESET;
-      active_q        <= CFG_RESET;
-      pending_valid_q <= 1'b0;
-      enc_pending_q   <= 1'b0;
-      cfg_index_q     <= '0;
-    end else begin
-      pending_q       <= pending_d;
-      active_q        <= active_d;
-      pending_valid_q <= pending_valid_d;
-      enc_pending_q   <= enc_commit_ok || (enc_pending_q && !enc_blk_start);
-      if (apply) begin
-        cfg_index_q <= cfg_index_q + 1'b1;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Lowering the total
-  // ===========================================================================
-
-  // A pending commit may apply once the input has been idle for at least
-  // drop cycles, where drop is how far it lowers the total in force (zero or
-  // negative when it does not).
-  localparam int DROP_W = TOTAL_W + 1;
-
-  function automatic logic signed [DROP_W-1:0] effective_total(
-      logic const_delay, logic [TOTAL_W-1:0] total, logic [TOTAL_W-1:0] natural_total);
-    return $signed({1'b0, const_delay ? total : natural_total});
-  endfunction
-
-  logic [TOTAL_W-1:0] idle_q;
-  logic [TOTAL_W-1:0] idle_inc;
-  logic signed [DROP_W-1:0] idle_signed;
-  logic signed [DROP_W-1:0] drop_q;
-  logic signed [DROP_W-1:0] drop_d;
-  logic signed [DROP_W-1:0] active_effective;
-  logic signed [DROP_W-1:0] pending_effective;
-  logic signed [DROP_W-1:0] shadow_effective;
-  logic signed [DROP_W-1:0] drop_from_active;
-  logic signed [DROP_W-1:0] drop_from_pending;
-
-  assign idle_inc = idle_q + TOTAL_W'(idle_q != '1);
-  assign idle_signed = $signed({1'b0, idle_inc});
-
-  assign active_effective = effective_total(active_q.const_delay, active_q.total, lat_natural);
-  assign pending_effective = effective_total(pending_q.const_delay, pending_q.total, lat_natural);
-  assign shadow_effective = effective_total(shadow_q.const_delay, shadow_q.total, lat_natural);
-
-  assign drop_from_active = active_effective - shadow_effective;
-  assign drop_from_pending = pending_effective - shadow_effective;
-
-  // the reference is the configuration in force after this cycle
-  always_comb begin
-    drop_d = drop_q;
-    if (commit_ok) begin
-      drop_d = apply ? drop_from_pending : drop_from_active;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      idle_q <= '0;
-      drop_q <= '0;
-    end else begin
-      idle_q <= in_block_beat ? '0 : idle_inc;
-      drop_q <= drop_d;
-    end
-  end
-
-  // ===========================================================================
-  // Apply decision
-  // ===========================================================================
-
-  // The start-of-block and the beat come straight from the input port, and
-  // synthesis moves a late select in front of the compares. The decision for
-  // the next cycle is therefore registered for each input case (idle, beat,
-  // start-of-block), and the registered beat and start pick one of them.
-  logic apply_idle_q;
-  logic apply_beat_q;
-  logic apply_start_q;
-  logic beat_q;
-  logic start_q;
-
-  function automatic logic next_apply(logic applied, logic committed, logic pending,
-                                      logic hold_ok, logic active_ok, logic pending_ok);
-    if (committed) begin
-      return applied ? pending_ok : active_ok;
-    end
-    return pending && !applied && hold_ok;
-  endfunction
-
-  assign apply_now = start_q ? apply_start_q : beat_q ? apply_beat_q : apply_idle_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apply_idle_q  <= 1'b0;
-      apply_beat_q  <= 1'b0;
-      apply_start_q <= 1'b0;
-      beat_q        <= 1'b0;
-      start_q       <= 1'b0;
-    end else begin
-      apply_idle_q <= next_apply(
-          1'b0,
-          commit_ok,
-          pending_valid_q,
-          drop_q <= idle_signed,
-          drop_from_active <= idle_signed,
-          drop_from_pending <= idle_signed
-      );
-      apply_beat_q <= next_apply(
-          1'b0,
-          commit_ok,
-          pending_valid_q,
-          drop_q <= 0,
-          drop_from_active <= 0,
-          drop_from_pending <= 0
-      );
-      apply_start_q <= next_apply(
-          apply_now,
-          commit_ok,
-          pending_valid_q,
-          drop_q <= 0,
-          drop_from_active <= 0,
-          drop_from_pending <= 0
-      );
-      beat_q <= in_block_beat;
-      start_q <= blk_start;
-    end
-  end
+  assign lat_act_cfg = active_q;
 
   // ===========================================================================
   // Counters
@@ -492,15 +360,24 @@ module pz_regs
   assign count_event[CNT_OVERRUNS] = ev_overrun;
   assign count_event[CNT_DISCARDS] = ev_discard;
   assign count_event[CNT_FAILS] = ev_fail;
+  assign count_event[CNT_ENC_BLOCKS] = enc_blk_done && HAS_ENC;
+  assign count_event[CNT_ENC_DISCARDS] = enc_discard && HAS_ENC;
 
   assign count_clear[CNT_BLOCKS] = write && paddr == ADDR_BLOCKS;
   assign count_clear[CNT_ABORTS] = write && paddr == ADDR_ABORTS;
   assign count_clear[CNT_OVERRUNS] = write && paddr == ADDR_OVERRUNS;
   assign count_clear[CNT_DISCARDS] = write && paddr == ADDR_DISCARDS;
   assign count_clear[CNT_FAILS] = write && paddr == ADDR_FAILS;
+  assign count_clear[CNT_ENC_BLOCKS] = write && paddr == ADDR_ENC_BLOCKS;
+  assign count_clear[CNT_ENC_DISCARDS] = write && paddr == ADDR_ENC_DISCARDS;
 
   // Each counter is incremented as two halves, with the carry taken from an
   // and of the low half, to avoid a 32-bit ripple chain.
+  //
+  // Synthesis lint can trace an unknown into the add below from the RAM
+  // macro model, which drives its read data unknown after a write. That data
+  // reaches the overrun and fail events only through the output stage's
+  // valid flags, so no unknown arrives here.
   localparam int HALF_W = DATA_W / 2;
 
   for (genvar i = 0; i < COUNTERS; i++) begin : g_count
@@ -542,6 +419,7 @@ module pz_regs
 
   logic [IRQS-1:0] irq_event;
   logic [IRQS-1:0] irq_clear;
+  logic irq_clear_high;
   logic [IRQS-1:0] irq_status_q;
   logic [IRQS-1:0] irq_status_d;
   logic [IRQS-1:0] irq_enable_d;
@@ -553,12 +431,18 @@ module pz_regs
   assign irq_event[IRQ_DISCARD] = ev_discard;
   assign irq_event[IRQ_FAIL] = ev_fail;
   assign irq_event[IRQ_APPLIED] = apply;
+  assign irq_event[IRQ_ENC_DONE] = enc_blk_done && HAS_ENC;
+  assign irq_event[IRQ_ENC_ERROR] = enc_error && HAS_ENC;
+  assign irq_event[IRQ_ENC_DISCARD] = enc_discard && HAS_ENC;
 
+  // bit 8 sits in the second byte and follows its own strobe
   assign irq_clear = write && paddr == ADDR_IRQ_STATUS && pstrb[0] ? pwdata[IRQS-1:0] : '0;
-  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
+  assign irq_clear_high = write && paddr == ADDR_IRQ_STATUS && pstrb[1] && pwdata[IRQ_ENC_DISCARD];
+  assign irq_status_d = (irq_status_q & ~{irq_clear_high, irq_clear[IRQS-2:0]}) | irq_event;
 
   // irq follows the status and enable registers without a cycle of lag
-  assign irq_enable_d = write && paddr == ADDR_IRQ_ENABLE ? write_word[IRQS-1:0] : irq_enable_q;
+  assign irq_enable_d = write && paddr == ADDR_IRQ_ENABLE ? write_word[IRQS-1:0] & IRQ_BUILT
+                                                          : irq_enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -579,11 +463,13 @@ module pz_regs
   logic [ DATA_W-1:0] status_word;
   logic [TOTAL_W-1:0] active_total;
 
+  // the encoder error bit is a view of its sticky interrupt status
   always_comb begin
     status_word = '0;
     status_word[0] = pending_valid_q;
     status_word[1] = enc_pending_q;
     status_word[2] = active_q.const_delay;
+    status_word[3] = irq_status_q[IRQ_ENC_ERROR];
     status_word[15:8] = cfg_index_q;
   end
 
@@ -603,12 +489,23 @@ module pz_regs
       read_data =
           decode_word(shadow_q.patterns, shadow_q.rule, shadow_q.iterations, shadow_q.const_delay);
       ADDR_TOTAL: read_data = DATA_W'(shadow_q.total);
-      ADDR_ENC_CODE: read_data = code_word(shadow_q.enc_row, shadow_q.enc_col);
+      ADDR_ENC_CODE: begin
+        read_hit  = HAS_ENC;
+        read_data = HAS_ENC ? code_word(shadow_q.enc_row, shadow_q.enc_col) : '0;
+      end
       ADDR_BLOCKS: read_data = count_q[CNT_BLOCKS];
       ADDR_ABORTS: read_data = count_q[CNT_ABORTS];
       ADDR_OVERRUNS: read_data = count_q[CNT_OVERRUNS];
       ADDR_DISCARDS: read_data = count_q[CNT_DISCARDS];
       ADDR_FAILS: read_data = count_q[CNT_FAILS];
+      ADDR_ENC_BLOCKS: begin
+        read_hit  = HAS_ENC;
+        read_data = HAS_ENC ? count_q[CNT_ENC_BLOCKS] : '0;
+      end
+      ADDR_ENC_DISCARDS: begin
+        read_hit  = HAS_ENC;
+        read_data = HAS_ENC ? count_q[CNT_ENC_DISCARDS] : '0;
+      end
       ADDR_ABORT_TAG_LO: read_data = abort_tag_q[31:0];
       ADDR_ABORT_TAG_HI: read_data = abort_tag_q[63:32];
       ADDR_LATENCY: read_data = DATA_W'(lat_natural);
@@ -630,14 +527,18 @@ module pz_regs
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
 
+  a_wait_only_for_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && !pready |-> commit_request);
+
+  a_commit_on_settled_check :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> lat_chk_ready);
+
   a_idle_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !pready && !pslverr && !irq);
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q));
-
-  a_apply_needs_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) apply_now |-> pending_valid_q);
 
   a_cfg_blk_checked :
   assert property (@(posedge clk) disable iff (!rst_n) code_ok(
@@ -648,15 +549,13 @@ module pz_regs
 
   a_enc_cfg_checked :
   assert property (@(posedge clk) disable iff (!rst_n) code_ok(
-      cfg_blk.enc_row
+      enc_cfg_blk.enc_row
   ) && code_ok(
-      cfg_blk.enc_col
+      enc_cfg_blk.enc_col
   ));
 
-  a_lowering_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) apply_now |-> drop_q <= $signed(
-      {1'b0, idle_q}
-  ));
+  a_unbuilt_irq_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) (irq_status_q & ~IRQ_BUILT) == '0);
 
   for (genvar i = 0; i < COUNTERS; i++) begin : g_count_assert
     a_count_saturates :
@@ -666,6 +565,6 @@ module pz_regs
 
   // pprot and the data bits that no register holds are ignored
   logic unused_ok;
-  assign unused_ok = ^{pprot, write_word[23:22]};
+  assign unused_ok = ^{pprot, write_word[23:22], irq_clear[IRQS-1]};
 
 endmodule

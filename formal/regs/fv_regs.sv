@@ -16,6 +16,8 @@ module fv_regs
     input logic [            2:0] pprot,
     input logic [    TOTAL_W-1:0] lat_natural,
     input logic                   lat_chk_ok,
+    input logic                   lat_chk_ready,
+    input logic                   drained,
     input logic                   blk_start,
     input logic                   in_block_beat,
     input logic                   enc_blk_start,
@@ -24,7 +26,10 @@ module fv_regs
     input logic [      TAG_W-1:0] ev_abort_tag,
     input logic                   ev_discard,
     input logic                   ev_overrun,
-    input logic                   ev_fail
+    input logic                   ev_fail,
+    input logic                   enc_blk_done,
+    input logic                   enc_error,
+    input logic                   enc_discard
 );
 
   // ===========================================================================
@@ -35,6 +40,9 @@ module fv_regs
   logic [           31:0] prdata;
   logic                   pslverr;
   pz_cfg_t                lat_chk_cfg;
+  pz_cfg_t                lat_act_cfg;
+  pz_cfg_t                enc_cfg_blk;
+  logic                   cfg_wait;
   pz_cfg_t                cfg_blk;
   logic [CFG_INDEX_W-1:0] cfg_blk_index;
   logic                   irq;
@@ -54,12 +62,17 @@ module fv_regs
       .prdata       (prdata),
       .pslverr      (pslverr),
       .lat_natural  (lat_natural),
+      .lat_act_cfg  (lat_act_cfg),
       .lat_chk_cfg  (lat_chk_cfg),
       .lat_chk_ok   (lat_chk_ok),
+      .lat_chk_ready(lat_chk_ready),
       .cfg_blk      (cfg_blk),
       .cfg_blk_index(cfg_blk_index),
       .blk_start    (blk_start),
       .in_block_beat(in_block_beat),
+      .cfg_wait     (cfg_wait),
+      .drained      (drained),
+      .enc_cfg_blk  (enc_cfg_blk),
       .enc_blk_start(enc_blk_start),
       .ev_blk_done  (ev_blk_done),
       .ev_blk_abort (ev_blk_abort),
@@ -67,6 +80,9 @@ module fv_regs
       .ev_discard   (ev_discard),
       .ev_overrun   (ev_overrun),
       .ev_fail      (ev_fail),
+      .enc_blk_done (enc_blk_done),
+      .enc_error    (enc_error),
+      .enc_discard  (enc_discard),
 `ifdef FORMAL
       // exposed from the unit's active copy by the proof script
       .active_q     (active),

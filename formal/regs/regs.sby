@@ -11,12 +11,13 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions pz_pkg.sv pz_regs.sv --top pz_regs
+read_slang --ignore-assertions pz_pkg.sv pz_regs_cfg.sv pz_regs.sv --top pz_regs
 expose pz_regs/w:active_q
 read_slang -DFORMAL pz_pkg.sv fv_regs.sv --top fv_regs
 prep -top fv_regs
 
 [files]
 ../../rtl/pz_pkg.sv
+../../rtl/pz_regs_cfg.sv
 ../../rtl/pz_regs.sv
 fv_regs.sv

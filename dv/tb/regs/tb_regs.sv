@@ -37,7 +37,7 @@ module tb_regs;
   localparam logic [31:0] DECODE_MASK = 32'h0001_0F13;
   localparam logic [31:0] TOTAL_MASK = 32'h000F_FFFF;
   localparam logic [31:0] HI_MASK = 32'h003F_3F1F;
-  localparam logic [31:0] IRQ_MASK = 32'h0000_003F;
+  localparam logic [31:0] IRQ_MASK = 32'h0000_01FF;
 
   localparam logic [11:0] COUNTER_ADDR[5] = '{BLOCKS, ABORTS, OVERRUNS, DISCARDS, FAILS};
   localparam logic [11:0] READ_ONLY_ADDR[6] = '{
@@ -48,11 +48,9 @@ module tb_regs;
       LATENCY,
       ACTIVE_TOTAL
   };
-  localparam logic [11:0] UNMAPPED_ADDR[14] = '{
+  localparam logic [11:0] UNMAPPED_ADDR[12] = '{
       12'h024,
       12'h03C,
-      12'h094,
-      12'h098,
       12'h09C,
       12'h0A8,
       12'h0AC,
@@ -108,6 +106,15 @@ module tb_regs;
   logic                      ev_overrun;
   logic                      ev_fail;
   logic                      irq;
+  pz_cfg_t                   lat_act_cfg;
+  logic                      lat_chk_ready;
+  logic                      cfg_wait;
+  logic                      drained = 1'b0;
+  pz_cfg_t                   enc_cfg_blk;
+  logic                      enc_blk_done = 1'b0;
+  logic                      enc_error = 1'b0;
+  logic                      enc_discard = 1'b0;
+  logic                      blk_due_valid;
   logic    [     TIME_W-1:0] now;
   logic    [     TIME_W-1:0] blk_due;
 
@@ -127,12 +134,17 @@ module tb_regs;
       .prdata       (prdata),
       .pslverr      (pslverr),
       .lat_natural  (lat_natural),
+      .lat_act_cfg  (lat_act_cfg),
       .lat_chk_cfg  (lat_chk_cfg),
       .lat_chk_ok   (lat_chk_ok),
+      .lat_chk_ready(lat_chk_ready),
       .cfg_blk      (cfg_blk),
       .cfg_blk_index(cfg_blk_index),
       .blk_start    (blk_start),
       .in_block_beat(in_block_beat),
+      .cfg_wait     (cfg_wait),
+      .drained      (drained),
+      .enc_cfg_blk  (enc_cfg_blk),
       .enc_blk_start(enc_blk_start),
       .ev_blk_done  (ev_blk_done),
       .ev_blk_abort (ev_blk_abort),
@@ -140,6 +152,9 @@ module tb_regs;
       .ev_discard   (ev_discard),
       .ev_overrun   (ev_overrun),
       .ev_fail      (ev_fail),
+      .enc_blk_done (enc_blk_done),
+      .enc_error    (enc_error),
+      .enc_discard  (enc_discard),
       .irq          (irq)
   );
 
@@ -147,10 +162,14 @@ module tb_regs;
       .clk            (clk),
       .rst_n          (rst_n),
       .now            (now),
+      .act_cfg        (lat_act_cfg),
       .natural_latency(lat_natural),
       .chk_cfg        (lat_chk_cfg),
       .chk_ok         (lat_chk_ok),
+      .chk_ready      (lat_chk_ready),
       .blk_cfg        (cfg_blk),
+      .blk_start      (blk_start),
+      .blk_due_valid  (blk_due_valid),
       .blk_due        (blk_due)
   );
 
@@ -565,7 +584,7 @@ module tb_regs;
         logic [31:0] data;
         data = 32'($urandom());
         write(IRQ_ENABLE, data, strobes);
-        if (strobes[0]) irq_enable = data & IRQ_MASK;
+        irq_enable = (irq_enable & ~strobe_mask(strobes)) | (data & strobe_mask(strobes) & IRQ_MASK);
         read(IRQ_ENABLE, irq_enable);
       end else begin
         write_shadow(addr, 32'($urandom()), strobes);
