@@ -24,7 +24,7 @@ MODULES   := $(shell sed -n -E 's/^\s*module\s+(\w+).*/\1/p' $(LINK_FILES))
 LINK_TOPS := $(strip $(if $(filter pz_link_top,$(MODULES)),pz_link_top,\
                $(foreach m,$(MODULES),$(if $(shell grep -l -E '^\s*$(m)(\s|\#|$$)' $(LINK_FILES)),,$(m)))))
 
-.PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw coverage accuracy formal synth pnr clean
+.PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw coverage accuracy formal synth synth-term pnr clean
 
 # The test summary closes the run, so it is the last line CI reads.
 ci: lint test elab mutants
@@ -48,7 +48,8 @@ ifneq ($(wildcard rtl/term.f),)
 	verilator --lint-only -Wall $(WAIVERS) -f rtl/sim_models.f -f rtl/term.f --top-module pz_term_top
 	slang -Wextra -Wpedantic -Werror $(SLANG_WAIVERS) -f rtl/sim_models.f -f rtl/term.f --top pz_term_top
 else
-	@echo "lint: rtl/term.f does not exist yet, terminal build not linted"
+	@echo "lint: FAIL, rtl/term.f does not exist yet, terminal build not linted"
+	@false
 endif
 
 # -----------------------------------------------------------------------------
@@ -64,6 +65,13 @@ ifeq ($(LINK_TOPS),)
 else
 	@echo "elab: $(if $(filter pz_link_top,$(LINK_TOPS)),link top,no link top yet, unit tops): $(LINK_TOPS)"
 	$(foreach top,$(LINK_TOPS),$(call ELAB_LINT,$(top),rtl/link.f,$(MODEL_FILES),$(ELAB_BLACKBOX)) &&) true
+endif
+ifneq ($(wildcard rtl/term.f),)
+	@echo "elab: terminal top: pz_term_top"
+	$(call ELAB_LINT,pz_term_top,rtl/term.f,$(MODEL_FILES),$(ELAB_BLACKBOX))
+else
+	@echo "elab: FAIL, rtl/term.f does not exist yet, terminal build not elaborated"
+	@false
 endif
 
 # -----------------------------------------------------------------------------
@@ -145,6 +153,11 @@ include syn/pz_link.mk
 SYNTH_FILES := $(LINK_FILES)
 
 synth:
+	$(SYNTH_RUN)
+
+include syn/pz_term.mk
+
+synth-term:
 	$(SYNTH_RUN)
 
 pnr:
