@@ -250,6 +250,8 @@ module fv_lrp_sel
   // Simulation form
   // ---------------------------------------------------------------------------
 
+  // The lrp_sel_sva testbench drives these with random lines at full width.
+
   a_beat_range :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> int'(in_beat) < B_MAX);
 
