@@ -299,4 +299,20 @@ package pz_pkg;
       enc_col: CODE_RESET
   };
 
+  // ===========================================================================
+  // Output stage sizes of each build (Penzance-TPC specification, section 8)
+  // ===========================================================================
+
+  localparam int LINK_OUT_LAT    = OUT_LAT;
+  localparam int TERM_OUT_LAT    = 339;
+  localparam int TERM_P_MAX      = 65536;
+
+  // release buffer beats and queued blocks
+  localparam int LINK_OUT_BEATS  = LINK_OUT_LAT + LINK_P_MAX + 2 * LANES;
+  localparam int TERM_OUT_BEATS  = (TERM_OUT_LAT + TERM_P_MAX + 5 * t_max(TERM_N_MAX)) / 2
+                                   + 2 * LANES;
+  localparam int LINK_OUT_BLOCKS = (tp_lat(LINK_N_MAX) + LINK_OUT_LAT + LINK_P_MAX) / LANES + 2;
+  localparam int TERM_OUT_BLOCKS = (tp_lat(TERM_N_MAX) + TERM_OUT_LAT + TERM_P_MAX
+                                    + t_max(TERM_N_MAX)) / (2 * LANES) + 4;
+
 endpackage
