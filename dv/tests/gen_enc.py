@@ -16,7 +16,8 @@ A ``b`` item is presented after ``idle`` cycles with tvalid low and held
 until accepted. The setting is the ENC_CODE word that ``enc_cfg_blk`` shows
 while the beat is presented, and the idle setting the one it shows before.
 ``prompt`` asks for acceptance in the first cycle once every earlier block
-has left, ``marked`` flags a start-of-block inside a block and ``discard`` a
+has left (a beat with no start-of-block outside a block is taken at once
+whatever is in flight), ``marked`` flags a start-of-block inside a block and ``discard`` a
 beat that the encoder drops. An ``r``
 item holds rst_n low for that many cycles right after the previous item is
 accepted.
@@ -68,9 +69,8 @@ class Plan:
 
     def beat(self, data, sob=False, cfg=None, idle=0):
         model = self.model
-        row_zero_info = cfg is not None and grid.row_offset(cfg) >= cfg.s1
         marked = sob and model.in_block
-        prompt = not model.in_block and (not sob or row_zero_info)
+        prompt = not model.in_block
         self.items.append(dict(kind="b", idle=idle, idle_cfg=self.junk_setting(), sob=int(sob),
                                data=int(data) & 0xFFFFFFFF,
                                cfg=encoder.setting_word(cfg) if sob else self.junk_setting(),

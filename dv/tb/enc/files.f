@@ -1,3 +1,5 @@
--f rtl/sim_models.f
--f rtl/link.f
+rtl/pz_pkg.sv
+rtl/pz_fifo.sv
+rtl/pz_enc_path.sv
+rtl/pz_enc.sv
 dv/tb/enc/tb_enc.sv

@@ -9,6 +9,7 @@ module tb_enc;
   localparam int WORD_W  = 32;
   localparam int REPORTS = 20;
   localparam int STALL_LIMIT = 20000;
+  localparam int L_ENC   = 8;  // start accepted by an idle encoder to its first grid beat
 
   // ===========================================================================
   // Design under test
@@ -45,15 +46,19 @@ module tb_enc;
       .m_axis_code_tdata (m_axis_code_tdata),
       .m_axis_code_tuser (m_axis_code_tuser),
       .m_axis_code_tlast (m_axis_code_tlast),
-      .enc_cfg_blk       (enc_cfg_blk),
+      .cfg_blk           (enc_cfg_blk),
       .enc_blk_start     (enc_blk_start),
       .enc_blk_done      (enc_blk_done),
       .enc_error         (enc_error),
       .enc_discard       (enc_discard)
   );
 
+  // rst_n falls before the first clock edge, so the flops start reset and not random
   initial begin
-    clk = 1'b0;
+    clk   = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    #1;
     forever #1 clk = !clk;
   end
 
@@ -301,6 +306,8 @@ module tb_enc;
   int   latency_min;
   int   latency_max;
   int   prompt_checks;
+  int   idle_start;
+  int   idle_starts;
 
   task automatic fail(string text);
     errors++;
@@ -342,6 +349,9 @@ module tb_enc;
         marked_seen++;
         expect_true(s_axis_info_tready === 1'b0,
                     "start-of-block inside a block accepted before the block was filled");
+      end else if (item.discard && cycle != after_reset_cycle) begin
+        prompt_checks++;
+        expect_true(s_axis_info_tready === 1'b1, "beat outside a block not taken at once");
       end else if (item.prompt && drained() && cycle != after_reset_cycle) begin
         prompt_checks++;
         expect_true(s_axis_info_tready === 1'b1, "idle encoder does not take a beat at once");
@@ -365,11 +375,25 @@ module tb_enc;
       if (first_accept < 0) first_accept = cycle;
       last_accept = cycle;
       if (item.sob) begin
+        if (drained()) idle_start = cycle;
         start_cycle[starts] = cycle;
         starts++;
       end
       if (item.discard) discards_taken++;
       accept_seen = 1'b1;
+    end
+  endtask
+
+  // the first grid beat of a block started on an idle encoder is valid L_ENC cycles later
+  task automatic check_idle_start();
+    if (idle_start < 0 || cycle <= idle_start) return;
+    if (cycle < idle_start + L_ENC) begin
+      expect_true(m_axis_code_tvalid === 1'b0, "grid beat valid before L_ENC after an idle start");
+    end else begin
+      expect_true(m_axis_code_tvalid === 1'b1 && m_axis_code_tuser === 1'b1,
+                  $sformatf("first grid beat not valid L_ENC = %0d cycles after an idle start", L_ENC));
+      idle_starts++;
+      idle_start = -1;
     end
   endtask
 
@@ -411,6 +435,7 @@ module tb_enc;
     if (running) begin
       if (!rst_n) begin
         if (rst_q) lose_block();
+        idle_start = -1;
         expect_true(s_axis_info_tready === 1'b0 && m_axis_code_tvalid === 1'b0,
                     "a port offers a transfer in reset");
         expect_true(!enc_blk_start && !enc_blk_done && !enc_error && !enc_discard,
@@ -424,6 +449,7 @@ module tb_enc;
                         enc_error, enc_discard})) begin
           fail("encoder control output unknown");
         end
+        check_idle_start();
         check_source();
         check_sink();
         if (enc_error === 1'b1) error_pulses++;
@@ -449,7 +475,6 @@ module tb_enc;
     read_stim({case_path, ".stim"});
     read_expected({case_path, ".exp"});
 
-    rst_n              = 1'b0;
     s_axis_info_tvalid = 1'b0;
     s_axis_info_tuser  = 1'b0;
     s_axis_info_tdata  = '0;
@@ -462,6 +487,7 @@ module tb_enc;
     first_out          = -1;
     latency_min        = 1 << 30;
     latency_max        = -1;
+    idle_start         = -1;
     repeat (4) @(posedge clk);
 
     // opening reset, released as a reset item would be
@@ -495,8 +521,8 @@ module tb_enc;
     $display("MEASURED enc latency=%0d..%0d out_beats=%0d span=%0d ready_low=%0d/%0d", latency_min,
              latency_max, out_beats, first_out >= 0 ? last_progress - first_out + 1 : 0,
              ready_low, ready_bound);
-    $display("tb_enc: %0d cycles, %0d grid beats, %0d blocks done, %0d starts, %0d prompt checks",
-             cycle + 1, out_beats, dones, starts, prompt_checks);
+    $display("tb_enc: %0d cycles, %0d grid beats, %0d blocks done, %0d starts, %0d prompt checks, %0d idle starts",
+             cycle + 1, out_beats, dones, starts, prompt_checks, idle_starts);
     if (out_beats == 0) $fatal(1, "tb_enc: the case checked no grid beat");
     if (errors != 0) $fatal(1, "tb_enc: %0d errors", errors);
     $display("PASS enc checks=%0d", checks);
