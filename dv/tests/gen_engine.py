@@ -11,7 +11,9 @@ testbench. Every line of the file is one clock cycle:
 in hexadecimal. ``expect`` is 1 on a beat of a whole line, whose output W and
 D follow. Beats of a line cut short by a new start or an abort carry 0. The
 testbench applies the abort rule and the engine latency itself. A legend
-file beside the vectors names every case number.
+file beside the vectors names every case number. ``--n-max`` picks the
+engine build (128 or 256), which sets the codes, B_MAX and L_ENG of the
+cases, and their settings file by default.
 """
 
 import argparse
