@@ -61,6 +61,11 @@ IRQ_ABORT, IRQ_OVERRUN, IRQ_CFG_ERROR, IRQ_DISCARD, IRQ_FAIL, IRQ_APPLIED = (
 IRQ_ALL = 0x3F
 OPEN_RESET = 5
 
+# Cycles between a write of CODE, DECODE or TOTAL and a COMMIT, so that the
+# natural latency of the new shadow has settled and the commit takes no wait
+# state.
+SETTLE = 16
+
 
 def package_out_lat():
     """TERM_OUT_LAT of the RTL package, which the model must share."""
@@ -98,6 +103,7 @@ class Bench:
         self.queue = []
         self.grids = {}           # tag -> (R grid, intended configuration)
         self.commits = []
+        self.shadow_write = -SETTLE
 
     # Stepping
     def advance(self, hold=None):
@@ -218,7 +224,12 @@ class Bench:
         return cycle
 
     def apb_write(self, addr, value, cycle=None):
-        cycle = self.place(self.cycle if cycle is None else cycle)
+        cycle = self.cycle if cycle is None else cycle
+        if addr == CTRL and value & COMMIT:
+            cycle = max(cycle, self.shadow_write + SETTLE - 1)
+        cycle = self.place(cycle)
+        if addr in (CODE, DECODE, TOTAL):
+            self.shadow_write = cycle + 1
         self.apb[cycle] = [1, addr, value, 0, 0]
         self.writes[cycle + 1] = (addr, value)
         if addr == CTRL and value & COMMIT:
@@ -416,13 +427,14 @@ def case_const_delay(bench, spec, rng):
     bench.run_to(end + 8)
     bench.apb_read(IRQ_STATUS, IRQ_CFG_ERROR, IRQ_CFG_ERROR)
     bench.run_to(bench.cycle + 6)
-    for cfg, entry in zip(held, spec["configs"]):
-        run_group(bench, cfg, entry["blocks"], spec["snr_db"], measure=False)
-        bench.report.append((cfg, entry["blocks"]))
-    # back to natural latency
+
+    # natural latency first, then every configuration at the one total
     natural = held[0].with_(const_delay=False)
     run_group(bench, natural, 2, spec["snr_db"], measure=False)
     bench.report.append((natural, 2))
+    for cfg, entry in zip(held, spec["configs"]):
+        run_group(bench, cfg, entry["blocks"], spec["snr_db"], measure=False)
+        bench.report.append((cfg, entry["blocks"]))
     bench.const_total = total
     return bench.cycle
 

@@ -305,7 +305,7 @@ module tb_term_top;
 
   always @(negedge clk) begin
     if (running && !rst_n) frame_open = 1'b0;
-    if (running) begin
+    if (running && cycle >= 0) begin
       if (s_axis_tready !== current.s_ready) begin
         fail($sformatf("s_axis_tready %b, expected %b (tvalid %b, start %b)", s_axis_tready,
                        current.s_ready, s_axis_tvalid, s_axis_tuser[0]));
