@@ -167,7 +167,7 @@ module pz_out_check
   logic [SYN_W-1:0]                       lane_sum;
   logic [POP_W-1:0]                       changed_count;
 
-  assign s1_slot = SLOT_W'(s1_beat);
+  assign s1_slot = s1_beat[SLOT_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

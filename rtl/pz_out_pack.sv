@@ -32,24 +32,41 @@ module pz_out_pack
   // Stage 1: alignment
   // ===========================================================================
 
+  // The fill level that each word lands on is counted here, a stage ahead of
+  // the merge, so the merge shift does not wait for the fill add.
+
   logic              aligned_valid;
   logic [ LANES-1:0] aligned;
-  logic [FILL_W-1:0] aligned_count;
+  logic [FILL_W-1:0] aligned_fill;
+  logic              aligned_full;
+  logic              aligned_exact;
   logic              aligned_first;
   logic              aligned_last;
+  logic [FILL_W-1:0] count;
+  logic [  FILL_W:0] total;
+  logic [FILL_W-1:0] fill;
+
+  assign count = FILL_W'(word_hi - word_lo) + 1'b1;
+  assign total = (FILL_W + 1)'(fill) + (FILL_W + 1)'(count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aligned_valid <= 1'b0;
+      fill          <= '0;
     end else begin
       aligned_valid <= word_valid;
+      if (word_valid) begin
+        fill <= word_last ? '0 : FILL_W'(total[LANE_W-1:0]);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (word_valid) begin
       aligned <= (word >> word_lo) & ({LANES{1'b1}} >> (LANE_W'(LANES - 1) - (word_hi - word_lo)));
-      aligned_count <= FILL_W'(word_hi - word_lo) + 1'b1;
+      aligned_fill <= fill;
+      aligned_full <= total >= (FILL_W + 1)'(LANES);
+      aligned_exact <= total == (FILL_W + 1)'(LANES);
       aligned_first <= word_first;
       aligned_last <= word_last;
     end
@@ -60,20 +77,16 @@ module pz_out_pack
   // ===========================================================================
 
   logic [  LANES-1:0] held;
-  logic [ FILL_W-1:0] fill;
   logic [2*LANES-1:0] merged;
-  logic [   FILL_W:0] total;
   logic               first_pending;
   logic               flush;
   logic [  LANES-1:0] flush_data;
 
-  assign merged = {{LANES{1'b0}}, held} | ({{LANES{1'b0}}, aligned} << fill);
-  assign total  = (FILL_W + 1)'(fill) + (FILL_W + 1)'(aligned_count);
+  assign merged = {{LANES{1'b0}}, held} | ({{LANES{1'b0}}, aligned} << aligned_fill);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held          <= '0;
-      fill          <= '0;
       first_pending <= 1'b0;
       flush         <= 1'b0;
       flush_data    <= '0;
@@ -95,15 +108,14 @@ module pz_out_pack
       end
 
       if (aligned_valid) begin
-        if (total >= (FILL_W + 1)'(LANES)) begin
+        if (aligned_full) begin
           beat_valid    <= 1'b1;
           beat_data     <= merged[LANES-1:0];
           beat_first    <= first_pending || aligned_first;
-          beat_last     <= aligned_last && total == (FILL_W + 1)'(LANES);
+          beat_last     <= aligned_last && aligned_exact;
           held          <= merged[2*LANES-1:LANES];
-          fill          <= FILL_W'(total - (FILL_W + 1)'(LANES));
           first_pending <= 1'b0;
-          if (aligned_last && total != (FILL_W + 1)'(LANES)) begin
+          if (aligned_last && !aligned_exact) begin
             flush      <= 1'b1;
             flush_data <= merged[2*LANES-1:LANES];
           end
@@ -115,12 +127,10 @@ module pz_out_pack
           first_pending <= 1'b0;
         end else begin
           held          <= merged[LANES-1:0];
-          fill          <= FILL_W'(total);
           first_pending <= first_pending || aligned_first;
         end
         if (aligned_last) begin
           held <= '0;
-          fill <= '0;
         end
       end
     end
@@ -135,7 +145,7 @@ module pz_out_pack
 
   a_block_starts_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aligned_valid && aligned_first |-> fill == '0 && !first_pending);
+      aligned_valid && aligned_first |-> aligned_fill == '0 && !first_pending);
 
   a_word_range :
   assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> word_lo <= word_hi);

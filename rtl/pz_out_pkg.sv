@@ -43,6 +43,11 @@ package pz_out_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // words per bank of the output transpose
+  function automatic int tp_words(int n_max);
+    return LANES * (((tp_lat(n_max) + t_max(n_max)) / 2 + 2 * LANES - 1) / LANES);
+  endfunction
+
   // Per-beat arrays get a power-of-two count of entries, so that no index
   // can pass their end.
   function automatic int beat_index_w(int beats);

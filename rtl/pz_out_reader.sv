@@ -7,8 +7,10 @@ module pz_out_reader
   import pz_out_pkg::*;
 #(
     parameter  int N_MAX  = LINK_N_MAX,
-    parameter  int ADDR_W = 10,
-    localparam int B_MAX  = b_max(N_MAX)
+    localparam int B_MAX  = b_max(N_MAX),
+    localparam int WORDS  = tp_words(N_MAX),
+    localparam int ADDR_W = $clog2(WORDS),
+    localparam int HALVES = LANES / 2
 ) (
     input logic clk,
     // Assertions are disabled on rst_n, which lint counts as a synchronous use.
@@ -23,16 +25,14 @@ module pz_out_reader
     input logic       [ADDR_W-1:0] blk_base,
     input out_shape_t              blk_shape,
 
-    // transpose reads
-    input  logic              read_slot,
-    output logic              rd_issue,
-    output logic [LINE_W-1:0] rd_row,
-    output logic [BEAT_W-1:0] rd_group,
-    output logic [ADDR_W-1:0] rd_base,
-    output logic [BEAT_W-1:0] rd_col_beats_m1,
-    input  logic              rd_valid,
-    input  logic [ LANES-1:0] rd_even,
-    input  logic [ LANES-1:0] rd_odd,
+    // transpose reads, one address per pair of banks
+    input  logic                          read_slot,
+    output logic                          rd_issue,
+    output logic [LANE_W-1:0]             rd_rotation,
+    output logic [HALVES-1:0][ADDR_W-1:0] rd_addr,
+    input  logic                          rd_valid,
+    input  logic [ LANES-1:0]             rd_even,
+    input  logic [ LANES-1:0]             rd_odd,
 
     // row words in row-major order
     output logic              word_valid,
@@ -60,6 +60,17 @@ module pz_out_reader
     logic [ADDR_W-1:0] base;
     out_shape_t        shape;
   } read_blk_t;
+
+  typedef logic [HALVES-1:0][ADDR_W-1:0] offsets_t;
+
+  function automatic logic [ADDR_W-1:0] wrap_add(logic [ADDR_W-1:0] addr, logic [ADDR_W-1:0] delta);
+    logic [ADDR_W:0] sum;
+    sum = {1'b0, addr} + {1'b0, delta};
+    if (sum >= (ADDR_W + 1)'(WORDS)) begin
+      sum = sum - (ADDR_W + 1)'(WORDS);
+    end
+    return sum[ADDR_W-1:0];
+  endfunction
 
   typedef struct packed {
     logic               valid;
@@ -107,8 +118,6 @@ module pz_out_reader
   out_shape_t               shape;
   out_shape_t               shape_d;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [ ADDR_W-1:0] base;
-  logic       [ ADDR_W-1:0] base_d;
   logic       [ BEAT_W-1:0] info_beats_m1;
   logic       [CYCLE_W-1:0] cycle;
   logic       [CYCLE_W-1:0] cycle_d;
@@ -116,12 +125,17 @@ module pz_out_reader
   logic       [ LINE_W-1:0] row;
   logic       [ LINE_W-1:0] row_d;
   logic       [ LINE_W-1:0] row_last;
+  logic                     row_step;
+  logic                     group_step;
   logic                     start_ready_q;
   logic                     start_due;
+  logic       [ ADDR_W-1:0] head_base;
+  out_shape_t               head_shape;
 
   // The start compare is made a cycle ahead, off the read address path. A new
   // head reads as not ready in its first cycle, which is exact because the
   // reader is still busy after a pop and a pushed block starts L_TP later.
+  // The head is copied in the same cycle, so a start loads from flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_ready_q <= 1'b0;
@@ -130,35 +144,38 @@ module pz_out_reader
     end
   end
 
+  always_ff @(posedge clk) begin
+    head_base  <= head.base;
+    head_shape <= head.shape;
+  end
+
   // reads begin in the first read slot at or after the start cycle
   assign start_due = head_valid && !active && !read_slot && start_ready_q;
   assign head_pop = start_due;
   assign info_beats_m1 = BEAT_W'(shape.info_col_hi >> LANE_W);
   assign cycle_last = {info_beats_m1, 1'b1};
   assign row_last = {shape.info_row_hi[LINE_W-1:1], 1'b0};
+  assign row_step = active && cycle == cycle_last;
+  assign group_step = active && cycle != cycle_last && cycle[0];
 
   always_comb begin
     active_d = active;
     shape_d  = shape;
-    base_d   = base;
     cycle_d  = cycle;
     row_d    = row;
     if (start_due) begin
       active_d = 1'b1;
-      shape_d  = head.shape;
-      base_d   = head.base;
+      shape_d  = head_shape;
       cycle_d  = '0;
-      row_d    = LINE_W'({head.shape.top_skip[LANE_W-1:1], 1'b0});
-    end else if (active) begin
-      if (cycle == cycle_last) begin
-        cycle_d = '0;
-        row_d   = row + LINE_W'(2);
-        if (row == row_last) begin
-          active_d = 1'b0;
-        end
-      end else begin
-        cycle_d = cycle + 1'b1;
+      row_d    = LINE_W'({head_shape.top_skip[LANE_W-1:1], 1'b0});
+    end else if (row_step) begin
+      cycle_d = '0;
+      row_d   = row + LINE_W'(2);
+      if (row == row_last) begin
+        active_d = 1'b0;
       end
+    end else if (active) begin
+      cycle_d = cycle + 1'b1;
     end
   end
 
@@ -166,25 +183,88 @@ module pz_out_reader
     if (!rst_n) begin
       active <= 1'b0;
       shape  <= '0;
-      base   <= '0;
       cycle  <= '0;
       row    <= '0;
     end else begin
       active <= active_d;
       shape  <= shape_d;
-      base   <= base_d;
       cycle  <= cycle_d;
       row    <= row_d;
     end
   end
 
+  // ===========================================================================
+  // Read addresses
+  // ===========================================================================
+
+  // Word (p, g) of a block sits at base + p*Bc + g/32, and row pair g reads
+  // it from banks 2h and 2h+1 with h = (p + g/2) mod 16. The products are formed once
+  // per block from the queue head, and each read only adds: group_addr is
+  // the word of pair 16*group in the current row pair, and offset[h] is
+  // ((h - row/2) mod 16)*Bc, which rotates by one bank pair per row pair.
+
+  logic     [ADDR_W-1:0] head_stride;
+  offsets_t              head_offset;
+  logic     [ADDR_W-1:0] row_addr;
+  logic     [ADDR_W-1:0] row_addr_d;
+  logic     [ADDR_W-1:0] row_next;
+  logic     [ADDR_W-1:0] group_addr;
+  logic     [ADDR_W-1:0] group_addr_d;
+  logic     [ADDR_W-1:0] group_next;
+  logic     [ADDR_W-1:0] stride;
+  logic     [ADDR_W-1:0] stride_d;
+  offsets_t              offset;
+  offsets_t              offset_d;
+
+  always_ff @(posedge clk) begin
+    head_stride <= ADDR_W'(HALVES * (int'(head.shape.col_beats_m1) + 1));
+    for (int h = 0; h < HALVES; h++) begin
+      logic [LANE_W-2:0] half;
+      half = (LANE_W - 1)'(h) - head.shape.top_skip[LANE_W-1:1];
+      head_offset[h] <= ADDR_W'(half) * ADDR_W'({1'b0, head.shape.col_beats_m1} + 1'b1);
+    end
+  end
+
+  always_comb begin
+    row_addr_d   = row_addr;
+    group_addr_d = group_addr;
+    stride_d     = stride;
+    offset_d     = offset;
+    if (start_due) begin
+      row_addr_d   = head_base;
+      group_addr_d = head_base;
+      stride_d     = head_stride;
+      offset_d     = head_offset;
+    end else if (row_step) begin
+      row_addr_d   = row_next;
+      group_addr_d = row_next;
+      offset_d     = {offset[HALVES-2:0], offset[HALVES-1]};
+    end else if (group_step) begin
+      group_addr_d = group_next;
+    end
+  end
+
+  // The addresses of the next row pair and group are prepared a cycle ahead,
+  // so a read adds only its offset.
+  always_ff @(posedge clk) begin
+    row_addr   <= row_addr_d;
+    group_addr <= group_addr_d;
+    stride     <= stride_d;
+    offset     <= offset_d;
+    row_next   <= wrap_add(row_addr_d, ADDR_W'(row_d[LANE_W-1:1] == '1));
+    group_next <= wrap_add(group_addr_d, stride_d);
+  end
+
   // Each read is handed to the transpose a cycle before its slot, from the
   // next state, so that the bank addresses leave flops.
-  assign rd_issue        = active_d && !cycle_d[0];
-  assign rd_row          = row_d;
-  assign rd_group        = cycle_d[CYCLE_W-1:1];
-  assign rd_base         = base_d;
-  assign rd_col_beats_m1 = shape_d.col_beats_m1;
+  assign rd_issue    = active_d && !cycle_d[0];
+  assign rd_rotation = row_d[LANE_W-1:0];
+
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) begin
+      rd_addr[h] = wrap_add(group_addr_d, offset_d[h]);
+    end
+  end
 
   // ===========================================================================
   // Reorder buffer
@@ -195,7 +275,7 @@ module pz_out_reader
   logic [ SLOTS-1:0][ LANES-1:0] odd_words;
 
   always_ff @(posedge clk) begin
-    group_delay <= {group_delay[RD_LAT-2:0], SLOT_W'(cycle[CYCLE_W-1:1])};
+    group_delay <= {group_delay[RD_LAT-2:0], cycle[SLOT_W:1]};
     if (rd_valid) begin
       even_words[group_delay[RD_LAT-1]] <= rd_even;
       odd_words[group_delay[RD_LAT-1]]  <= rd_odd;
@@ -252,7 +332,7 @@ module pz_out_reader
   end
 
   always_ff @(posedge clk) begin
-    word       <= odd_row ? odd_words[SLOT_W'(beat)] : even_words[SLOT_W'(beat)];
+    word       <= odd_row ? odd_words[beat[SLOT_W-1:0]] : even_words[beat[SLOT_W-1:0]];
     word_lo    <= beat == '0 ? shape.left_skip : '0;
     word_hi    <= beat == info_beats_m1 ? shape.info_col_hi[LANE_W-1:0] : '1;
     word_first <= beat == '0 && out_row == LINE_W'(shape.top_skip);
@@ -268,7 +348,9 @@ module pz_out_reader
 
   a_start_ready_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid && !active |-> start_ready_q == ($signed(now + 1'b1 - head.start) >= 0));
+      head_valid && !active |-> start_ready_q == ($signed(
+      now + 1'b1 - head.start
+  ) >= 0));
 
   a_start_on_time :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid && !active |-> $signed(

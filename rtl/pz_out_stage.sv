@@ -49,11 +49,8 @@ module pz_out_stage
   // ===========================================================================
 
   localparam int HEADER_W = $bits(status_t) + TAG_W;
-  localparam int TP_ADDR_W = pz_out_tp_addr_w(N_MAX);
-
-  function automatic int pz_out_tp_addr_w(int n_max);
-    return $clog2(LANES * (((tp_lat(n_max) + t_max(n_max)) / 2 + 2 * LANES - 1) / LANES));
-  endfunction
+  localparam int TP_ADDR_W = $clog2(tp_words(N_MAX));
+  localparam int HALVES = LANES / 2;
 
   typedef struct packed {
     logic [TIME_W-1:0]      due;
@@ -106,38 +103,34 @@ module pz_out_stage
   // Output transpose
   // ===========================================================================
 
-  logic [TP_ADDR_W-1:0] wr_base;
-  logic                 read_slot;
-  logic                 rd_issue;
-  logic [   LINE_W-1:0] rd_row;
-  logic [   BEAT_W-1:0] rd_group;
-  logic [TP_ADDR_W-1:0] rd_base;
-  logic [   BEAT_W-1:0] rd_col_beats_m1;
-  logic                 rd_valid;
-  logic [    LANES-1:0] rd_even;
-  logic [    LANES-1:0] rd_odd;
+  logic [TP_ADDR_W-1:0]                wr_base;
+  logic                                read_slot;
+  logic                                rd_issue;
+  logic [   LANE_W-1:0]                rd_rotation;
+  logic [   HALVES-1:0][TP_ADDR_W-1:0] rd_addr;
+  logic                                rd_valid;
+  logic [    LANES-1:0]                rd_even;
+  logic [    LANES-1:0]                rd_odd;
 
   pz_out_tp #(
       .N_MAX     (N_MAX),
       .MACRO_BITS(MACRO_BITS)
   ) u_tp (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .wr_valid       (in_valid),
-      .wr_first       (desc_valid),
-      .wr_eol         (in_rsp.eol),
-      .wr_beat        (in_rsp.beat),
-      .wr_data        (in_rsp.d),
-      .wr_base        (wr_base),
-      .read_slot      (read_slot),
-      .rd_issue       (rd_issue),
-      .rd_row         (rd_row),
-      .rd_group       (rd_group),
-      .rd_base        (rd_base),
-      .rd_col_beats_m1(rd_col_beats_m1),
-      .rd_valid       (rd_valid),
-      .rd_even        (rd_even),
-      .rd_odd         (rd_odd)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_valid   (in_valid),
+      .wr_first   (desc_valid),
+      .wr_eol     (in_rsp.eol),
+      .wr_beat    (in_rsp.beat),
+      .wr_data    (in_rsp.d),
+      .wr_base    (wr_base),
+      .read_slot  (read_slot),
+      .rd_issue   (rd_issue),
+      .rd_rotation(rd_rotation),
+      .rd_addr    (rd_addr),
+      .rd_valid   (rd_valid),
+      .rd_even    (rd_even),
+      .rd_odd     (rd_odd)
   );
 
   // ===========================================================================
@@ -156,30 +149,27 @@ module pz_out_stage
   logic              beat_last;
 
   pz_out_reader #(
-      .N_MAX (N_MAX),
-      .ADDR_W(TP_ADDR_W)
+      .N_MAX(N_MAX)
   ) u_reader (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .now            (now),
-      .blk_valid      (desc_valid),
-      .blk_base       (wr_base),
-      .blk_shape      (shape),
-      .read_slot      (read_slot),
-      .rd_issue       (rd_issue),
-      .rd_row         (rd_row),
-      .rd_group       (rd_group),
-      .rd_base        (rd_base),
-      .rd_col_beats_m1(rd_col_beats_m1),
-      .rd_valid       (rd_valid),
-      .rd_even        (rd_even),
-      .rd_odd         (rd_odd),
-      .word_valid     (word_valid),
-      .word           (word),
-      .word_lo        (word_lo),
-      .word_hi        (word_hi),
-      .word_first     (word_first),
-      .word_last      (word_last)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (now),
+      .blk_valid  (desc_valid),
+      .blk_base   (wr_base),
+      .blk_shape  (shape),
+      .read_slot  (read_slot),
+      .rd_issue   (rd_issue),
+      .rd_rotation(rd_rotation),
+      .rd_addr    (rd_addr),
+      .rd_valid   (rd_valid),
+      .rd_even    (rd_even),
+      .rd_odd     (rd_odd),
+      .word_valid (word_valid),
+      .word       (word),
+      .word_lo    (word_lo),
+      .word_hi    (word_hi),
+      .word_first (word_first),
+      .word_last  (word_last)
   );
 
   pz_out_pack u_pack (

@@ -6,11 +6,12 @@ module pz_out_tp
   import pz_pkg::*;
   import pz_out_pkg::*;
 #(
-    parameter int N_MAX = LINK_N_MAX,
-    parameter int MACRO_BITS = 4096,
-    localparam int B_MAX = b_max(N_MAX),
-    localparam int WORDS = LANES * (((tp_lat(N_MAX) + t_max(N_MAX)) / 2 + 2 * LANES - 1) / LANES),
-    localparam int ADDR_W = $clog2(WORDS)
+    parameter  int N_MAX      = LINK_N_MAX,
+    parameter  int MACRO_BITS = 4096,
+    localparam int B_MAX      = b_max(N_MAX),
+    localparam int WORDS      = tp_words(N_MAX),
+    localparam int ADDR_W     = $clog2(WORDS),
+    localparam int HALVES     = LANES / 2
 ) (
     input logic clk,
     // Assertions are disabled on rst_n, which lint counts as a synchronous use.
@@ -26,16 +27,14 @@ module pz_out_tp
     input  logic [ LANES-1:0] wr_data,
     output logic [ADDR_W-1:0] wr_base,
 
-    // row-pair reads, issued only in read slots
-    output logic              read_slot,
-    input  logic              rd_issue,
-    input  logic [LINE_W-1:0] rd_row,
-    input  logic [BEAT_W-1:0] rd_group,
-    input  logic [ADDR_W-1:0] rd_base,
-    input  logic [BEAT_W-1:0] rd_col_beats_m1,
-    output logic              rd_valid,
-    output logic [ LANES-1:0] rd_even,
-    output logic [ LANES-1:0] rd_odd
+    // row-pair reads, one address per pair of banks
+    output logic                          read_slot,
+    input  logic                          rd_issue,
+    input  logic [LANE_W-1:0]             rd_rotation,
+    input  logic [HALVES-1:0][ADDR_W-1:0] rd_addr,
+    output logic                          rd_valid,
+    output logic [ LANES-1:0]             rd_even,
+    output logic [ LANES-1:0]             rd_odd
 );
 
   // ===========================================================================
@@ -54,15 +53,6 @@ module pz_out_tp
     logic [ADDR_W-1:0] addr;
     bank_word_t        data;
   } pair_write_t;
-
-  function automatic logic [ADDR_W-1:0] wrap_add(logic [ADDR_W-1:0] base, logic [ADDR_W:0] offset);
-    logic [ADDR_W:0] sum;
-    sum = {1'b0, base} + offset;
-    if (sum >= (ADDR_W + 1)'(WORDS)) begin
-      sum = sum - (ADDR_W + 1)'(WORDS);
-    end
-    return sum[ADDR_W-1:0];
-  endfunction
 
   // ===========================================================================
   // Slot phase
@@ -107,14 +97,14 @@ module pz_out_tp
         column_q <= wr_eol ? column + 1'b1 : column;
       end
       if (pair_push) begin
-        wr_next <= wrap_add(wr_next, (ADDR_W + 1)'(1));
+        wr_next <= wr_next == ADDR_W'(WORDS - 1) ? '0 : wr_next + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (wr_valid && !column[0]) begin
-      even_column[SLOT_W'(wr_beat)] <= wr_data;
+      even_column[wr_beat[SLOT_W-1:0]] <= wr_data;
     end
   end
 
@@ -126,7 +116,7 @@ module pz_out_tp
     for (int k = 0; k < LANES; k++) begin
       logic [LANE_W-1:0] lane;
       lane = LANE_W'(k) - {column[LANE_W-1:1], 1'b0};
-      pair.data[k] = {wr_data[lane], even_column[SLOT_W'(wr_beat)][lane]};
+      pair.data[k] = {wr_data[lane], even_column[wr_beat[SLOT_W-1:0]][lane]};
     end
   end
 
@@ -168,22 +158,8 @@ module pz_out_tp
   // Read addresses
   // ===========================================================================
 
-  logic [LANES-1:0][ADDR_W-1:0] read_addr;
   logic [LANES-1:0][ADDR_W-1:0] read_addr_q;
   logic                         read_issue_q;
-
-  always_comb begin
-    for (int k = 0; k < LANES; k++) begin
-      logic [LANE_W-2:0] half;
-      logic [LINE_W-1:0] pair_index;
-      logic [  ADDR_W:0] offset;
-      half = (LANE_W - 1)'((LANE_W'(k) - rd_row[LANE_W-1:0]) >> 1);
-      pair_index = LINE_W'({rd_group, half});
-      offset       = (ADDR_W + 1)'(rd_row[LINE_W-1:LANE_W])
-                   + (ADDR_W + 1)'(pair_index) * (ADDR_W + 1)'({1'b0, rd_col_beats_m1} + 1'b1);
-      read_addr[k] = wrap_add(rd_base, offset);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,7 +171,9 @@ module pz_out_tp
 
   always_ff @(posedge clk) begin
     if (rd_issue) begin
-      read_addr_q <= read_addr;
+      for (int k = 0; k < LANES; k++) begin
+        read_addr_q[k] <= rd_addr[k/2];
+      end
     end
   end
 
@@ -240,7 +218,7 @@ module pz_out_tp
 
   always_ff @(posedge clk) begin
     if (rd_issue) begin
-      read_rotation <= rd_row[LANE_W-1:0];
+      read_rotation <= rd_rotation;
     end
     if (read_pending) begin
       for (int j = 0; j < LANES / 2; j++) begin
@@ -263,7 +241,7 @@ module pz_out_tp
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> 32'(wr_beat) < B_MAX);
 
   a_read_row_even :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_row[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_rotation[0]);
 
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
