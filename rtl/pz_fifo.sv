@@ -35,11 +35,7 @@ module pz_fifo #(
 
   assign full = count == COUNT_W'(DEPTH);
 
-  // A queue of fewer than 512 entries would fill less than one macro row of
-  // 256 pairs, so it is kept in flops even when it is wide.
-  localparam int RAM_MIN_DEPTH = 512;
-
-  if (WIDTH * DEPTH <= MACRO_BITS || DEPTH < RAM_MIN_DEPTH) begin : g_flops
+  if (WIDTH * DEPTH <= MACRO_BITS) begin : g_flops
 
     // =========================================================================
     // Flop array

@@ -24,37 +24,37 @@ module pz_ram_sp #(
   // Macro tiling
   // ===========================================================================
 
-  localparam int TILE_DEPTH = 256;
-  localparam int TILE_WIDTH = 32;
+  // Shallow wide queues take 64-word macros and deep arrays 2048-word ones.
+  localparam int TILE_DEPTH = DEPTH <= 64 ? 64 : DEPTH > 2048 ? 2048 : 256;
+  localparam int TILE_WIDTH = TILE_DEPTH == 64 ? 256 : TILE_DEPTH == 2048 ? 39 : 32;
   localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
   localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
   localparam int PAD_W = COLS * TILE_WIDTH;
   localparam int FULL_ADDR_W = ROWS > 1 ? ROW_W + TILE_ADDR_W : TILE_ADDR_W;
+  localparam bit USE_MACRO = WIDTH * DEPTH > MACRO_BITS;
 
-  if (WIDTH * DEPTH > MACRO_BITS) begin : g_macro
+  // shared by the macro arrays below, unused by a flop array
+  // verilator lint_off UNUSEDSIGNAL
+  logic [      PAD_W-1:0]            wdata_pad;
+  logic [       ROWS-1:0][PAD_W-1:0] row_rdata;
+  logic [FULL_ADDR_W-1:0]            addr_pad;
+  logic [      ROW_W-1:0]            row;
+  // verilator lint_on UNUSEDSIGNAL
 
-    logic [      PAD_W-1:0]            wdata_pad;
-    logic [       ROWS-1:0][PAD_W-1:0] row_rdata;
-    logic [FULL_ADDR_W-1:0]            addr_pad;
-    logic [      ROW_W-1:0]            row;
-    logic [      ROW_W-1:0]            row_q;
+  assign wdata_pad = PAD_W'(wdata);
 
-    assign wdata_pad = PAD_W'(wdata);
+  // a depth under one tile leaves the address narrower than the macro's
+  always_comb begin
+    addr_pad             = '0;
+    addr_pad[ADDR_W-1:0] = addr;
+  end
 
-    // a depth under one tile leaves the address narrower than the macro's
-    always_comb begin
-      addr_pad             = '0;
-      addr_pad[ADDR_W-1:0] = addr;
-    end
+  // row of tiles, zero for a single row
+  assign row = ROW_W'({1'b0, addr_pad} >> TILE_ADDR_W);
 
-    if (ROWS > 1) begin : g_rows
-      assign row = addr_pad[FULL_ADDR_W-1:TILE_ADDR_W];
-    end else begin : g_one_row
-      assign row = '0;
-    end
-
+  if (USE_MACRO && TILE_DEPTH == 256) begin : g_256x32
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         fakeram7_256x32 u_macro (
@@ -67,6 +67,41 @@ module pz_ram_sp #(
         );
       end
     end
+  end
+
+  if (USE_MACRO && TILE_DEPTH == 64) begin : g_64x256
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        fakeram7_64x256 u_macro (
+            .clk    (clk),
+            .ce_in  (en && row == ROW_W'(r)),
+            .we_in  (we),
+            .addr_in(addr_pad[TILE_ADDR_W-1:0]),
+            .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end
+    end
+  end
+
+  if (USE_MACRO && TILE_DEPTH == 2048) begin : g_2048x39
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        fakeram7_2048x39 u_macro (
+            .clk    (clk),
+            .ce_in  (en && row == ROW_W'(r)),
+            .we_in  (we),
+            .addr_in(addr_pad[TILE_ADDR_W-1:0]),
+            .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end
+    end
+  end
+
+  if (USE_MACRO) begin : g_macro
+
+    logic [ROW_W-1:0] row_q;
 
     // row of the last read selects the output
     always_ff @(posedge clk) begin

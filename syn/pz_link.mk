@@ -12,10 +12,8 @@ SYNTH_RESET   := rst_n
 SYNTH_DIR     := $(BUILD)/syn
 SYNTH_THREADS ?= 4
 
-# The FIFO wrapper keeps queues of under 512 entries in flops even when they
-# are wide, because they would fill less than one macro row. The largest is the
-# block queue of the output release stage, at 6,600 bits.
-SYNTH_MEMORY_MAX_BITS := 8192
+# Every array above this size sits behind the RAM wrapper on macros.
+SYNTH_MEMORY_MAX_BITS := 4096
 
 # -----------------------------------------------------------------------------
 # ASAP7 slow corner, RVT
@@ -25,18 +23,23 @@ ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB := $(ASAP7_DIR)/lib/NLDM
 ASAP7_LEF := $(ASAP7_DIR)/lef
 
-# The macro library goes last because the first library sets the time unit.
+# The macro libraries go last because the first library sets the time unit.
+# The 2048-word macro serves the terminal build's deep stores only.
 SYNTH_LIBS := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
               $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
               $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
               $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
               $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-              $(ASAP7_LIB)/fakeram7_256x32.lib
+              $(ASAP7_LIB)/fakeram7_256x32.lib \
+              $(ASAP7_LIB)/fakeram7_64x256.lib \
+              $(ASAP7_LIB)/fakeram7_2048x39.lib
 
 # Technology LEF first
 SYNTH_LEFS := $(ASAP7_LEF)/asap7_tech_1x_201209.lef \
               $(ASAP7_LEF)/asap7sc7p5t_28_R_1x_220121a.lef \
-              $(ASAP7_LEF)/fakeram7_256x32.lef
+              $(ASAP7_LEF)/fakeram7_256x32.lef \
+              $(ASAP7_LEF)/fakeram7_64x256.lef \
+              $(ASAP7_LEF)/fakeram7_2048x39.lef
 
 SYNTH_RC := $(ASAP7_DIR)/setRC.tcl
 

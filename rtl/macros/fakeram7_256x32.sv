@@ -13,13 +13,12 @@ module fakeram7_256x32 (
 
   logic [31:0] mem[256];
 
-  // The macro views do not say what rd_out holds after a write, so it is
-  // driven unknown to keep callers from relying on it.
+  // The macro views leave rd_out after a write unspecified. The model holds
+  // it, as the wrapper's flop array does, so that both read alike.
   always_ff @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
         mem[addr_in] <= wd_in;
-        rd_out       <= 'x;
       end else begin
         rd_out <= mem[addr_in];
       end

@@ -1,6 +1,6 @@
+-f rtl/sim_models.f
 rtl/pz_pkg.sv
 rtl/pz_out_pkg.sv
-rtl/macros/fakeram7_256x32.sv
 rtl/pz_ram_sp.sv
 rtl/pz_fifo.sv
 rtl/pz_out_check.sv
