@@ -73,6 +73,7 @@ module pz_link_top
   logic                       cfg_wait;
   logic                       blk_due_valid;
   pz_cfg_t                    enc_cfg_blk;
+  logic                       out_idle;
   // verilator lint_on UNUSEDSIGNAL
   logic    [    TOTAL_W-1:0]  lat_natural;
   logic    [     TIME_W-1:0]  blk_due;
@@ -375,6 +376,7 @@ module pz_link_top
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tuser (m_axis_tuser),
+      .idle         (out_idle),
       .overrun      (out_overrun),
       .fail         (out_fail)
   );

@@ -5,9 +5,8 @@
 module pz_out_release
   import pz_pkg::*;
 #(
-    parameter  int N_MAX      = LINK_N_MAX,
-    parameter  int L_OUT      = OUT_LAT,
-    parameter  int P_MAX      = LINK_P_MAX,
+    parameter  int BEATS      = LINK_OUT_BEATS,
+    parameter  int BLOCKS     = LINK_OUT_BLOCKS,
     parameter  int MACRO_BITS = 4096,
     localparam int HEADER_W   = $bits(status_t) + TAG_W
 ) (
@@ -42,18 +41,16 @@ module pz_out_release
     input  logic                out_full,
     input  logic                out_pop,
 
+    // last beat of a block taken from the buffer, released or discarded
+    output logic released,
+
     output logic overrun,
     output logic fail
 );
 
   // ===========================================================================
-  // Constants
+  // Types
   // ===========================================================================
-
-  // A beat waits at most L_OUT + P_MAX cycles and beats are packed at no
-  // more than one per cycle. Blocks are at least 32 cycles apart.
-  localparam int BEATS = L_OUT + P_MAX + 2 * LANES;
-  localparam int BLOCKS = (tp_lat(N_MAX) + L_OUT + P_MAX) / LANES + 2;
 
   typedef struct packed {
     logic [LANES-1:0] data;
@@ -152,6 +149,7 @@ module pz_out_release
   assign out_mark_tail = state == REL_STREAM && buffer_valid && cut;
   assign header_push = start && !cut;
   assign header = {blk_head.tag, blk_head.status};
+  assign released = buffer_pop && buffer_head.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,8 +193,9 @@ module pz_out_release
   assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> !queue_full);
 
   a_due_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      blk_head_valid |-> due_q == ($signed(now + 1'b1 - blk_head.due) >= 0));
+  assert property (@(posedge clk) disable iff (!rst_n) blk_head_valid |-> due_q == ($signed(
+      now + 1'b1 - blk_head.due
+  ) >= 0));
 
   a_start_on_first :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> buffer_head.first);

@@ -6,12 +6,14 @@ module pz_out_stage
   import pz_pkg::*;
   import pz_out_pkg::*;
 #(
-    parameter int  N_MAX      = LINK_N_MAX,
-    parameter type rsp_t      = eng_rsp_t,
-    parameter int  L_OUT      = OUT_LAT,
-    parameter int  P_MAX      = LINK_P_MAX,
-    parameter int  FIFO_DEPTH = 64,
-    parameter int  MACRO_BITS = 4096
+    parameter int  N_MAX       = LINK_N_MAX,
+    parameter type rsp_t       = eng_rsp_t,
+    parameter int  L_OUT       = LINK_OUT_LAT,
+    parameter int  P_MAX       = LINK_P_MAX,
+    parameter int  BEAT_DEPTH  = L_OUT + P_MAX + 2 * LANES,
+    parameter int  BLOCK_DEPTH = (tp_lat(N_MAX) + L_OUT + P_MAX) / LANES + 2,
+    parameter int  FIFO_DEPTH  = 64,
+    parameter int  MACRO_BITS  = 4096
 ) (
     input logic clk,
     // Assertions are disabled on rst_n, which lint counts as a synchronous use.
@@ -38,6 +40,9 @@ module pz_out_stage
     output logic [   LANES-1:0] m_axis_tdata,
     output logic                m_axis_tlast,
     output logic [M_USER_W-1:0] m_axis_tuser,
+
+    // no block held, for drain detection
+    output logic idle,
 
     // events
     output logic overrun,
@@ -200,11 +205,11 @@ module pz_out_stage
   logic                out_pop;
   logic                header_push;
   logic [HEADER_W-1:0] header;
+  logic                released;
 
   pz_out_release #(
-      .N_MAX     (N_MAX),
-      .L_OUT     (L_OUT),
-      .P_MAX     (P_MAX),
+      .BEATS     (BEAT_DEPTH),
+      .BLOCKS    (BLOCK_DEPTH),
       .MACRO_BITS(MACRO_BITS)
   ) u_release (
       .clk          (clk),
@@ -227,6 +232,7 @@ module pz_out_stage
       .header       (header),
       .out_full     (out_full),
       .out_pop      (out_pop),
+      .released     (released),
       .overrun      (overrun),
       .fail         (fail)
   );
@@ -282,6 +288,27 @@ module pz_out_stage
   assign m_axis_tuser = {head_truncated, head_first ? header_head : '0};
 
   // ===========================================================================
+  // Held blocks
+  // ===========================================================================
+
+  // A block is held from its first E8 beat until its last beat leaves the
+  // release buffer, and its frame is then held by the output FIFO alone.
+  localparam int HELD_MAX = BLOCK_DEPTH + tp_lat(N_MAX) / LANES + 4;
+  localparam int HELD_W = $clog2(HELD_MAX + 1);
+
+  logic [HELD_W-1:0] held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      held <= held + HELD_W'(desc_valid) - HELD_W'(released);
+    end
+  end
+
+  assign idle = held == '0 && !m_axis_tvalid;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -314,6 +341,12 @@ module pz_out_stage
   a_user_zero_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && !head_first |-> m_axis_tuser[HEADER_W-1:0] == '0);
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) released |-> held != '0);
+
+  a_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(held) <= HELD_MAX);
 
   // an uncongested block's first beat is valid exactly at its due cycle
   a_first_at_due :

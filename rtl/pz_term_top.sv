@@ -236,6 +236,9 @@ module pz_term_top
   logic   [TIME_W-1:0] out_due;
   logic                out_released;
   logic                out_idle;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                out_stage_idle;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Until the output stage reports its own idle state, it counts as empty
   // once every frame handed to it is past its release end and m_axis has
@@ -398,6 +401,7 @@ module pz_term_top
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tuser (m_axis_tuser),
+      .idle         (out_stage_idle),
       .overrun      (out_overrun),
       .fail         (out_fail)
   );

@@ -2,16 +2,24 @@
 // tb_out_stage.sv : output stage unit testbench
 // =============================================================================
 
-module tb_out_stage;
+module tb_out_stage
   import pz_pkg::*;
+#(
+    parameter int    N_MAX       = LINK_N_MAX,
+    // least output latency the reader needs, plus 8
+    parameter int    L_OUT       = 168,
+    parameter int    P_MAX       = LINK_P_MAX,
+    parameter int    BEAT_DEPTH  = L_OUT + P_MAX + 64,
+    parameter int    BLOCK_DEPTH = (tp_lat(N_MAX) + L_OUT + P_MAX) / 32 + 2,
+    parameter int    MAX_CYCLES  = 200000,
+    parameter string NAME        = "out_stage"
+);
 
-  localparam int N_MAX = LINK_N_MAX;
   localparam int HALF = 5;
+  localparam int CODES = N_MAX == 256 ? 4 : 3;
   localparam int L_TP = tp_lat(N_MAX);
-  localparam int L_OUT = 168;  // least output latency the reader needs, plus 8
   localparam int NATURAL = L_TP + L_OUT;  // E8 first beat to due
   localparam int FIFO_DEPTH = 64;
-  localparam int MAX_CYCLES = 200000;
 
   // ===========================================================================
   // Design under test
@@ -30,14 +38,18 @@ module tb_out_stage;
   logic      [   LANES-1:0] m_axis_tdata;
   logic                     m_axis_tlast;
   logic      [M_USER_W-1:0] m_axis_tuser;
+  logic                     idle;
   logic                     overrun;
   logic                     fail;
 
   always #HALF clk = ~clk;
 
   pz_out_stage #(
-      .N_MAX(N_MAX),
-      .L_OUT(L_OUT)
+      .N_MAX      (N_MAX),
+      .L_OUT      (L_OUT),
+      .P_MAX      (P_MAX),
+      .BEAT_DEPTH (BEAT_DEPTH),
+      .BLOCK_DEPTH(BLOCK_DEPTH)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -52,6 +64,7 @@ module tb_out_stage;
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tuser (m_axis_tuser),
+      .idle         (idle),
       .overrun      (overrun),
       .fail         (fail)
   );
@@ -266,8 +279,8 @@ module tb_out_stage;
 
   function automatic void add_random(int count, int pad);
     for (int i = 0; i < count; i++) begin
-      int col_code = int'(draw(3));
-      int row_code = int'(draw(3));
+      int col_code = int'(draw(CODES));
+      int row_code = int'(draw(CODES));
       add_block(col_code, random_short(col_code), row_code, random_short(row_code), int'(draw(3)),
                 draw(4) == 0 ? int'(draw(40)) : 0, pad);
     end
@@ -356,6 +369,9 @@ module tb_out_stage;
   int cut_middle = 0;
   int cut_last = 0;
   int frames_done = 0;
+  int presented = 0;
+  int idle_high = 0;
+  int idle_low = 0;
   int first_beats_on_time = 0;
 
   function automatic logic [M_USER_W-1:0] expected_user(out_beat_t beat);
@@ -369,6 +385,16 @@ module tb_out_stage;
     if (rst_n) begin
       automatic bit pop;
       automatic bit is_full;
+      automatic bit expect_idle;
+
+      // A block is held from the cycle after its first beat until its last
+      // beat has been released or dropped and its frame has left the FIFO.
+      while (presented < blocks.size() && blocks[presented].e0 < cycle) presented++;
+      expect_idle = presented == release_index && model_fifo.size() == 0;
+      checks++;
+      if (idle !== expect_idle) fault($sformatf("idle %b, expected %b", idle, expect_idle));
+      if (expect_idle) idle_high++;
+      else idle_low++;
 
       // compare this cycle's outputs
       if (m_axis_tvalid !== (model_fifo.size() != 0)) begin
@@ -454,15 +480,7 @@ module tb_out_stage;
   int stall_block;
   int first_lowered;
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    // a falling edge, so the asynchronous reset acts before the first clock
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
-    in_valid = 1'b0;
-    desc_valid = 1'b0;
-    m_axis_tready = 1'b1;
-
+  function automatic void link_blocks();
     // mixed codes and shortenings, back to back, sink always ready
     add_random(24, 0);
 
@@ -505,11 +523,11 @@ module tb_out_stage;
     stall_to.push_back(blocks[blocks.size()-1].due + 2);
 
     // constant delay at the largest pad, then a lower pad after an idle gap
-    add_random(10, LINK_P_MAX);
-    add_block(2, 1, 2, 31, 0, 0, LINK_P_MAX);
+    add_random(10, P_MAX);
+    add_block(2, 1, 2, 31, 0, 0, P_MAX);
     add_random(8, 300);
     first_lowered = blocks.size() - 8;
-    blocks[first_lowered].e0 = blocks[first_lowered].e0 + LINK_P_MAX;
+    blocks[first_lowered].e0 = blocks[first_lowered].e0 + P_MAX;
     for (int i = first_lowered; i < blocks.size(); i++) begin
       if (i > first_lowered) blocks[i].e0 = blocks[i-1].e0 + blocks[i-1].t;
       blocks[i].due = blocks[i].e0 + NATURAL + 300;
@@ -519,6 +537,71 @@ module tb_out_stage;
       blocks[i].e0  = blocks[i-1].e0 + blocks[i-1].t + (i == blocks.size() - 12 ? 400 : 0);
       blocks[i].due = blocks[i].e0 + NATURAL;
     end
+  endfunction
+
+  function automatic void terminal_blocks();
+    // mixed codes and shortenings, back to back, sink always ready
+    add_random(16, 0);
+
+    // the largest packing lead, full and fully shortened blocks, back to back
+    add_block(3, 1, 3, 31, 0, 0, 0);
+    add_block(3, 0, 3, 0, 1, 0, 0);
+    add_block(3, 246, 3, 246, 0, 0, 0);
+    add_block(3, 31, 3, 246, 2, 0, 0);
+    add_block(0, 25, 3, 31, 0, 0, 0);
+    add_block(3, 100, 0, 0, 3, 0, 0);
+    add_block(2, 1, 3, 200, 1, 0, 0);
+    add_block(3, 33, 1, 7, 3, 0, 0);
+    add_block(3, 1, 3, 31, 2, 0, 0);
+
+    // a 64-cycle stall inside a long frame, absorbed by the FIFO
+    add_block(3, 0, 3, 0, 0, 0, 0);
+    stall_block = blocks.size() - 1;
+    stall_from.push_back(blocks[stall_block].due + 700);
+    stall_to.push_back(blocks[stall_block].due + 700 + FIFO_DEPTH);
+    add_block(3, 246, 3, 246, 0, 300, 0);
+
+    // cut in the middle: a 400-beat frame under a long stall
+    add_block(3, 120, 3, 150, 0, 400, 0);
+    stall_from.push_back(blocks[blocks.size()-1].due + 100);
+    stall_to.push_back(blocks[blocks.size()-1].due + 600);
+
+    // cut on the last beat: 65 beats under a long stall
+    add_block(2, 55, 2, 88, 0, 800, 0);
+    stall_from.push_back(blocks[blocks.size()-1].due);
+    stall_to.push_back(blocks[blocks.size()-1].due + 200);
+
+    // cut on a first beat: 64 beats fill the FIFO, the next frame is dropped
+    add_block(2, 56, 2, 88, 0, 600, 0);
+    stall_from.push_back(blocks[blocks.size()-1].due);
+    add_block(0, 0, 0, 0, 0, 0, 0);
+    add_block(3, 200, 1, 40, 0, 0, 0);
+    stall_to.push_back(blocks[blocks.size()-1].due + 2);
+
+    // constant delay at the largest pad, then the natural latency after an
+    // idle gap as long as the pad
+    add_random(4, P_MAX);
+    add_block(3, 1, 3, 31, 0, 0, P_MAX);
+    add_random(6, 0);
+    first_lowered = blocks.size() - 6;
+    blocks[first_lowered].e0 = blocks[first_lowered].e0 + P_MAX;
+    for (int i = first_lowered; i < blocks.size(); i++) begin
+      if (i > first_lowered) blocks[i].e0 = blocks[i-1].e0 + blocks[i-1].t;
+      blocks[i].due = blocks[i].e0 + NATURAL;
+    end
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // a falling edge, so the asynchronous reset acts before the first clock
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    in_valid = 1'b0;
+    desc_valid = 1'b0;
+    m_axis_tready = 1'b1;
+
+    if (N_MAX == TERM_N_MAX) terminal_blocks();
+    else link_blocks();
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -544,7 +627,12 @@ module tb_out_stage;
              expect_fails, first_beats_on_time);
     $display("cuts at a first beat %0d, a middle beat %0d, a last beat %0d", cut_first, cut_middle,
              cut_last);
-    if (errors == 0 && checks > 0) $display("PASS out_stage checks=%0d", checks);
+    checks++;
+    if (idle_high == 0 || idle_low == 0) begin
+      fault($sformatf("idle high in %0d cycles and low in %0d, both expected", idle_high, idle_low
+            ));
+    end
+    if (errors == 0 && checks > 0) $display("PASS %s checks=%0d", NAME, checks);
     $finish;
   end
 

@@ -1,0 +1,19 @@
+// =============================================================================
+// tb_out_stage_term.sv : output stage testbench at terminal size
+// =============================================================================
+
+module tb_out_stage_term;
+  import pz_pkg::*;
+
+  // latency and pad written out, not taken from the RTL package
+  tb_out_stage #(
+      .N_MAX      (TERM_N_MAX),
+      .L_OUT      (339),
+      .P_MAX      (65536),
+      .BEAT_DEPTH (TERM_OUT_BEATS),
+      .BLOCK_DEPTH(TERM_OUT_BLOCKS),
+      .MAX_CYCLES (400000),
+      .NAME       ("out_stage_term")
+  ) u_bench ();
+
+endmodule
