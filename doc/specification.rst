@@ -498,6 +498,10 @@ the ports in either build, so the memory does not do it.
 8 Output stage
 ==============
 
+The output stage is one unit sized by parameter for both builds. In the
+terminal build the engine output of a block's last pass takes the place of
+E8's output.
+
 8.1 Final check
 ---------------
 
@@ -518,19 +522,73 @@ is zero-padded and carries ``tlast``. A block gives
 ceil((k1-s1)*(k2-s2)/32) beats. The status word and the tag ride on the first
 beat.
 
-8.3 Reader, release buffer and FIFO
+8.3 Output transpose
+--------------------
+
+The output transpose turns E8's column beats back into rows. It is 32
+single-port banks of WORDS words behind the RAM wrapper. WORDS is
+(L_TP + T_MAX)/2 + 32 rounded up to a multiple of 32, which is 576 in the
+link build and 2,112 in the terminal build. Word (p, g), which holds the
+decisions at columns 2p and 2p+1 of grid row g, lives in bank (g + 2p) mod 32
+at address
+(base + p*Bc + floor(g/32)) mod WORDS, where base is the address of the
+block's first word. Banks are written in even cycles and read in odd cycles.
+A write of one column pair over one beat and a read of two rows over 32
+columns each touch every bank once.
+
+The reader reads rows in pairs and issues each read a cycle before its bank
+cycle. The products p*Bc are formed once per block from the queue head, so
+a read only adds: the word of the first column pair of the current beat
+group, advanced by 16*Bc per group, plus a per-bank offset
+((h - g/2) mod 16)*Bc for banks 2h and 2h+1, which rotates by one bank pair
+for every row pair.
+
+8.4 Reader, release buffer and FIFO
 -----------------------------------
 
-The reader reads only rows and beats that hold information bits, so the
-longest wait for 32 of them is 32 read cycles. Packed beats wait in a release
-buffer until the block's due cycle (t0 + L_LINK, or t0 + L_TOTAL in
-constant-delay mode). From then they move at one per cycle into the 64-entry
-output FIFO that feeds ``m_axis``. Only the FIFO absorbs sink stalls, so the
-sink always has 64 beats of stall allowance. The release buffer holds the
-beats packed ahead of the due cycle plus the constant-delay pad, about
-1,100 beats in the link build.
+The reader starts a block's reads in the first read cycle at or after
+L_TP cycles after the block's first E8 beat. It reads only rows and beats
+that hold information bits, so the longest wait for 32 of them is 32 read
+cycles. Packed beats wait in a release buffer until the block's due cycle
+(t0 + L_LINK, or t0 + L_TOTAL in constant-delay mode). From then they move
+at one per cycle into the 64-entry output FIFO that feeds ``m_axis``. Only
+the FIFO absorbs sink stalls, so the sink always has 64 beats of stall
+allowance. The status word and tag of every frame in the FIFO wait in a
+64-entry header queue beside it.
 
-8.4 Overrun
+8.5 Output latency
+------------------
+
+Beat j of a frame is released in cycle due + j - 1, so it must have left the
+packer by due + j - 2. The packing lead of a block is the largest difference,
+over its beats, between the cycle in which beat j leaves the packer and the
+cycle of the block's first bank read, less j. With G row beats holding
+information, the first word of a row pair leaves the reader G + 3 cycles
+after the pair's first read, the words of both rows follow at one per
+cycle, and the packer adds two cycles (three for the spill of a last
+word). Rows whose information bits fill only part of their words give fewer
+than one beat per word, so the lead grows with the row count and with
+partial words.
+
+The least L_OUT is the largest packing lead plus three, one for the read
+cycle of the first read and two for the release. Each build adds eight
+cycles of margin to the largest lead plus two, as the table below shows.
+The leads were computed for every code pair and every shortening of the
+build.
+
+========  ==============================  ============  ===========  ======
+Build     Largest lead, at                Lead          Least L_OUT  L_OUT
+========  ==============================  ============  ===========  ======
+link      (128,120), s1 = 1, s2 = 31      158           161          168
+terminal  (256,247), s1 = 1, s2 = 31      329           332          339
+========  ==============================  ============  ===========  ======
+
+In both builds the worst case has the largest row and column code, one
+shortened row, so that the reads start at the top grid row, and 31 shortened
+positions, so that each row's information bits spread over every word of
+the row. The terminal figure is the package constant TERM_OUT_LAT.
+
+8.6 Overrun
 -----------
 
 Beat i of a frame is released into the FIFO in cycle due + i - 1 and can
@@ -545,6 +603,61 @@ beats are discarded and the overrun counter increments. If beats of the
 block are already in the FIFO, the last of them is marked with ``tlast`` and
 the truncated flag. If the cut falls on the block's first beat, the block is
 dropped whole and no earlier beat is touched. Later blocks keep their slots.
+
+8.7 Sizes
+---------
+
+A packed beat waits at most L_OUT + P_MAX cycles in the release buffer. In
+the link build beats are packed at up to one per cycle, so the buffer holds
+L_OUT + P_MAX + 64 beats. In the terminal build blocks take at least 2T
+cycles each on average, in groups of up to K back to back, so beats arrive
+at half a beat per cycle plus a burst of at most 2.5*T_MAX. A block waits in
+the block queue from its final check to its due cycle, at most
+L_TP + L_OUT + P_MAX cycles, and blocks are at least 32 cycles apart, or 64
+on average in the terminal build. The reader queue holds the blocks of one
+L_TP window. Every size is a parameter of ``pz_out_stage`` with the link
+value as its default, and the terminal top passes the package constants
+TERM_OUT_BEATS and TERM_OUT_BLOCKS. The sizes of each build are listed below.
+
+================  ==================================================  ======  ========
+Store             Entries                                             Link    Terminal
+================  ==================================================  ======  ========
+release buffer    L_OUT + P_MAX + 64 (link),                          1,256   38,121
+                  (L_OUT + P_MAX + 5*T_MAX)/2 + 64 (terminal)
+block queue       (L_TP + L_OUT + P_MAX)/32 + 2 (link),               55      1,097
+                  (L_TP + L_OUT + P_MAX + T_MAX)/64 + 4 (terminal)
+reader queue      L_TP/32 + 2                                         18      66
+header queue      64                                                  64      64
+output FIFO       64                                                  64      64
+================  ==================================================  ======  ========
+
+A store larger than 4,096 bits sits on macros behind the RAM wrapper. A
+queue in RAM moves pairs of entries through the single port, with eight
+entries in flops at each end. The wrapper takes 64-word macros (64x256) for
+arrays of up to 64 words, 2,048-word macros (2048x39) for arrays of more
+than 2,048 words and 256-word macros (256x32) otherwise. The macros of the
+output stage are listed below.
+
+==================  =====================  ======================  ======================
+Store               Array                  Link                    Terminal
+==================  =====================  ======================  ======================
+release buffer      pairs of 34-bit beats  9 of 256x32             20 of 2048x39
+block queue         pairs of 120 bits      1 of 64x256             24 of 256x32
+header queue        pairs of 96 bits       1 of 64x256             1 of 64x256
+reader queue        pairs of 70/72 bits    flops                   1 of 64x256
+output transpose    32 banks of 2 bits     flops                   64 of 2048x39
+==================  =====================  ======================  ======================
+
+8.8 Drain
+---------
+
+The output stage holds a block from the cycle after the block's first E8
+beat until its last beat has left the release buffer (released, discarded or
+dropped) and its frame has left the FIFO. Its ``idle`` output is high in
+every cycle in which it holds no block, which is when no such block remains
+and ``m_axis_tvalid`` is low. The terminal sequencer uses it to find the
+drained state of section 13.6. ``idle`` is high in the cycle of a block's
+first E8 beat and falls in the next cycle.
 
 9 Configuration
 ===============
@@ -1087,8 +1200,40 @@ field polynomials of section 2.1 and committed with their generator.
 -----------------
 
 ``pz_out_stage`` takes E8's output beats and the descriptor and due cycle of
-each block, and drives ``m_axis``. It pulses ``overrun`` and ``fail`` events
-for the register block.
+each block, and drives ``m_axis``. Its parameters are listed below.
+
+===========  ===================================  ==============================
+Parameter    Link default                         Terminal top passes
+===========  ===================================  ==============================
+N_MAX        LINK_N_MAX (128)                     TERM_N_MAX (256)
+L_OUT        LINK_OUT_LAT (168)                   TERM_OUT_LAT (339)
+P_MAX        LINK_P_MAX (1,024)                   TERM_P_MAX (65,536)
+BEAT_DEPTH   L_OUT + P_MAX + 64                   TERM_OUT_BEATS (38,121)
+BLOCK_DEPTH  (L_TP + L_OUT + P_MAX)/32 + 2        TERM_OUT_BLOCKS (1,097)
+FIFO_DEPTH   64                                   64
+MACRO_BITS   4,096                                4,096
+===========  ===================================  ==============================
+
+The defaults of BEAT_DEPTH and BLOCK_DEPTH hold for any build, so a
+terminal top that leaves them out gets larger stores. The ports are listed
+below.
+
+=============  ===  =======  ======================================================
+Port           Dir  Width    Meaning
+=============  ===  =======  ======================================================
+now            in   24       cycle counter
+in_valid       in   1        E8 output beat valid
+in_rsp         in   -        E8 output beat (``eng_rsp_t``)
+desc_valid     in   1        first E8 beat of a block, with ``desc`` and ``due``
+desc           in   -        block descriptor (``blk_desc_t``)
+due            in   24       cycle in which the first ``m_axis`` beat is due
+m_axis_*       out  -        hard output stream (interface document, section 2.2)
+idle           out  1        the stage holds no block (section 8.8)
+overrun        out  1        pulse, a block was cut or dropped
+fail           out  1        pulse, a block failed its final check
+=============  ===  =======  ======================================================
+
+``idle``, ``overrun`` and ``fail`` are driven from registers.
 
 15.8 Encoder
 ------------
