@@ -22,18 +22,16 @@ module fv_tmem_read
     input logic              wr_sob,
     input logic [BEAT_W-1:0] wr_bw_m1,
     input logic [BEAT_W-1:0] wr_rb_m1,
-    input logic [ SEQ_W-1:0] wr_seq,
-    input logic              abort_valid,
-    input logic [ SEQ_W-1:0] abort_seq
+    input logic              abort_valid
 );
 
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int PAIRS = LANES / 2;
-  localparam int DUE_W = $clog2(TP_RD_LAT + B_MAX);
+  localparam int DUE_W = $clog2(LINK_TP_RD_LAT + B_MAX);
   localparam int SUM_W = ADDR_W + 2;
 
   // the sequencer starts a read this long after the block's first write
-  localparam int READ_AGE = tp_lat(LANES * B_MAX) - TP_RD_LAT;
+  localparam int READ_AGE = tp_lat(LANES * B_MAX) - LINK_TP_RD_LAT;
 
   // ===========================================================================
   // Write slot address
@@ -107,10 +105,8 @@ module fv_tmem_read
       .wr_sob     (wr_sob),
       .wr_bw_m1   (wr_bw_m1),
       .wr_rb_m1   (wr_rb_m1),
-      .wr_seq     (wr_seq),
       .wr_data    ('0),
       .abort_valid(abort_valid),
-      .abort_seq  (abort_seq),
       .slot_write (slot_write),
       .slot_words (slot_words)
   );

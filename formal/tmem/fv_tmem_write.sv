@@ -18,7 +18,6 @@ module fv_tmem_write
     input logic                        wr_sob,
     input logic [BEAT_W-1:0]           wr_bw_m1,
     input logic [BEAT_W-1:0]           wr_rb_m1,
-    input logic [ SEQ_W-1:0]           wr_seq,
     input logic [LANES-1:0][SYM_W-1:0] wr_data,
     input logic [LINE_W-1:0]           probe_line,
     input logic [BEAT_W-1:0]           probe_beat,
@@ -51,10 +50,8 @@ module fv_tmem_write
       .wr_sob     (wr_sob),
       .wr_bw_m1   (wr_bw_m1),
       .wr_rb_m1   (wr_rb_m1),
-      .wr_seq     (wr_seq),
       .wr_data    (wr_data),
       .abort_valid(1'b0),
-      .abort_seq  ('0),
       .slot_write (slot_write),
       .slot_words (slot_words)
   );
