@@ -1,0 +1,9 @@
+rtl/pz_pkg.sv
+-f rtl/sim_models.f
+rtl/pz_ram_sp.sv
+rtl/pz_tmem_wstage.sv
+rtl/pz_tmem_rdgen.sv
+rtl/pz_tmem_reorder.sv
+rtl/pz_tmem.sv
+formal/tmem/fv_tmem_flow.sv
+dv/tb/tmem/tb_tmem_flow_sva.sv
