@@ -481,13 +481,14 @@ gives. The next block's start-of-block restarts the line count at an even
 line, so its first line is never paired with the aborted block's data.
 
 No stale word can land on a live one. The write stream is one sequence in
-time, and pair-beat k of every block is written B_MAX + 2 to B_MAX + 3
-cycles after its odd line's beat arrives, so the queue leaves in arrival
-order. Every word of the aborted block is written before the first word of
-the block that follows it, and an address is a write cycle modulo 2*DEPTH.
-A stale word therefore overwrites only the word written 2*DEPTH cycles
-earlier, which section 7.2 has already read. The sequencer never starts a
-read for an aborted block, so its words are never read.
+time. A pair-beat is written at most B_MAX + 2 cycles after its odd-line beat
+arrives, and the first pair-beat of the next block at least B_MAX + 2 cycles
+after that block's first beat, which arrives after the aborted block's last.
+Every word of the aborted block is therefore written before the first word
+of the block that follows it, and two writes less than 2*DEPTH cycles apart
+never share an address. A stale word overwrites only the word written
+2*DEPTH cycles earlier, which section 7.2 has already read. The sequencer
+never starts a read for an aborted block, so its words are never read.
 
 The terminal build releases the later slots of an aborted block, and another
 block's pass may then run in them. That pass writes at its own cycles, which
