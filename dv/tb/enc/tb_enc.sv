@@ -54,6 +54,24 @@ module tb_enc;
   );
 
   // rst_n falls before the first clock edge, so the flops start reset and not random
+  // zero syndromes of every block, with the setting of the block on the bus
+  code_cfg_t chk_row;
+  code_cfg_t chk_col;
+
+  pz_enc_syndrome_chk #(
+      .N_MAX(N_MAX)
+  ) u_syndrome_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tvalid (m_axis_code_tvalid),
+      .tready (m_axis_code_tready),
+      .tdata  (m_axis_code_tdata),
+      .tuser  (m_axis_code_tuser),
+      .tlast  (m_axis_code_tlast),
+      .row_cfg(chk_row),
+      .col_cfg(chk_col)
+  );
+
   initial begin
     clk   = 1'b0;
     rst_n = 1'b1;
@@ -303,11 +321,13 @@ module tb_enc;
   int   first_out;
   int   out_beats;
   int   start_cycle[int];
+  logic [WORD_W-1:0] block_setting[int];
   int   latency_min;
   int   latency_max;
   int   prompt_checks;
   int   idle_start;
   int   idle_starts;
+  bit   marked_now;
 
   task automatic fail(string text);
     errors++;
@@ -347,6 +367,7 @@ module tb_enc;
     if (s_axis_info_tvalid && present_cycle == cycle) begin
       if (item.marked) begin
         marked_seen++;
+        marked_now = 1'b1;
         expect_true(s_axis_info_tready === 1'b0,
                     "start-of-block inside a block accepted before the block was filled");
       end else if (item.discard && cycle != after_reset_cycle) begin
@@ -376,7 +397,8 @@ module tb_enc;
       last_accept = cycle;
       if (item.sob) begin
         if (drained()) idle_start = cycle;
-        start_cycle[starts] = cycle;
+        start_cycle[starts]   = cycle;
+        block_setting[starts] = item.cfg;
         starts++;
       end
       if (item.discard) discards_taken++;
@@ -399,6 +421,12 @@ module tb_enc;
 
   task automatic check_sink();
     code_beat_t beat;
+    pz_cfg_t    cfg;
+    if (expected.size() != 0 && block_setting.exists(expected[0].block)) begin
+      cfg     = setting(block_setting[expected[0].block]);
+      chk_row = cfg.enc_row;
+      chk_col = cfg.enc_col;
+    end
     if (m_axis_code_tvalid !== 1'b1 || m_axis_code_tready !== 1'b1) begin
       expect_true(enc_blk_done === 1'b0, "enc_blk_done without a last grid beat");
       if (throughput && first_out >= 0 && expected.size() != 0) begin
@@ -449,9 +477,13 @@ module tb_enc;
                         enc_error, enc_discard})) begin
           fail("encoder control output unknown");
         end
+        marked_now = 1'b0;
         check_idle_start();
         check_source();
         check_sink();
+        expect_true(enc_error === marked_now,
+                    $sformatf("enc_error %b where a start-of-block inside a block is %0s", enc_error,
+                              marked_now ? "first presented" : "not first presented"));
         if (enc_error === 1'b1) error_pulses++;
         if (enc_discard === 1'b1) discard_pulses++;
         expect_true(error_pulses <= marked_seen, "enc_error with no start-of-block inside a block");
@@ -480,6 +512,8 @@ module tb_enc;
     s_axis_info_tdata  = '0;
     m_axis_code_tready = 1'b0;
     enc_cfg_blk        = '0;
+    chk_row            = '0;
+    chk_col            = '0;
     fresh              = 1'b1;
     present_cycle      = -1;
     after_reset_cycle  = 0;
