@@ -7,11 +7,30 @@
 ``<case>.stim`` holds one line per clock cycle, in hexadecimal:
 
     rst_n tvalid tuser tdata tready apb_op paddr pwdata rdata mask irq
+    code_tready loop tdata1
 
 ``apb_op`` is 0 (none), 1 (write) or 2 (read) and starts the setup phase of
 an APB access in that cycle, whose access phase follows in the next cycle.
 A read checks ``prdata & mask`` against ``rdata``. ``irq`` is 0 (not
-checked), 1 (low expected) or 2 (high expected).
+checked), 1 (low expected) or 2 (high expected). ``code_tready`` drives
+``m_axis_code_tready``. On a ``loop`` line the testbench builds each lane of
+``s_axis_tdata`` from the next encoder beat kept for loopback: the lane of
+``tdata`` where the encoder bit is 0 and of ``tdata1`` where it is 1.
+
+``<case>.enc`` holds the encoder source, one information beat a line:
+
+    not_before sob data accept
+
+The beat is presented from cycle ``not_before`` once the one before it is
+accepted. ``accept`` is the cycle in which it must be accepted, or ffffffff
+when that is not planned.
+
+``<case>.encexp`` holds one line per expected ``m_axis_code`` beat:
+
+    data tuser tlast loop next
+
+``loop`` keeps the beat for loopback and ``next`` asks for it in the cycle
+after the beat before it.
 
 ``<case>.exp`` holds one line per expected m_axis transfer:
 
@@ -32,8 +51,8 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from pzmodel import channel, decoder, grid, timing  # noqa: E402
-from pzmodel.config import (HI_RESET, L_LINK, P_MAX, PATTERN_FIELD,  # noqa: E402
+from pzmodel import channel, decoder, encoder, grid, timing  # noqa: E402
+from pzmodel.config import (HI_RESET, L_LINK, P_MAX, PATTERN_FIELD, R_MAX,  # noqa: E402
                             BlockConfig, code_k)
 
 # -----------------------------------------------------------------------------
@@ -41,11 +60,12 @@ from pzmodel.config import (HI_RESET, L_LINK, P_MAX, PATTERN_FIELD,  # noqa: E40
 # -----------------------------------------------------------------------------
 
 ID, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE = 0x000, 0x004, 0x008, 0x00C, 0x010
-CODE, DECODE, TOTAL, HI = 0x014, 0x018, 0x01C, 0x040
+CODE, DECODE, TOTAL, ENC_CODE, HI = 0x014, 0x018, 0x01C, 0x020, 0x040
 BLOCKS, ABORTS, OVERRUNS, DISCARDS, FAILS = 0x080, 0x084, 0x088, 0x08C, 0x090
 ABORT_TAG_LO, ABORT_TAG_HI, LATENCY, ACTIVE_TOTAL = 0x0A0, 0x0A4, 0x0B0, 0x0B4
 
 COMMIT = 1
+ENC_COMMIT = 2
 IRQ_ABORT, IRQ_OVERRUN, IRQ_CFG_ERROR, IRQ_DISCARD, IRQ_FAIL, IRQ_APPLIED = (
     1, 2, 4, 8, 16, 32)
 IRQ_ALL = 0x3F
@@ -89,6 +109,9 @@ class Registers:
         self.applied = 0
         self.refused = 0
         self.last_busy = None
+        self.enc_shadow = 0
+        self.enc_pending = None
+        self.enc_active = 0
 
     def config(self):
         code, decode = self.shadow[CODE], self.shadow[DECODE]
@@ -103,6 +126,13 @@ class Registers:
                     total=self.shadow[TOTAL] & 0xFFFFF)
 
     def write(self, addr, value):
+        if addr == CTRL and value & ENC_COMMIT:
+            if encoder.word_valid(self.enc_shadow):
+                self.enc_pending = self.enc_shadow
+            else:
+                self.refused += 1
+        if addr == ENC_CODE:
+            self.enc_shadow = value
         if addr == CTRL and value & COMMIT:
             fields = self.config()
             in_range = L_LINK <= fields["total"] <= L_LINK + P_MAX
@@ -132,8 +162,8 @@ class Registers:
         return lowered <= 0 or idle >= lowered
 
     def status(self):
-        return (int(self.pending is not None) | int(self.active["const_delay"]) << 2
-                | self.index << 8)
+        return (int(self.pending is not None) | int(self.enc_pending is not None) << 1
+                | int(self.active["const_delay"]) << 2 | self.index << 8)
 
     def active_total(self):
         return self.in_force(self.active)
@@ -146,6 +176,13 @@ class Registers:
             self.index = (self.index + 1) % 256
             self.applied += 1
         return BlockConfig(cfg_index=self.index, **self.active)
+
+    def enc_start(self):
+        """Setting of an encoder block accepted in this cycle, before its writes."""
+        if self.enc_pending is not None:
+            self.enc_active = self.enc_pending
+            self.enc_pending = None
+        return encoder.word_setting(self.enc_active)
 
 
 # -----------------------------------------------------------------------------
@@ -170,6 +207,11 @@ class Trace:
         self.reset_at = []   # first cycle of each reset
         self.writes = []     # (access cycle, address, value)
         self.checks = {}     # cycle -> test of the register model, None when met
+        self.enc_items = []  # encoder source beats
+        self.enc_plan = []   # intended setting, loopback and pacing of each encoder block
+        self.code_stalls = set()
+        self.loop = {}       # cycle -> R lanes for bit 1 of a loopback beat
+        self.loops = {}      # loopback block start -> (encoder block, R for bit 0, R for bit 1)
 
     def grow(self, cycle):
         self.length = max(self.length, cycle + 1)
@@ -201,6 +243,66 @@ class Trace:
         """A start-of-block beat whose block is cut before it completes."""
         self.beat(cycle, int(self.rng.integers(0, 1 << 62)) << 98, sob=True, tag=tag)
         self.starts[cycle] = (None, None, tag)
+
+    # Encoder stream
+    def enc_block(self, not_before, setting, accept=None, window=64, loop=False, sent=None,
+                  steady=False, joined=False):
+        """One encoder block from ``not_before``.
+
+        ``accept`` plans the cycle in which its start is accepted. Without it
+        the start falls somewhere in the ``window`` cycles from ``not_before``,
+        where no encoder commit may land.
+        """
+        info = self.rng.integers(0, 2, setting.info_bits, dtype=np.uint8)
+        words = encoder.pack_words(info)
+        spare = len(words) * grid.LANES - setting.info_bits
+        if spare:
+            words[-1] |= int(self.rng.integers(0, 1 << spare)) << (grid.LANES - spare)
+        sent = len(words) if sent is None else sent
+        for index in range(sent):
+            self.enc_items.append(dict(not_before=not_before, sob=index == 0, data=words[index],
+                                       accept=accept if index == 0 else None, window=window))
+        self.enc_plan.append(dict(setting=setting, loop=loop, steady=steady, joined=joined,
+                                  info=info, truncated=sent < len(words)))
+        self.grow(not_before)
+        return len(self.enc_plan) - 1
+
+    def enc_stray(self, not_before, accept=None):
+        self.enc_items.append(dict(not_before=not_before, sob=False,
+                                   data=int(self.rng.integers(0, 1 << 32)), accept=accept,
+                                   window=0))
+        self.grow(not_before)
+
+    def loop_block(self, start, cfg, enc_index, ebn0_db=None, tag=None):
+        """Decoder block built by the testbench from encoder block ``enc_index``.
+
+        R is the quantized channel value of each encoder bit: 12 for bit 0 and
+        -12 for bit 1 (the channel's scale), plus a noise value drawn here and
+        saturated to 15, so the model knows R once it knows the encoder's bits.
+        """
+        rows, cols = grid.shape(cfg)
+        if ebn0_db is None:
+            noise = np.zeros((rows, cols), dtype=np.int64)
+        else:
+            sigma = channel.noise_sigma(ebn0_db, cfg.rate)
+            noise = np.floor(channel.QUANT_SCALE * sigma * self.rng.standard_normal((rows, cols))
+                             + 0.5).astype(np.int64)
+        scale = int(channel.QUANT_SCALE)
+        zero = np.clip(scale + noise, -R_MAX, R_MAX)
+        one = np.clip(-scale + noise, -R_MAX, R_MAX)
+        tag = int(self.rng.integers(0, 1 << 63)) << 1 | int(self.rng.integers(0, 2)) \
+            if tag is None else tag
+        zero_beats, one_beats = grid.input_beats(zero, cfg), grid.input_beats(one, cfg)
+        for q in range(cfg.block_time):
+            self.beat(start + q, grid.pack_lanes(zero_beats[q]), sob=q == 0, tag=tag)
+            self.loop[start + q] = grid.pack_lanes(one_beats[q])
+        self.starts[start] = (cfg, None, tag)
+        self.loops[start] = (enc_index, zero, one)
+        return start + cfg.block_time
+
+    def code_stall(self, first, last):
+        self.code_stalls.update(range(first, last + 1))
+        self.grow(last)
 
     # Registers
     def free(self, cycle):
@@ -282,12 +384,30 @@ def solve(trace):
         near = range(cycle - 3, cycle + 3)
         if any(c in trace.starts or c in commits for c in near):
             raise SystemExit(f"configuration read at cycle {cycle} is too close to a change")
+    enc_at = {}
+    enc_commits = [cycle for cycle, addr, value in trace.writes
+                   if addr == CTRL and value & ENC_COMMIT]
+    for index, item in enumerate(trace.enc_items):
+        if not item["sob"]:
+            continue
+        if item["accept"] is None:
+            if any(0 <= c - item["not_before"] <= item["window"] for c in enc_commits):
+                raise SystemExit(f"encoder block at {item['not_before']} has no planned start "
+                                 "but meets an encoder commit")
+            enc_at.setdefault(item["not_before"], []).append(index)
+        else:
+            enc_at.setdefault(item["accept"], []).append(index)
+    if trace.enc_items and trace.reset_at[1:]:
+        raise SystemExit("encoder traffic and a reset in one case are not modelled here")
+    enc_settings = {}
     configs = {}
     remaining = 0
     for cycle in range(trace.length):
         if cycle in resets:
             registers.reset()
             remaining = 0
+        for index in enc_at.get(cycle, []):
+            enc_settings[index] = registers.enc_start()
         if trace.valid.get(cycle) and trace.rst.get(cycle, 1):
             if cycle in trace.starts:
                 configs[cycle] = registers.start(cycle)
@@ -310,9 +430,11 @@ def solve(trace):
                                                                                 cfg_index=0):
             raise SystemExit(f"block at cycle {cycle} would run with {configs[cycle]}")
 
+    result = Result()
+    solve_encoder(trace, enc_settings, result)
+
     # segments between resets
     bounds = [0] + [cycle for cycle in sorted(trace.reset_at)] + [trace.length]
-    result = Result()
     ready = [trace.ready.get(cycle, 1) for cycle in range(trace.length + 20000)]
     segment_blocks = []
     for first, end in zip(bounds, bounds[1:]):
@@ -373,6 +495,36 @@ def solve(trace):
     return result
 
 
+def solve_encoder(trace, settings, result):
+    """Encoder beats, and the R grids of the loopback blocks built from them."""
+    model = encoder.Encoder()
+    for index, item in enumerate(trace.enc_items):
+        model.beat(item["data"], item["sob"], settings.get(index))
+    if len(model.blocks) != len(trace.enc_plan):
+        raise SystemExit("encoder blocks do not follow the plan")
+    result.enc_beats = []
+    for block, plan in zip(model.blocks, trace.enc_plan):
+        if encoder.setting_word(block.cfg) != encoder.setting_word(plan["setting"]):
+            raise SystemExit(f"encoder block would run with {block.cfg}, plan {plan['setting']}")
+        if block.truncated != plan["truncated"] or not block.closed:
+            raise SystemExit("encoder block framing does not follow the plan")
+        for index, beat in enumerate(block.beats):
+            follow = plan["steady"] and index > 0 or plan["joined"] and index == 0
+            result.enc_beats.append((beat.data, int(beat.first), int(beat.last), int(plan["loop"]),
+                                     int(follow)))
+    looped = [index for index, plan in enumerate(trace.enc_plan) if plan["loop"]]
+    if [trace.loops[start][0] for start in sorted(trace.loops)] != looped:
+        raise SystemExit("loopback blocks do not take the encoder blocks in order")
+    for start, (index, zero, one) in trace.loops.items():
+        cfg, _, tag = trace.starts[start]
+        block = model.blocks[index]
+        if not trace.enc_plan[index]["loop"] or encoder.setting_word(cfg) != \
+                encoder.setting_word(block.cfg):
+            raise SystemExit(f"loopback block at {start} does not match encoder block {index}")
+        trace.starts[start] = (cfg, np.where(block.grid == 1, one, zero), tag)
+    result.enc_model = model
+
+
 def closing_reads(trace, result, cycle):
     """Counters, tags, identity and interrupt state after the last frame."""
     cycle = max(cycle, max((t[0] for t in result.transfers), default=0) + 8)
@@ -398,6 +550,8 @@ def closing_reads(trace, result, cycle):
 # -----------------------------------------------------------------------------
 
 START = 6          # first cycle after the opening reset in which a beat is accepted
+ENC_SETTLE = 150   # cycles after an encoder block's last grid beat is due that it has left
+
 OPEN_RESET = 5
 SMALL = BlockConfig()
 LARGE = BlockConfig(row_code=2, col_code=2)
@@ -791,11 +945,163 @@ def check_const_delay(trace, result):
             raise SystemExit(f"frames of blocks {earlier.block.seq} and {later.block.seq} meet")
 
 
+# Encoder
+def enc_setting(values):
+    return encoder.setting(*values)
+
+
+def decoder_config(setting):
+    return BlockConfig(row_code=setting.row_code, row_short=setting.s2,
+                       col_code=setting.col_code, col_short=setting.s1)
+
+
+def prompt_start(setting):
+    """An idle encoder takes the start at once when grid row 0 holds information."""
+    return grid.row_offset(setting) >= setting.s1
+
+
+def case_enc_loop(trace, spec, rng):
+    """Encoder grids looped into the decoder, noise-free and over AWGN."""
+    cycle = opening(trace) + 40
+    for values, snr in spec["blocks"]:
+        setting = enc_setting(values)
+        cfg = decoder_config(setting)
+        setup = trace.writes_from(cycle, trace.config_writes(cfg) + [
+            (CTRL, COMMIT), (ENC_CODE, encoder.setting_word(setting)), (CTRL, ENC_COMMIT)])
+        start = setup + 4
+        index = trace.enc_block(start, setting, accept=start if prompt_start(setting) else None,
+                                loop=True, steady=True)
+        ebn0 = None if snr is None else snr_ebn0(cfg, snr)
+        cycle = trace.loop_block(start + setting.block_time + ENC_SETTLE, cfg, index, ebn0)
+    trace.loop_plan = spec["blocks"]
+    return cycle
+
+
+def check_enc_loop(trace, result):
+    decoded = [result.decoded.get(start) for start in sorted(trace.loops)]
+    if any(block is None for block in decoded):
+        raise SystemExit("a loopback block gave no frame")
+    for block, start, (_, snr) in zip(decoded, sorted(trace.loops), trace.loop_plan):
+        info = result.enc_model.blocks[trace.loops[start][0]].info
+        if snr is None and (block.corrected or not block.passed
+                            or not (block.info.reshape(-1) == info).all()):
+            raise SystemExit(f"noise-free loopback block at {start} is not decoded clean")
+    if not any(block.corrected for block in decoded):
+        raise SystemExit("no loopback block needed a correction")
+
+
+def case_enc_dr14(trace, spec, rng):
+    """Encoder setting changes while decoder blocks pass back to back."""
+    cycle = opening(trace)
+    first = cycle + 60
+    settings = [enc_setting(values) for values in spec["settings"]]
+    plain = SMALL
+    changed = SMALL.with_(patterns=8, rule=1)
+    ebn0 = spec["ebn0_db"]
+    event = {}
+
+    def slot(at):
+        """First decoder block start at or after ``at``."""
+        return first + 32 * max(0, -(-(at - first) // 32))
+
+    def status(at, value):
+        trace.config_read(at, STATUS, value, 0x3)
+
+    def settle(at, setting):
+        return at + setting.block_time + ENC_SETTLE
+
+    # block A with the reset setting, then a commit held over decoder starts
+    reset_setting = encoder.setting(0, 0, 0, 0)
+    at = first + 5
+    trace.enc_block(at, reset_setting, accept=at)
+    at = settle(at, reset_setting)
+    trace.writes_from(at, [(ENC_CODE, encoder.setting_word(settings[0])), (CTRL, ENC_COMMIT)])
+    status(slot(at + 100) + 12, 2)
+    at = slot(at + 200) + 7
+    trace.enc_block(at, settings[0], accept=at)
+    status(at + 14, 0)
+    current = settings[0]
+
+    # an encoder commit that meets the block start keeps the old setting
+    at = settle(at, current)
+    trace.apb_write(at - 10, ENC_CODE, encoder.setting_word(settings[1]))
+    trace.apb_write(at - 1, CTRL, ENC_COMMIT)
+    trace.enc_block(at, current, accept=at)
+    at = settle(at, current)
+    trace.enc_block(at, settings[1], accept=at)
+    current = settings[1]
+
+    # refused encoder commits change nothing
+    at = settle(at, current)
+    for word in spec["refused"]:
+        at = trace.writes_from(at, [(ENC_CODE, word), (CTRL, ENC_COMMIT)])
+    status(slot(at) + 12, 0)
+    at = slot(at) + 20
+    trace.enc_block(at, current, accept=at)
+
+    # three blocks back to back, the encoder sink always ready
+    at = settle(at, current)
+    run = settings[2]
+    trace.writes_from(at, [(ENC_CODE, encoder.setting_word(run)), (CTRL, ENC_COMMIT)])
+    at += 12
+    window = 3 * run.block_time + ENC_SETTLE
+    trace.enc_block(at, run, accept=at if prompt_start(run) else None, steady=True)
+    trace.enc_block(at, run, window=window, steady=True, joined=True)
+    trace.enc_block(at, run, window=window, steady=True, joined=True)
+    at += window
+
+    # a stray beat, a block cut by a start-of-block, then sink stalls
+    cut = settings[3]
+    trace.writes_from(at, [(ENC_CODE, encoder.setting_word(cut)), (CTRL, ENC_COMMIT)])
+    at += 12
+    trace.enc_stray(at, accept=at)
+    at += 4
+    trace.enc_block(at, cut, accept=at if prompt_start(cut) else None, sent=spec["cut_after"])
+    trace.enc_block(at, cut, window=2 * cut.block_time + ENC_SETTLE)
+    at += 2 * cut.block_time + ENC_SETTLE
+    stalled = trace.enc_block(at, cut, window=0, accept=at if prompt_start(cut) else None)
+    for c in range(at, at + 4 * cut.block_time):
+        if rng.random() < spec["stall_chance"]:
+            trace.code_stall(c, c)
+    at += 4 * cut.block_time + ENC_SETTLE
+    event["stalled"] = stalled
+
+    # a decoder commit pending across an encoder start
+    at = slot(at)
+    trace.writes_from(at + 4, [(DECODE, decode_word(changed)), (CTRL, COMMIT)])
+    trace.enc_block(at + 12, cut, accept=at + 12 if prompt_start(cut) else None)
+    status(at + 20, 1)
+    changed_from = at + 32
+    at = settle(at + 12, cut)
+
+    # decoder blocks back to back over all of it
+    start = first
+    while start < at + 64:
+        trace.block(start, changed if start >= changed_from else plain, ebn0)
+        start += 32
+    trace.dr14_changed = changed_from
+    return start
+
+
+def check_enc_dr14(trace, result):
+    for frame in result.frames:
+        if frame.first != frame.block.start + L_LINK or frame.cut:
+            raise SystemExit(f"frame of block {frame.block.seq} is not released at t0 + L_LINK")
+    starts = sorted(trace.starts)
+    if any(b - a != 32 for a, b in zip(starts, starts[1:])):
+        raise SystemExit("decoder blocks are not back to back")
+    model = result.enc_model
+    if model.errors != 1 or model.discards != 1 or len(model.blocks) < 9:
+        raise SystemExit("the encoder part of the case lost an event")
+
+
 CASES = {"b2b": case_b2b, "backpressure": case_backpressure, "abort": case_abort,
          "sob_storm": case_sob_storm, "commit_race": case_commit_race, "reset": case_reset,
-         "mixed": case_mixed, "const_delay": case_const_delay}
+         "mixed": case_mixed, "const_delay": case_const_delay, "enc_loop": case_enc_loop,
+         "enc_dr14": case_enc_dr14}
 CHECKS = {"backpressure": check_backpressure, "mixed": check_mixed,
-          "const_delay": check_const_delay}
+          "const_delay": check_const_delay, "enc_loop": check_enc_loop,
+          "enc_dr14": check_enc_dr14}
 
 
 # -----------------------------------------------------------------------------
@@ -818,11 +1124,20 @@ def write(trace, result, folder, name):
             fields = [f"{trace.rst.get(cycle, 1):x}", f"{valid:x}", f"{user:017x}",
                       f"{data:040x}", f"{trace.ready.get(cycle, 1):x}", f"{op:x}",
                       f"{addr:03x}", f"{wdata:08x}", f"{rdata:08x}", f"{mask:08x}",
-                      f"{trace.irq.get(cycle, 0):x}"]
+                      f"{trace.irq.get(cycle, 0):x}", f"{int(cycle not in trace.code_stalls):x}",
+                      f"{int(cycle in trace.loop):x}", f"{trace.loop.get(cycle, 0):040x}"]
             out.write(" ".join(fields) + "\n")
     with open(folder / f"{name}.exp", "w") as out:
         for cycle, data, last, user in result.transfers:
             out.write(f"{cycle:x} {data:08x} {last:x} {user:025x}\n")
+    with open(folder / f"{name}.enc", "w") as out:
+        for item in trace.enc_items:
+            accept = 0xFFFFFFFF if item["accept"] is None else item["accept"]
+            out.write(f"{item['not_before']:x} {int(item['sob']):x} {item['data']:08x} "
+                      f"{accept:08x}\n")
+    with open(folder / f"{name}.encexp", "w") as out:
+        for data, first, last, loop, follow in result.enc_beats:
+            out.write(f"{data:08x} {first:x} {last:x} {loop:x} {follow:x}\n")
 
 
 def build(name, spec):

@@ -12,7 +12,7 @@ module tb_link_top;
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
   localparam int REPORTS    = 20;
-  localparam int STIM_FIELDS = 11;
+  localparam int STIM_FIELDS = 14;
   localparam int EXP_FIELDS  = 4;
 
   // ===========================================================================
@@ -67,8 +67,12 @@ module tb_link_top;
       .irq          (irq)
   );
 
+  // rst_n falls before the first clock edge, so the flops start reset and not random
   initial begin
-    clk = 1'b0;
+    clk   = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    #1;
     forever #1 clk = !clk;
   end
 
@@ -114,13 +118,15 @@ module tb_link_top;
   transfer_t expected[$];
 
   function automatic bit read_stim(output stim_t rec);
-    logic [31:0] rst_bit, valid_bit, ready_bit, op, addr, irq_check;
+    logic [31:0] rst_bit, valid_bit, ready_bit, op, addr, irq_check, code_ready_bit, loop_bit;
     logic [S_USER_W-1:0] tuser;
-    logic [S_DATA_W-1:0] tdata;
+    logic [S_DATA_W-1:0] tdata, tdata1;
     logic [APB_DATA_W-1:0] wdata, rdata, mask;
     int count;
-    count = $fscanf(stim_file, "%h %h %h %h %h %h %h %h %h %h %h\n", rst_bit, valid_bit, tuser,
-                    tdata, ready_bit, op, addr, wdata, rdata, mask, irq_check);
+    count = $fscanf(stim_file, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", rst_bit, valid_bit,
+                    tuser, tdata, ready_bit, op, addr, wdata, rdata, mask, irq_check,
+                    code_ready_bit, loop_bit, tdata1);
+    if (loop_bit[0]) $fatal(1, "tb_link_top: loopback needs the encoder streams");
     if (count <= 0) return 1'b0;
     if (count != STIM_FIELDS) $fatal(1, "tb_link_top: stimulus line holds %0d fields", count);
     rec.rst_n  = rst_bit[0];
@@ -288,7 +294,6 @@ module tb_link_top;
     if (stim_file == 0) $fatal(1, "tb_link_top: cannot open %s.stim", case_path);
     read_expected({case_path, ".exp"});
 
-    rst_n         = 1'b0;
     s_axis_tvalid = 1'b0;
     s_axis_tuser  = '0;
     s_axis_tdata  = '0;
