@@ -30,4 +30,6 @@ rtl/pz_out_pack.sv
 rtl/pz_out_release.sv
 rtl/pz_out_fifo.sv
 rtl/pz_out_stage.sv
+rtl/pz_enc_path.sv
+rtl/pz_enc.sv
 rtl/pz_link_top.sv

@@ -186,16 +186,36 @@ module pz_enc
     end
   end
 
+  // entries after the pops, the index wrapped only where it is never used
+  logic   [WORDS-1:0][LANES-1:0] kept_word;
+  logic   [WORDS-1:0]            kept_sob;
+  shape_t [WORDS-1:0]            kept_shape;
+
+  always_comb begin
+    for (int i = 0; i < WORDS; i++) begin
+      kept_word[i]  = word_q[i];
+      kept_sob[i]   = word_sob_q[i];
+      kept_shape[i] = word_shape_q[i];
+      for (int pops = 1; pops < 3; pops++) begin
+        if (int'(pop_count) == pops && i + pops < WORDS) begin
+          kept_word[i]  = word_q[(i+pops)%WORDS];
+          kept_sob[i]   = word_sob_q[(i+pops)%WORDS];
+          kept_shape[i] = word_shape_q[(i+pops)%WORDS];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < WORDS; i++) begin
       if (push && COUNT_W'(i) == count_after_pop) begin
         word_q[i]       <= push_data;
         word_sob_q[i]   <= push_sob;
         word_shape_q[i] <= start_shape;
-      end else if (i + int'(pop_count) < WORDS) begin
-        word_q[i]       <= word_q[i+int'(pop_count)];
-        word_sob_q[i]   <= word_sob_q[i+int'(pop_count)];
-        word_shape_q[i] <= word_shape_q[i+int'(pop_count)];
+      end else begin
+        word_q[i]       <= kept_word[i];
+        word_sob_q[i]   <= kept_sob[i];
+        word_shape_q[i] <= kept_shape[i];
       end
     end
   end

@@ -169,7 +169,12 @@ module pz_enc_path
     end
   end
 
-  assign term = code_term[place_row_code_q];
+  always_comb begin
+    term = '0;
+    for (int code = 0; code < CODES; code++) begin
+      if (int'(place_row_code_q) == code) term = code_term[code];
+    end
+  end
 
   logic                term_valid_q;
   logic [       1:0]   term_kind_q;
@@ -234,7 +239,16 @@ module pz_enc_path
   end
 
   assign row_info   = term_valid_q && term_kind_q == KIND_INFO;
-  assign row_state  = (term_row_first_q ? '0 : code_shift[term_row_code_q]) ^ term_q;
+  logic [PAR_W-1:0] shifted;
+
+  always_comb begin
+    shifted = '0;
+    for (int code = 0; code < CODES; code++) begin
+      if (int'(term_row_code_q) == code) shifted = code_shift[code];
+    end
+  end
+
+  assign row_state  = (term_row_first_q ? '0 : shifted) ^ term_q;
   assign row_parity = (term_row_first_q ? 1'b0 : row_parity_q) ^ term_parity_q;
 
   // parity bit e goes to lane 30 - e, the overall parity to lane 31
@@ -310,8 +324,17 @@ module pz_enc_path
   logic [LANES-1:0]                       col_data;
   logic                                   col_step;
 
+  logic [PAR_W-1:0] poly;
+
   assign col_state  = col_state_q[row_beat_q];
   assign col_parity = col_parity_q[row_beat_q];
+
+  always_comb begin
+    poly = '0;
+    for (int code = 0; code < CODES; code++) begin
+      if (int'(row_col_code_q) == code) poly = col_poly[code];
+    end
+  end
 
   always_comb begin
     col_step = row_valid_q;
@@ -325,7 +348,7 @@ module pz_enc_path
       case (row_kind_q)
         KIND_INFO: begin
           col_data[lane]        = row_data_q[lane];
-          col_state_next[lane]  = (state << 1) ^ (col_poly[row_col_code_q] & {PAR_W{feedback}});
+          col_state_next[lane]  = (state << 1) ^ (poly & {PAR_W{feedback}});
           col_parity_next[lane] = parity ^ row_data_q[lane];
         end
         KIND_CPAR: begin

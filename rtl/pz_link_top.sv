@@ -1,5 +1,5 @@
 // =============================================================================
-// pz_link_top.sv : link build, eight chained half-iteration engines
+// pz_link_top.sv : link build, encoder and eight chained engines
 // =============================================================================
 
 module pz_link_top
@@ -39,7 +39,20 @@ module pz_link_top
     output logic [             31:0] prdata,
     output logic                     pslverr,
 
-    output logic                     irq
+    output logic                     irq,
+
+    // information input
+    input  logic                     s_axis_info_tvalid,
+    output logic                     s_axis_info_tready,
+    input  logic [      LANES-1:0]   s_axis_info_tdata,
+    input  logic                     s_axis_info_tuser,
+
+    // code output
+    output logic                     m_axis_code_tvalid,
+    input  logic                     m_axis_code_tready,
+    output logic [      LANES-1:0]   m_axis_code_tdata,
+    output logic                     m_axis_code_tuser,
+    output logic                     m_axis_code_tlast
 );
 
   // ===========================================================================
@@ -60,6 +73,11 @@ module pz_link_top
   // Registers and latency
   // ===========================================================================
 
+  logic enc_blk_start;
+  logic enc_blk_done;
+  logic enc_error;
+  logic enc_discard;
+
   pz_cfg_t                    cfg_blk;
   logic    [CFG_INDEX_W-1:0]  cfg_blk_index;
   pz_cfg_t                    lat_act_cfg;
@@ -67,14 +85,14 @@ module pz_link_top
   logic                       lat_chk_ok;
   logic                       lat_chk_ready;
 
-  // The link build never waits for drain, its due cycle is valid in the
-  // block start cycle, and the encoder is not built yet.
+  // The link build never waits for drain, and its due cycle is valid in the
+  // block start cycle.
   // verilator lint_off UNUSEDSIGNAL
   logic                       cfg_wait;
   logic                       blk_due_valid;
-  pz_cfg_t                    enc_cfg_blk;
   logic                       out_idle;
   // verilator lint_on UNUSEDSIGNAL
+  pz_cfg_t                    enc_cfg_blk;
   logic    [    TOTAL_W-1:0]  lat_natural;
   logic    [     TIME_W-1:0]  blk_due;
 
@@ -119,18 +137,17 @@ module pz_link_top
       .in_block_beat(in_block_beat),
       .cfg_wait     (cfg_wait),
       .drained      (1'b0),
-      // encoder not built yet, so its setting never applies
       .enc_cfg_blk  (enc_cfg_blk),
-      .enc_blk_start(1'b0),
+      .enc_blk_start(enc_blk_start),
       .ev_blk_done  (blk_done),
       .ev_blk_abort (blk_abort),
       .ev_abort_tag (abort_tag),
       .ev_discard   (discard),
       .ev_overrun   (out_overrun),
       .ev_fail      (out_fail),
-      .enc_blk_done (1'b0),
-      .enc_error    (1'b0),
-      .enc_discard  (1'b0),
+      .enc_blk_done (enc_blk_done),
+      .enc_error    (enc_error),
+      .enc_discard  (enc_discard),
       .irq          (irq)
   );
 
@@ -379,6 +396,31 @@ module pz_link_top
       .idle         (out_idle),
       .overrun      (out_overrun),
       .fail         (out_fail)
+  );
+
+  // ===========================================================================
+  // Encoder
+  // ===========================================================================
+
+  pz_enc #(
+      .N_MAX(N_MAX)
+  ) u_enc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axis_info_tvalid(s_axis_info_tvalid),
+      .s_axis_info_tready(s_axis_info_tready),
+      .s_axis_info_tdata (s_axis_info_tdata),
+      .s_axis_info_tuser (s_axis_info_tuser),
+      .m_axis_code_tvalid(m_axis_code_tvalid),
+      .m_axis_code_tready(m_axis_code_tready),
+      .m_axis_code_tdata (m_axis_code_tdata),
+      .m_axis_code_tuser (m_axis_code_tuser),
+      .m_axis_code_tlast (m_axis_code_tlast),
+      .cfg_blk           (enc_cfg_blk),
+      .enc_blk_start     (enc_blk_start),
+      .enc_blk_done      (enc_blk_done),
+      .enc_error         (enc_error),
+      .enc_discard       (enc_discard)
   );
 
   // ===========================================================================

@@ -42,6 +42,13 @@ module tb_link_top;
   logic                    pslverr;
   logic                    irq;
 
+  // encoder streams idle
+  logic                    s_axis_info_tready;
+  logic                    m_axis_code_tvalid;
+  logic [          31:0]   m_axis_code_tdata;
+  logic                    m_axis_code_tuser;
+  logic                    m_axis_code_tlast;
+
   pz_link_top u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -64,7 +71,16 @@ module tb_link_top;
       .pready       (pready),
       .prdata       (prdata),
       .pslverr      (pslverr),
-      .irq          (irq)
+      .irq          (irq),
+      .s_axis_info_tvalid(1'b0),
+      .s_axis_info_tready(s_axis_info_tready),
+      .s_axis_info_tdata (32'd0),
+      .s_axis_info_tuser (1'b0),
+      .m_axis_code_tvalid(m_axis_code_tvalid),
+      .m_axis_code_tready(1'b1),
+      .m_axis_code_tdata (m_axis_code_tdata),
+      .m_axis_code_tuser (m_axis_code_tuser),
+      .m_axis_code_tlast (m_axis_code_tlast)
   );
 
   // rst_n falls before the first clock edge, so the flops start reset and not random
