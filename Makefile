@@ -85,6 +85,7 @@ VECTORS := build/vectors
 
 vectors:
 	$(PYTHON) dv/tests/gen_engine.py --out $(VECTORS)/hi_engine.vec
+	$(PYTHON) dv/tests/gen_engine.py --n-max 256 --out $(VECTORS)/hi_engine_256.vec
 	$(PYTHON) dv/tests/gen_link.py --out $(VECTORS)/link
 
 test: vectors
