@@ -636,14 +636,15 @@ A store larger than 4,096 bits sits on macros behind the RAM wrapper. A
 queue in RAM moves pairs of entries through the single port, with eight
 entries in flops at each end. The wrapper takes 64-word macros (64x256) for
 arrays of up to 64 words, 2,048-word macros (2048x39) for arrays of more
-than 2,048 words and 256-word macros (256x32) otherwise. The macros of the
-output stage are listed below.
+than 2,048 words, 256x256 macros for arrays of more than 128 bits and 256
+words, and 256x32 macros otherwise. The macros of the output stage are
+listed below.
 
 ==================  =====================  ======================  ======================
 Store               Array                  Link                    Terminal
 ==================  =====================  ======================  ======================
 release buffer      pairs of 34-bit beats  9 of 256x32             20 of 2048x39
-block queue         pairs of 120 bits      1 of 64x256             24 of 256x32
+block queue         pairs of 120 bits      1 of 64x256             3 of 256x256
 header queue        pairs of 96 bits       1 of 64x256             1 of 64x256
 reader queue        pairs of 70/72 bits    flops                   1 of 64x256
 output transpose    32 banks of 2 bits     flops                   64 of 2048x39

@@ -24,9 +24,10 @@ module pz_ram_sp #(
   // Macro tiling
   // ===========================================================================
 
-  // Shallow wide queues take 64-word macros and deep arrays 2048-word ones.
+  // Shallow queues take 64-word macros, deep arrays 2048-word ones and wide arrays 256-bit ones.
   localparam int TILE_DEPTH = DEPTH <= 64 ? 64 : DEPTH > 2048 ? 2048 : 256;
-  localparam int TILE_WIDTH = TILE_DEPTH == 64 ? 256 : TILE_DEPTH == 2048 ? 39 : 32;
+  localparam int TILE_WIDTH = DEPTH <= 64 ? 256 : DEPTH > 2048 ? 39 :
+      WIDTH > 128 && DEPTH > 256 ? 256 : 32;
   localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
   localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -51,10 +52,9 @@ module pz_ram_sp #(
     addr_pad[ADDR_W-1:0] = addr;
   end
 
-  // row of tiles, zero for a single row
   assign row = ROW_W'({1'b0, addr_pad} >> TILE_ADDR_W);
 
-  if (USE_MACRO && TILE_DEPTH == 256) begin : g_256x32
+  if (USE_MACRO && TILE_DEPTH == 256 && TILE_WIDTH == 32) begin : g_256x32
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         fakeram7_256x32 u_macro (
@@ -88,6 +88,21 @@ module pz_ram_sp #(
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         fakeram7_2048x39 u_macro (
+            .clk    (clk),
+            .ce_in  (en && row == ROW_W'(r)),
+            .we_in  (we),
+            .addr_in(addr_pad[TILE_ADDR_W-1:0]),
+            .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end
+    end
+  end
+
+  if (USE_MACRO && TILE_DEPTH == 256 && TILE_WIDTH == 256) begin : g_256x256
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        fakeram7_256x256 u_macro (
             .clk    (clk),
             .ce_in  (en && row == ROW_W'(r)),
             .we_in  (we),
