@@ -153,108 +153,173 @@ the encoder waits for a start-of-block.
 While ``rst_n`` is low, ``s_axis_tready``, ``pready``, ``pslverr``,
 ``m_axis_tvalid`` and ``irq`` are low. At the first rising edge with
 ``rst_n`` high the block leaves reset. An APB access or a stream beat
-presented in the cycle after that edge completes at the next edge.
+presented in the cycle after that edge completes at the next edge, except
+a COMMIT in the terminal build, which takes the wait states of section 4.6.
+Every register takes its reset value of section 4.1, and an access cut
+by reset has no effect.
 
 4 Registers
 ===========
 
-The registers sit on the APB4 port. Accesses complete with no wait state.
-An access to an address not listed, or not word aligned, returns
-``pslverr`` and reads zero. A
-write to a read-only register is ignored without error. Byte strobes apply
-to read-write registers, and a W1 bit acts only when its byte strobe is set.
+The registers sit on the APB4 port. Accesses complete with no wait state,
+except a COMMIT in the terminal build (section 4.6). An access to an address
+not listed for the build, or not word aligned, returns ``pslverr`` and reads
+zero. A write to a read-only register is ignored without error. Byte strobes
+apply to read-write registers, and a W1 or W1C bit acts only when the strobe
+of its byte is set.
 
 4.1 Map
 -------
 
-The register map is given below.
+The register map is given below. Access types are RO (read only), RW (read
+and write), W1 (write 1 to act, reads zero), W1C (write 1 to clear) and RC
+(read, any write clears). Registers marked link exist in the link build
+only.
 
-=======  ==============  ====  ======================================================
-Offset   Name            Type  Contents
-=======  ==============  ====  ======================================================
-0x000    ID              RO    [31:16] build (1 link, 2 terminal), [15:0] version
-0x004    CTRL            W1    [0] COMMIT, [1] ENC_COMMIT, read as zero
-0x008    STATUS          RO    [0] commit pending, [1] encoder commit pending,
-                               [2] constant-delay active, [15:8] active cfg_index
-0x00C    IRQ_STATUS      W1C   [0] abort, [1] overrun, [2] configuration error,
-                               [3] discard, [4] block failed, [5] commit applied
-0x010    IRQ_ENABLE      RW    same bits as IRQ_STATUS
-0x014    CODE            RW    [1:0] row code, [15:8] s2, [17:16] column code, [31:24] s1
-0x018    DECODE          RW    [1:0] patterns, [4] rule, [11:8] iterations, [16] constant delay
-0x01C    TOTAL           RW    [19:0] programmed total, cycles
-0x020    ENC_CODE        RW    encoder codes, same layout as CODE
-0x040    HI0 to HI15     RW    at 0x040 + 4i: [4:0] alpha, [13:8] beta, [21:16] gamma
-0x080    BLOCKS          RO    blocks whose input completed
-0x084    ABORTS          RO    aborted blocks
-0x088    OVERRUNS        RO    cut or dropped frames
-0x08C    DISCARDS        RO    beats outside a block
-0x090    FAILS           RO    frames released with pass = 0
-0x0A0    ABORT_TAG_LO    RO    last aborted tag [31:0]
-0x0A4    ABORT_TAG_HI    RO    last aborted tag [63:32]
-0x0B0    LATENCY         RO    [19:0] natural latency of the build (L_LINK)
-0x0B4    ACTIVE_TOTAL    RO    [19:0] total in force, L_LINK when constant delay is off
-=======  ==============  ====  ======================================================
+=======  ============  ======  ============  =========================================================
+Offset   Name          Access  Reset         Contents
+=======  ============  ======  ============  =========================================================
+0x000    ID            RO      0x00010001,   [31:16] build (1 link, 2 terminal), [15:0] version 1
+                               0x00020001
+0x004    CTRL          W1      0x00000000    [0] COMMIT, [1] ENC_COMMIT (link)
+0x008    STATUS        RO      0x00000000    [0] commit pending, [1] encoder commit pending (link),
+                                             [2] constant-delay active, [3] encoder error (link),
+                                             [15:8] active cfg_index
+0x00C    IRQ_STATUS    W1C     0x00000000    [0] abort, [1] overrun, [2] configuration error,
+                                             [3] discard, [4] block failed, [5] commit applied,
+                                             [6] encoder block done (link), [7] encoder error (link),
+                                             [8] encoder discard (link)
+0x010    IRQ_ENABLE    RW      0x00000000    same bits as IRQ_STATUS
+0x014    CODE          RW      0x00000000    [1:0] row code, [15:8] s2, [17:16] column code, [31:24] s1
+0x018    DECODE        RW      0x00000402    [1:0] patterns, [4] rule, [11:8] iterations,
+                                             [16] constant delay
+0x01C    TOTAL         RW      0x000011CA    [19:0] programmed total, cycles (reset 4,554)
+0x020    ENC_CODE      RW      0x00000000    encoder codes, same layout as CODE (link)
+0x040    HI0 to HI15   RW      section 4.2   at 0x040 + 4i: [4:0] alpha, [13:8] beta, [21:16] gamma
+0x080    BLOCKS        RC      0x00000000    blocks whose input completed
+0x084    ABORTS        RC      0x00000000    aborted blocks
+0x088    OVERRUNS      RC      0x00000000    cut or dropped frames
+0x08C    DISCARDS      RC      0x00000000    beats outside a block
+0x090    FAILS         RC      0x00000000    frames released with pass = 0
+0x094    ENC_BLOCKS    RC      0x00000000    encoded blocks whose last grid beat was accepted (link)
+0x098    ENC_DISCARDS  RC      0x00000000    information beats outside an encoder block (link)
+0x0A0    ABORT_TAG_LO  RO      0x00000000    last aborted tag [31:0]
+0x0A4    ABORT_TAG_HI  RO      0x00000000    last aborted tag [63:32]
+0x0B0    LATENCY       RO      see below     [19:0] natural latency of the active configuration
+0x0B4    ACTIVE_TOTAL  RO      see below     [19:0] total in force, LATENCY when constant delay is off
+=======  ============  ======  ============  =========================================================
 
 Code values are those of the specification's code table (0 for (32,26) to 3
 for (256,247)). Patterns are 0 for 4, 1 for 8 and 2 for 16. Rule 0 is the
 competitor rule and 1 the simplified rule. The link build reads HI0 to HI7 and
-ignores the iteration field.
+ignores the iteration field. The terminal build reads HI0 to HI15, one set per
+pass.
+
+LATENCY and ACTIVE_TOTAL reset to L_LINK = 4,554 in the link build. In the
+terminal build they reset to L_TERM of the reset configuration,
+2,762 + L_OUT_T cycles, and follow a configuration applied at a block start
+from the sixth cycle after that start. Fields not listed read zero and
+ignore writes. STATUS[3] is IRQ_STATUS[7] seen through STATUS, so it is
+cleared only through IRQ_STATUS.
 
 4.2 Reset values
 ----------------
 
 The configuration resets to the (32,26) product code without shortening,
 16 patterns, the competitor rule, 4 iterations, constant delay off, total
-L_LINK and encoder (32,26) without shortening. The half-iteration parameters
-reset to the values below.
+4,554 and encoder (32,26) without shortening, in both builds. The
+half-iteration parameters reset to the values below.
 
-=====  =====  =====  =====
-HI     alpha  beta   gamma
-=====  =====  =====  =====
-0      0      10     30
-1      4      15     30
-2-15   8      18     30
-=====  =====  =====  =====
+=====  =====  =====  =====  ============
+HI     alpha  beta   gamma  Word
+=====  =====  =====  =====  ============
+0      0      10     30     0x001E0A00
+1      4      15     30     0x001E0F04
+2-15   8      18     30     0x001E1208
+=====  =====  =====  =====  ============
 
-4.3 Counters
+4.3 Commit checks
+-----------------
+
+COMMIT and ENC_COMMIT are checked in the cycle in which their write
+completes, as the table below gives. A refused request sets
+IRQ_STATUS[2] and changes no pending or active copy. Both bits may be set in
+one write, and each is then checked and applied on its own.
+
+===========  ======================================================================
+Request      Accepted when
+===========  ======================================================================
+COMMIT       both codes at most N_MAX (128 link, 256 terminal), s1 and s2 at most
+             k - 1, patterns not 3, in the terminal build iterations 1 to 8, and
+             with constant delay on, L <= TOTAL <= L + P_MAX, where L is L_LINK or
+             L_TERM of the shadow and P_MAX is 1,024 (link) or 65,536 (terminal)
+ENC_COMMIT   link build only: both encoder codes at most (128,120), s1 and s2 at
+             most k - 1
+===========  ======================================================================
+
+4.4 Counters
 ------------
 
 Counters are 32 bits and saturate. A write of any value clears a counter,
-whatever the byte strobes. When a clear and an increment fall in the same
-cycle, the counter reads 1 afterwards. Read data is registered at the end of
-the APB setup cycle, so a read returns the value before any increment in its
-setup or access cycle.
+whatever the byte strobes. Read data is registered at the end of the APB
+setup cycle, so a read returns the value before any increment in its setup
+or access cycle. Each counter has one source and counts at most one event a
+cycle.
 
-4.4 Interrupts
+4.5 Interrupts
 --------------
 
 ``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE. Both are registers, so
-``irq`` changes in the cycle after the event or write that changes them. A
-W1C write that meets a new event of the same bit in the same cycle leaves
-the bit set. Bit 5 is set only by decoder commits.
+``irq`` changes in the cycle after the event or write that changes them.
+Bit 5 is set only by decoder commits. Bits 6 to 8 and their enables read
+zero in the terminal build.
 
-4.5 Meeting requests
+4.6 COMMIT wait states (terminal build)
+---------------------------------------
+
+The terminal build checks the total against L_TERM of the shadow, which the
+latency controller computes in a pipeline. A COMMIT write holds ``pready``
+low until that pipeline has settled. It completes no earlier than the eighth
+rising edge after the completion of the last write that changed a checked
+field (the code, shortening, iteration, constant-delay or total field), so a
+COMMIT issued directly after such a write takes 6 wait states. A write that
+leaves these fields unchanged, or a write to HI0 to HI15, adds none. After
+reset the last rising edge with ``rst_n`` low counts as such a write, so a
+COMMIT presented in the first cycle after reset takes 5 wait states. The
+link build never adds a wait state.
+
+4.7 Meeting requests
 --------------------
 
 The outcome where two requests meet on one register or resource is given
-below.
+below. A cycle means the cycle in which the APB write completes.
 
-=========================================================  =====================================================
-Case                                                       Outcome
-=========================================================  =====================================================
-COMMIT write and start-of-block in the same cycle          block runs with the old active configuration, the
-                                                           commit applies at the next start-of-block
-COMMIT while a commit is pending                           a valid one replaces the pending one, an invalid one
-                                                           is refused and the pending one stays
-COMMIT and start-of-block in one cycle, older commit       the block runs with the older commit, the new one
-pending and free to apply                                  stays pending
-ENC_COMMIT with an invalid encoder code                    refused like COMMIT, configuration error set
-COMMIT that lowers the total                               pending until the input has been idle for d cycles
-                                                           (specification, section 9.3)
-shadow write after COMMIT                                  affects only the next COMMIT
-ENC_COMMIT and encoder block start in the same cycle       the encoder block runs with the old setting
-counter read and increment in the same cycle               read returns the old value
-counter clear and increment in the same cycle              counter reads 1
-W1C and new event of the same bit in the same cycle        bit stays set
-two events of one counter in the same cycle                both counted
-=========================================================  =====================================================
+==========================================================  ======================================================
+Case                                                        Outcome
+==========================================================  ======================================================
+COMMIT and start-of-block in one cycle                      block runs with the old active configuration, and
+                                                            the commit applies at a later start-of-block
+COMMIT and start-of-block in one cycle, older commit        the block runs with the older commit, and the new one
+pending and free to apply                                   stays pending
+COMMIT while a commit is pending                            a valid one replaces the pending one, an invalid one
+                                                            is refused and the pending one stays
+COMMIT that lowers the total (link)                         pending until the input has been idle for d cycles
+                                                            (specification, section 9.3)
+COMMIT and drain (terminal)                                 the pending commit is offered only while ``drained``
+                                                            is high, and no block starts while ``cfg_wait`` is
+                                                            high and ``drained`` low (specification, section 9.5)
+start-of-block during the wait states of a COMMIT           block runs with the old active configuration
+shadow write after COMMIT                                   affects only the next COMMIT
+ENC_COMMIT and encoder block start in one cycle             the encoder block runs with the encoder pending copy
+                                                            if one was pending before, else the active one, and
+                                                            the new setting is pending for the next encoder block
+ENC_COMMIT while an encoder commit is pending               a valid one replaces it
+COMMIT and ENC_COMMIT in one write                          each is checked and applied on its own
+ENC_COMMIT and decoder start-of-block                       independent, neither affects the other
+counter read and increment in one cycle                     read returns the old value
+counter clear and increment in one cycle                    counter reads 1
+W1C and new event of the same bit in one cycle              bit stays set
+IRQ_ENABLE write and event in one cycle                     ``irq`` follows both in the next cycle
+LATENCY or ACTIVE_TOTAL read within 5 cycles of a           terminal build: may return the value before the
+start that applies a commit                                 commit
+==========================================================  ======================================================

@@ -714,15 +714,46 @@ start-of-block. The idle count is zero after reset and saturates.
 
 The encoder's codes have their own pending copy, loaded by ENC_COMMIT and
 applied at the first accepted information beat of the next encoder block. It
-is independent of decoder traffic and of the wait in section 9.3.
+is independent of decoder traffic and of the wait in section 9.3. The
+register block offers the setting on ``enc_cfg_blk`` (the pending copy when
+one is pending, else the active one) and loads it into the active copy when
+the encoder pulses ``enc_blk_start``. The terminal build has no encoder
+setting.
+
+9.5 Terminal build
+------------------
+
+In the terminal build one active configuration serves every block in
+flight, so every valid commit waits for drain. While a valid commit is
+pending the register block holds ``cfg_wait`` high, and the sequencer starts
+no block while ``cfg_wait`` is high and ``drained`` is low. The pending copy
+is offered on ``cfg_blk`` only while ``drained`` is high, and it applies at
+the next accepted start-of-block. A valid COMMIT while one is pending
+replaces it and waits for drain in the same way. The rule of section 9.3 is
+not used, because drain already orders the frames. The iteration field is
+checked at COMMIT (1 to 8). A COMMIT write waits until the latency check has
+settled on the shadow (interface, section 4.6).
 
 10 Constant-delay mode
 ======================
 
 In constant-delay mode the first output beat of every block leaves exactly
-L_TOTAL cycles after its first input beat, with
-L_LINK <= L_TOTAL <= L_LINK + P_MAX. The pad is applied in the release
-buffer. In the link build P_MAX = 1,024.
+L_TOTAL cycles after its first input beat. The pad is applied in the release
+buffer. The range of L_TOTAL is checked at COMMIT against the natural
+latency L of the shadow configuration, L <= L_TOTAL <= L + P_MAX.
+
+=========  ==================================================  =========
+Build      L                                                   P_MAX
+=========  ==================================================  =========
+link       L_LINK = 4,554, the same for every configuration    1,024
+terminal   L_TERM = 2 + (2I - 1)*K*T + 32 + 2,056 + L_OUT_T    65,536
+=========  ==================================================  =========
+
+In L_TERM, T = 32*Br*Bc with Br = ceil((n2 - s2)/32) and
+Bc = ceil((n1 - s1)/32), K = 3 when T = 32 and 2 otherwise, and I is the
+iteration count. L_OUT_T is the output stage's packing lead of the terminal
+build. The spread of L_TERM over every configuration is 61,344 cycles, so
+any two terminal configurations can share one total.
 
 11 Errors
 =========
@@ -1124,8 +1155,51 @@ formatter holds ``s_axis_tready`` high outside reset and ignores
 the current cycle runs with (the pending copy when it may apply now,
 otherwise the active one), and loads it into the active copy when
 ``blk_start`` pulses. It takes the event pulses of the other units for its
-counters and interrupts. ``pz_lat_ctrl`` gives the natural latency, checks a
-total against its range and gives each block's due cycle.
+counters and interrupts. Its ports beyond APB are listed below.
+
+=============  ===  ===========  ==========================================================
+Port           Dir  Type         Meaning
+=============  ===  ===========  ==========================================================
+cfg_blk        out  pz_cfg_t     configuration of a decoder block starting this cycle
+cfg_blk_index  out  8 bits       configuration index of that block
+blk_start      in   1            decoder start-of-block accepted
+in_block_beat  in   1            beat accepted inside a block (link, idle count)
+cfg_wait       out  1            terminal: a valid commit waits for drain, low in the link
+drained        in   1            terminal: decoder and output empty, from a register
+enc_cfg_blk    out  pz_cfg_t     link: encoder codes (enc_row, enc_col) of an encoder
+                                 block starting this cycle
+enc_blk_start  in   1            link: encoder start-of-block accepted
+enc_blk_done   in   1            link: last grid beat of an encoder block accepted
+enc_error      in   1            link: start-of-block inside an encoder block
+enc_discard    in   1            link: information beat outside an encoder block
+ev_blk_done    in   1            decoder block input completed
+ev_blk_abort   in   1            decoder block aborted, with ev_abort_tag
+ev_discard     in   1            beat outside a block
+ev_overrun     in   1            frame cut or dropped
+ev_fail        in   1            frame released with pass = 0
+lat_act_cfg    out  pz_cfg_t     active copy, to the latency controller
+lat_chk_cfg    out  pz_cfg_t     shadow copy, to the latency controller
+lat_natural    in   20 bits      natural latency of the active configuration
+lat_chk_ok     in   1            total of the shadow within its range
+lat_chk_ready  in   1            lat_chk_ok is valid for the current shadow
+irq            out  1            interrupt
+=============  ===  ===========  ==========================================================
+
+``pz_lat_ctrl`` gives the natural latency, checks a total against its range
+and gives each block's due cycle. In the link build ``natural_latency`` is
+L_LINK, ``chk_ready`` is always high and ``blk_due`` is ``now`` plus the
+block's latency in the cycle of ``blk_start``, with ``blk_due_valid`` equal
+to ``blk_start``. In the terminal build the latency is computed from the
+configuration in a pipeline without a divider. ``natural_latency`` is
+L_TERM of ``act_cfg`` five cycles later, ``chk_ok`` is the range check of
+``chk_cfg`` six cycles later, and ``chk_ready`` is high when ``chk_cfg``
+has not changed for six cycles. ``blk_due_valid`` pulses exactly 7 cycles
+after ``blk_start``, with ``blk_due`` = t0 + L_TOTAL, or t0 + L_TERM with
+constant delay off, where t0 is ``now`` in the cycle of ``blk_start``.
+Block starts must be at least 8 cycles apart, which every terminal slot
+(T >= 32) meets. The parameters are BUILD, N_MAX, P_MAX and OUT_LAT_T
+(L_OUT_T), which the terminal top sets to TERM_N_MAX, TERM_P_MAX and
+TERM_OUT_LAT.
 
 15.4 Sequencer
 --------------

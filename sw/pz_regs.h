@@ -19,13 +19,15 @@
 #define PZ_CODE_OFFSET          0x014u
 #define PZ_DECODE_OFFSET        0x018u
 #define PZ_TOTAL_OFFSET         0x01Cu
-#define PZ_ENC_CODE_OFFSET      0x020u
+#define PZ_ENC_CODE_OFFSET      0x020u  /* link build only */
 #define PZ_HI_OFFSET(i)         (0x040u + 4u * (unsigned)(i))
 #define PZ_BLOCKS_OFFSET        0x080u
 #define PZ_ABORTS_OFFSET        0x084u
 #define PZ_OVERRUNS_OFFSET      0x088u
 #define PZ_DISCARDS_OFFSET      0x08Cu
 #define PZ_FAILS_OFFSET         0x090u
+#define PZ_ENC_BLOCKS_OFFSET    0x094u  /* link build only */
+#define PZ_ENC_DISCARDS_OFFSET  0x098u  /* link build only */
 #define PZ_ABORT_TAG_LO_OFFSET  0x0A0u
 #define PZ_ABORT_TAG_HI_OFFSET  0x0A4u
 #define PZ_LATENCY_OFFSET       0x0B0u
@@ -54,6 +56,7 @@
 #define PZ_STATUS_COMMIT_PENDING      0x00000001u
 #define PZ_STATUS_ENC_COMMIT_PENDING  0x00000002u
 #define PZ_STATUS_CONST_DELAY         0x00000004u
+#define PZ_STATUS_ENC_ERROR           0x00000008u
 #define PZ_STATUS_CFG_INDEX_SHIFT     8u
 #define PZ_STATUS_CFG_INDEX_MASK      0x0000FF00u
 
@@ -64,7 +67,11 @@
 #define PZ_IRQ_DISCARD          0x00000008u
 #define PZ_IRQ_FAIL             0x00000010u
 #define PZ_IRQ_COMMIT_APPLIED   0x00000020u
-#define PZ_IRQ_ALL              0x0000003Fu
+#define PZ_IRQ_ENC_DONE         0x00000040u
+#define PZ_IRQ_ENC_ERROR        0x00000080u
+#define PZ_IRQ_ENC_DISCARD      0x00000100u
+#define PZ_IRQ_ALL_LINK         0x000001FFu
+#define PZ_IRQ_ALL_TERMINAL     0x0000003Fu
 
 /* CODE and ENC_CODE */
 #define PZ_CODE_ROW_SHIFT       0u
@@ -117,6 +124,15 @@
 
 #define PZ_LINK_LATENCY         4554u
 #define PZ_LINK_PAD_MAX         1024u
+#define PZ_TERM_PAD_MAX         65536u
+#define PZ_TERM_ITERATIONS_MAX  8u
+
+/* L_TERM = PZ_TERM_LATENCY_BASE + (2I - 1)*K*T + L_OUT_T, cycles */
+#define PZ_TERM_LATENCY_BASE    2090u
+
+/* a COMMIT after a change of a checked field completes no earlier than this
+ * many rising edges after that write (terminal build) */
+#define PZ_TERM_COMMIT_SETTLE   8u
 
 /* ===========================================================================
  * Reset values
@@ -124,6 +140,7 @@
  */
 
 #define PZ_ID_LINK_RESET        0x00010001u
+#define PZ_ID_TERMINAL_RESET    0x00020001u
 #define PZ_CTRL_RESET           0x00000000u
 #define PZ_STATUS_RESET         0x00000000u
 #define PZ_IRQ_STATUS_RESET     0x00000000u
@@ -136,6 +153,9 @@
 #define PZ_ABORT_TAG_RESET      0x00000000u
 #define PZ_LATENCY_LINK_RESET   PZ_LINK_LATENCY
 #define PZ_ACTIVE_TOTAL_RESET   PZ_LINK_LATENCY
+
+/* terminal LATENCY and ACTIVE_TOTAL: L_TERM of (32,26)^2 at 4 iterations */
+#define PZ_LATENCY_TERMINAL_RESET(out_lat)  (PZ_TERM_LATENCY_BASE + 672u + (out_lat))
 
 #define PZ_HI0_RESET            0x001E0A00u
 #define PZ_HI1_RESET            0x001E0F04u
