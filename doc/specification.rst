@@ -657,9 +657,11 @@ The output stage holds a block from the cycle after the block's first E8
 beat until its last beat has left the release buffer (released, discarded or
 dropped) and its frame has left the FIFO. Its ``idle`` output is high in
 every cycle in which it holds no block, which is when no such block remains
-and ``m_axis_tvalid`` is low. The terminal sequencer uses it to find the
-drained state of section 13.6. ``idle`` is high in the cycle of a block's
-first E8 beat and falls in the next cycle.
+and ``m_axis_tvalid`` is low. The last beat of a frame of F beats leaves
+the release buffer in cycle due + F - 2, whether it is sent or discarded, so
+``idle`` can rise from cycle due + F - 1. ``idle`` is high in the cycle of a
+block's first E8 beat and falls in the next cycle. The terminal sequencer
+uses it to find the drained state of section 13.6.
 
 9 Configuration
 ===============
