@@ -42,11 +42,6 @@ module pz_term_top
 );
 
   localparam int BUILD_TERM = 2;
-  localparam int P_MAX = 65536;
-
-  // The output stage's terminal packing lead replaces this value once it is
-  // in the package. The latency controller and the output stage must agree.
-  localparam int L_OUT_T = OUT_LAT;
 
   // ===========================================================================
   // Time base
@@ -140,8 +135,8 @@ module pz_term_top
   pz_lat_ctrl #(
       .BUILD    (BUILD_TERM),
       .N_MAX    (N_MAX),
-      .P_MAX    (P_MAX),
-      .OUT_LAT_T(L_OUT_T)
+      .P_MAX    (TERM_P_MAX),
+      .OUT_LAT_T(TERM_OUT_LAT)
   ) u_lat_ctrl (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -236,14 +231,6 @@ module pz_term_top
   logic   [TIME_W-1:0] out_due;
   logic                out_released;
   logic                out_idle;
-  // verilator lint_off UNUSEDSIGNAL
-  logic                out_stage_idle;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Until the output stage reports its own idle state, it counts as empty
-  // once every frame handed to it is past its release end and m_axis has
-  // nothing to offer.
-  assign out_idle = out_released && !m_axis_tvalid;
 
   pz_term_seq #(
       .N_MAX (N_MAX),
@@ -382,11 +369,13 @@ module pz_term_top
   // ===========================================================================
 
   pz_out_stage #(
-      .N_MAX     (N_MAX),
-      .rsp_t     (eng_rsp_t),
-      .L_OUT     (L_OUT_T),
-      .P_MAX     (P_MAX),
-      .MACRO_BITS(MACRO_BITS)
+      .N_MAX      (N_MAX),
+      .rsp_t      (eng_rsp_t),
+      .L_OUT      (TERM_OUT_LAT),
+      .P_MAX      (TERM_P_MAX),
+      .BEAT_DEPTH (TERM_OUT_BEATS),
+      .BLOCK_DEPTH(TERM_OUT_BLOCKS),
+      .MACRO_BITS (MACRO_BITS)
   ) u_out_stage (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -401,7 +390,7 @@ module pz_term_top
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tuser (m_axis_tuser),
-      .idle         (out_stage_idle),
+      .idle         (out_idle),
       .overrun      (out_overrun),
       .fail         (out_fail)
   );
@@ -441,6 +430,12 @@ module pz_term_top
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_wr_sob |-> eng_out_valid && !out_to_stage && eng_rsp.sol && eng_rsp.beat == '0
       && eng_rsp.seq == tp_wr_seq);
+
+  // the output stage drains when the last frame handed over is past its
+  // release end and m_axis is empty
+  a_out_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_idle == (out_released && !m_axis_tvalid));
 
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready);

@@ -110,14 +110,14 @@ module tb_term_seq;
     end
   endtask
 
-  function automatic int queue_pop(ref int q[$], input int cycle);
+  function automatic bit queue_pop(ref int q[$], input int cycle);
     foreach (q[i]) begin
       if (q[i] == cycle) begin
         q.delete(i);
-        return 1;
+        return 1'b1;
       end
     end
-    return 0;
+    return 1'b0;
   endfunction
 
   // schedule of a block accepted at t0 (section 13.2)
