@@ -197,11 +197,11 @@ module pz_out_reader
   // Read addresses
   // ===========================================================================
 
-  // Word (p, g) of a block sits at base + p*Bc + g/32, and row pair g reads
-  // it from banks 2h and 2h+1 with h = (p + g/2) mod 16. The products are formed once
-  // per block from the queue head, and each read only adds: group_addr is
-  // the word of pair 16*group in the current row pair, and offset[h] is
-  // ((h - row/2) mod 16)*Bc, which rotates by one bank pair per row pair.
+  // Word (p, g) of a block sits at base + p*Bc + g/32, and the read of row
+  // pair g finds it in banks 2h and 2h+1 with h = (p + g/2) mod 16. The
+  // products come from the queue head once per block, so a read only adds:
+  // group_addr is the word of pair 16*group in the current row pair, and
+  // offset[h] = ((h - g/2) mod 16)*Bc rotates by one bank pair per row pair.
 
   logic     [ADDR_W-1:0] head_stride;
   offsets_t              head_offset;
