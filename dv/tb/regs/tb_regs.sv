@@ -2,12 +2,29 @@
 // tb_regs.sv : register block and latency controller unit testbench
 // =============================================================================
 
-module tb_regs;
+module tb_regs #(
+    parameter int BUILD = 1
+);
   import pz_pkg::*;
 
   localparam int HALF = 5;
+  localparam bit LINK = BUILD == 1;
+  localparam string NAME = LINK ? "regs" : "regs_term";
   localparam int L_LINK = 4554;
-  localparam int P_MAX = 1024;
+  localparam int N_LIMIT = LINK ? 128 : 256;
+  localparam int P_MAX = LINK ? 1024 : 65536;
+  localparam int ITER_LIMIT = 8;
+
+  // terminal latency terms: L_FMT, L_ENG, L_TP and a packing lead L_OUT_T
+  localparam int L_FMT = 2;
+  localparam int L_ENG_T = 32;
+  localparam int L_TP_T = 2056;
+  localparam int L_OUT_T = 339;
+
+  // cycles from blk_start to blk_due_valid, and from the access cycle of a
+  // write that changes a checked field to the earliest COMMIT completion
+  localparam int DUE_DELAY = LINK ? 0 : 7;
+  localparam int COMMIT_SETTLE = 8;
 
   // ===========================================================================
   // Map, from the interface document
@@ -22,6 +39,8 @@ module tb_regs;
   localparam logic [11:0] DECODE = 12'h018;
   localparam logic [11:0] TOTAL = 12'h01C;
   localparam logic [11:0] ENC_CODE = 12'h020;
+  localparam logic [11:0] ENC_BLOCKS = 12'h094;
+  localparam logic [11:0] ENC_DISCARDS = 12'h098;
   localparam logic [11:0] HI0 = 12'h040;
   localparam logic [11:0] BLOCKS = 12'h080;
   localparam logic [11:0] ABORTS = 12'h084;
@@ -37,9 +56,18 @@ module tb_regs;
   localparam logic [31:0] DECODE_MASK = 32'h0001_0F13;
   localparam logic [31:0] TOTAL_MASK = 32'h000F_FFFF;
   localparam logic [31:0] HI_MASK = 32'h003F_3F1F;
-  localparam logic [31:0] IRQ_MASK = 32'h0000_01FF;
+  localparam logic [31:0] IRQ_MASK = LINK ? 32'h0000_01FF : 32'h0000_003F;
 
-  localparam logic [11:0] COUNTER_ADDR[5] = '{BLOCKS, ABORTS, OVERRUNS, DISCARDS, FAILS};
+  localparam logic [11:0] COUNTER_ADDR[7] = '{
+      BLOCKS,
+      ABORTS,
+      OVERRUNS,
+      DISCARDS,
+      FAILS,
+      ENC_BLOCKS,
+      ENC_DISCARDS
+  };
+  localparam int COUNTERS = LINK ? 7 : 5;
   localparam logic [11:0] READ_ONLY_ADDR[6] = '{
       ID,
       STATUS,
@@ -69,6 +97,9 @@ module tb_regs;
   localparam int IRQ_DISCARD = 3;
   localparam int IRQ_FAIL = 4;
   localparam int IRQ_APPLIED = 5;
+  localparam int IRQ_ENC_DONE = 6;
+  localparam int IRQ_ENC_ERROR = 7;
+  localparam int IRQ_ENC_DISCARD = 8;
 
   // alpha, beta, gamma reset values of HI0 and HI1, HI2 to HI15 as HI2
   localparam int HI_ALPHA[3] = '{0, 4, 8};
@@ -111,16 +142,19 @@ module tb_regs;
   logic                      cfg_wait;
   logic                      drained = 1'b0;
   pz_cfg_t                   enc_cfg_blk;
-  logic                      enc_blk_done = 1'b0;
-  logic                      enc_error = 1'b0;
-  logic                      enc_discard = 1'b0;
+  logic                      enc_blk_done;
+  logic                      enc_error;
+  logic                      enc_discard;
   logic                      blk_due_valid;
   logic    [     TIME_W-1:0] now;
   logic    [     TIME_W-1:0] blk_due;
 
   always #HALF clk = ~clk;
 
-  pz_regs regs (
+  pz_regs #(
+      .N_MAX(N_LIMIT),
+      .BUILD(BUILD)
+  ) regs (
       .clk          (clk),
       .rst_n        (rst_n),
       .psel         (psel),
@@ -158,7 +192,12 @@ module tb_regs;
       .irq          (irq)
   );
 
-  pz_lat_ctrl lat (
+  pz_lat_ctrl #(
+      .BUILD    (BUILD),
+      .N_MAX    (N_LIMIT),
+      .P_MAX    (P_MAX),
+      .OUT_LAT_T(L_OUT_T)
+  ) lat (
       .clk            (clk),
       .rst_n          (rst_n),
       .now            (now),
@@ -174,6 +213,9 @@ module tb_regs;
   );
 
   always @(posedge clk) now <= now + 1'b1;
+
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
 
   // ===========================================================================
   // Checking
@@ -238,17 +280,49 @@ module tb_regs;
     return cfg;
   endfunction
 
+  // eBCH(n, n - m - 1) with n = 32 << code and m = 5 + code
+  function automatic int length(code_cfg_t code_cfg);
+    return 32 << int'(code_cfg.code);
+  endfunction
+
+  function automatic int info(code_cfg_t code_cfg);
+    return length(code_cfg) - 6 - int'(code_cfg.code);
+  endfunction
+
+  // L_TERM = L_FMT + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T
+  function automatic int natural(pz_cfg_t cfg);
+    int rows;
+    int cols;
+    int block_time;
+    int interleave;
+    if (LINK) return L_LINK;
+    rows       = (length(cfg.row) - int'(cfg.row.short_len) + 31) / 32;
+    cols       = (length(cfg.col) - int'(cfg.col.short_len) + 31) / 32;
+    block_time = 32 * rows * cols;
+    interleave = block_time == 32 ? 3 : 2;
+    return L_FMT + (2 * int'(cfg.iterations) - 1) * interleave * block_time + L_ENG_T + L_TP_T
+        + L_OUT_T;
+  endfunction
+
   function automatic int effective(pz_cfg_t cfg);
-    return cfg.const_delay ? int'(cfg.total) : L_LINK;
+    return cfg.const_delay ? int'(cfg.total) : natural(cfg);
   endfunction
 
   function automatic bit code_valid(code_cfg_t code_cfg);
-    return code_cfg.code != CODE_256 && int'(code_cfg.short_len) <= code_k(code_cfg.code) - 1;
+    return length(code_cfg) <= N_LIMIT && int'(code_cfg.short_len) <= info(code_cfg) - 1;
   endfunction
 
   function automatic bit commit_valid(pz_cfg_t cfg);
+    int low;
+    low = natural(cfg);
     return code_valid(cfg.row) && code_valid(cfg.col) && cfg.patterns != 2'd3 &&
-        (!cfg.const_delay || (int'(cfg.total) >= L_LINK && int'(cfg.total) <= L_LINK + P_MAX));
+        (LINK || (int'(cfg.iterations) >= 1 && int'(cfg.iterations) <= ITER_LIMIT)) &&
+        (!cfg.const_delay || (int'(cfg.total) >= low && int'(cfg.total) <= low + P_MAX));
+  endfunction
+
+  // fields whose change restarts the terminal latency check
+  function automatic logic [63:0] checked_key(pz_cfg_t cfg);
+    return 64'({cfg.row, cfg.col, cfg.iterations, cfg.const_delay, cfg.total});
   endfunction
 
   task automatic model_reset();
@@ -282,6 +356,9 @@ module tb_regs;
     bit discard;
     bit overrun;
     bit fail;
+    bit enc_done;
+    bit enc_error;
+    bit enc_discard;
     logic [63:0] tag;
   } side_t;
 
@@ -301,12 +378,23 @@ module tb_regs;
     ev_discard    = side.discard;
     ev_overrun    = side.overrun;
     ev_fail       = side.fail;
+    enc_blk_done  = side.enc_done;
+    enc_error     = side.enc_error;
+    enc_discard   = side.enc_discard;
   endtask
 
-  // Runs one transfer with no wait state. The side inputs of access_side are
-  // applied in the access cycle, where cfg_blk is also sampled.
+  // Runs one transfer. The side inputs of access_side are applied in the
+  // cycle in which the transfer completes, where cfg_blk is also sampled.
+  // A COMMIT in the terminal build must complete exactly COMMIT_SETTLE
+  // cycles after the last change of a checked field, or at once.
+  int last_change = -100;
+  int last_access;
+  int waits;
+
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
                      input logic [3:0] strobes, output logic [31:0] rdata, output bit error);
+    int setup;
+    int expected_waits;
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -316,15 +404,34 @@ module tb_regs;
     pstrb   = write ? strobes : 4'd0;
     pprot   = 3'($urandom());
     drive_side(NO_SIDE);
+    setup = cycle;
+    expected_waits = 0;
+    if (!LINK && write && addr == CTRL && strobes[0] && data[0]) begin
+      expected_waits = last_change + COMMIT_SETTLE - (setup + 1);
+      if (expected_waits < 0) expected_waits = 0;
+    end
     #1;
     check(pready === 1'b0 && pslverr === 1'b0, "pready or pslverr in the setup phase");
-    @(negedge clk);
-    penable = 1'b1;
+    waits = 0;
+    forever begin
+      @(negedge clk);
+      penable = 1'b1;
+      #1;
+      if (pready === 1'b1) begin
+        last_access = cycle;
+        break;
+      end
+      check(pslverr === 1'b0, "pslverr without pready");
+      waits++;
+      if (waits > 20) break;
+    end
     drive_side(access_side);
     #1;
     access_cfg   = cfg_blk;
     access_index = int'(cfg_blk_index);
     check(pready === 1'b1, $sformatf("no pready in the access phase at %h", addr));
+    check(waits == expected_waits, $sformatf(
+          "%0d wait states at %h, expected %0d", waits, addr, expected_waits));
     rdata = prdata;
     error = pslverr;
     @(negedge clk);
@@ -370,7 +477,13 @@ module tb_regs;
 
   function automatic logic [31:0] status_word();
     return {
-      16'd0, 8'(index), 5'd0, 1'(active.const_delay), 1'(enc_pending_valid), 1'(pending_valid)
+      16'd0,
+      8'(index),
+      4'd0,
+      1'(irq_status[IRQ_ENC_ERROR]),
+      1'(active.const_delay),
+      1'(enc_pending_valid),
+      1'(pending_valid)
     };
   endfunction
 
@@ -378,7 +491,7 @@ module tb_regs;
     read(CODE, shadow_word[CODE]);
     read(DECODE, shadow_word[DECODE]);
     read(TOTAL, shadow_word[TOTAL]);
-    read(ENC_CODE, shadow_word[ENC_CODE]);
+    if (LINK) read(ENC_CODE, shadow_word[ENC_CODE]);
     for (int set = 0; set < HI_MAX; set++) read(HI0 + 12'(4 * set), shadow_word[HI0+12'(4*set)]);
   endtask
 
@@ -386,7 +499,7 @@ module tb_regs;
     logic [31:0] rdata;
     bit error;
     apb(0, ID, 0, 0, rdata, error);
-    check(!error && rdata[31:16] == 16'd1, $sformatf("ID %h, expected build 1", rdata));
+    check(!error && rdata[31:16] == 16'(BUILD), $sformatf("ID %h, expected build %0d", rdata, BUILD));
     read(CTRL, 0);
     read(STATUS, status_word());
     read(IRQ_STATUS, irq_status);
@@ -397,9 +510,17 @@ module tb_regs;
     read(OVERRUNS, counter[OVERRUNS]);
     read(DISCARDS, counter[DISCARDS]);
     read(FAILS, counter[FAILS]);
+    if (LINK) begin
+      read(ENC_BLOCKS, counter[ENC_BLOCKS]);
+      read(ENC_DISCARDS, counter[ENC_DISCARDS]);
+    end else begin
+      read(ENC_CODE, 0, 1);
+      read(ENC_BLOCKS, 0, 1);
+      read(ENC_DISCARDS, 0, 1);
+    end
     read(ABORT_TAG_LO, abort_tag[31:0]);
     read(ABORT_TAG_HI, abort_tag[63:32]);
-    read(LATENCY, L_LINK);
+    read(LATENCY, natural(active));
     read(ACTIVE_TOTAL, effective(active));
   endtask
 
@@ -410,6 +531,9 @@ module tb_regs;
     view.enc_row = enc_pending_valid ? pending.enc_row : active.enc_row;
     view.enc_col = enc_pending_valid ? pending.enc_col : active.enc_col;
     check(cfg_blk == view, $sformatf("cfg_blk %s: %h, expected %h", where, cfg_blk, view));
+    check(enc_cfg_blk.enc_row == view.enc_row && enc_cfg_blk.enc_col == view.enc_col, {
+          "enc_cfg_blk ", where});
+    check(cfg_wait === (!LINK && pending_valid), {"cfg_wait ", where});
     check(int'(cfg_blk_index) == (expect_pending ? index + 1 : index) % 256, {
           "cfg_blk_index ", where});
   endtask
@@ -425,11 +549,14 @@ module tb_regs;
   task automatic write_shadow(input logic [11:0] addr, input logic [31:0] data,
                               input logic [3:0] strobes = 4'hF);
     logic [31:0] mask;
+    logic [63:0] key;
     mask = addr == CODE || addr == ENC_CODE ? CODE_MASK : addr == DECODE ? DECODE_MASK :
         addr == TOTAL ? TOTAL_MASK : HI_MASK;
     mask = mask & strobe_mask(strobes);
+    key  = checked_key(shadow_cfg());
     write(addr, data, strobes);
     shadow_word[addr] = (shadow_word[addr] & ~mask) | (data & mask);
+    if (checked_key(shadow_cfg()) != key) last_change = last_access;
   endtask
 
   // COMMIT as software sees it, with the model's outcome
@@ -479,11 +606,21 @@ module tb_regs;
     counter[DISCARDS] += 32'(side.discard);
     counter[OVERRUNS] += 32'(side.overrun);
     counter[FAILS] += 32'(side.fail);
+    if (LINK) begin
+      counter[ENC_BLOCKS] += 32'(side.enc_done);
+      counter[ENC_DISCARDS] += 32'(side.enc_discard);
+      irq_status[IRQ_ENC_DONE] |= side.enc_done;
+      irq_status[IRQ_ENC_ERROR] |= side.enc_error;
+      irq_status[IRQ_ENC_DISCARD] |= side.enc_discard;
+    end
     if (side.abort) abort_tag = side.tag;
     irq_status |= {26'd0, 1'b0, side.fail, side.discard, 1'b0, side.overrun, side.abort};
   endtask
 
   // a start-of-block in its own cycle, checking the configuration offered
+  logic [TIME_W-1:0] start_time;
+  logic [TIME_W-1:0] start_due;
+
   task automatic start_block(input bit expect_apply);
     side_t side;
     side = NO_SIDE;
@@ -493,11 +630,401 @@ module tb_regs;
     drive_side(side);
     #1;
     check_cfg_blk(expect_apply, "at a start-of-block");
-    check(blk_due == now + TIME_W'(effective(expect_apply ? pending : active)), $sformatf(
-          "due %0d at now %0d", blk_due, now));
+    start_time = now;
+    start_due  = now + TIME_W'(effective(expect_apply ? pending : active));
+    if (LINK) begin
+      check(blk_due_valid === 1'b1 && blk_due == start_due, $sformatf(
+            "due %0d at now %0d, expected %0d", blk_due, now, start_due));
+    end
     if (expect_apply) apply_pending(pending);
     @(negedge clk);
     drive_side(NO_SIDE);
+    if (!LINK) begin
+      for (int delay = 1; delay <= DUE_DELAY; delay++) begin
+        #1;
+        check(blk_due_valid === (delay == DUE_DELAY), $sformatf(
+              "blk_due_valid %b %0d cycles after the start", blk_due_valid, delay));
+        if (delay == DUE_DELAY) begin
+          check(blk_due == start_due, $sformatf(
+                "due %0d for a start at %0d, expected %0d", blk_due, start_time, start_due));
+        end
+        @(negedge clk);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Encoder registers (link build)
+  // ===========================================================================
+
+  task automatic enc_commit();
+    pz_cfg_t cfg;
+    cfg = shadow_cfg();
+    write(CTRL, 32'd2, 4'h1);
+    if (code_valid(cfg.enc_row) && code_valid(cfg.enc_col)) begin
+      pending.enc_row   = cfg.enc_row;
+      pending.enc_col   = cfg.enc_col;
+      enc_pending_valid = 1;
+    end else begin
+      irq_status[IRQ_CFG_ERROR] = 1;
+    end
+  endtask
+
+  task automatic enc_start();
+    idle(1, '{enc_blk_start: 1, default: 0});
+    if (enc_pending_valid) begin
+      active.enc_row = pending.enc_row;
+      active.enc_col = pending.enc_col;
+    end
+    enc_pending_valid = 0;
+  endtask
+
+  task automatic run_encoder();
+    pz_cfg_t older;
+
+    // counter reads in the cycle of an increment return the old value
+    access_side.enc_done = 1;
+    read(ENC_BLOCKS, counter[ENC_BLOCKS]);
+    model_events('{enc_done: 1, default: 0});
+    read(ENC_BLOCKS, counter[ENC_BLOCKS]);
+    access_side.enc_discard = 1;
+    read(ENC_DISCARDS, counter[ENC_DISCARDS]);
+    model_events('{enc_discard: 1, default: 0});
+    read(ENC_DISCARDS, counter[ENC_DISCARDS]);
+
+    // the encoder error is sticky in IRQ_STATUS and seen in STATUS
+    write(IRQ_STATUS, IRQ_MASK);
+    irq_status = 0;
+    idle(1, '{enc_error: 1, default: 0});
+    model_events('{enc_error: 1, default: 0});
+    read(STATUS, status_word());
+    idle(20);
+    read(STATUS, status_word());
+    write(IRQ_STATUS, 32'h80, 4'h2);
+    read(STATUS, status_word());
+    access_side.enc_error = 1;
+    write(IRQ_STATUS, 32'h80, 4'h1);
+    model_events('{enc_error: 1, default: 0});
+    read(STATUS, status_word());
+    write(IRQ_STATUS, 32'h80, 4'h1);
+    irq_status[IRQ_ENC_ERROR] = 0;
+    read(STATUS, status_word());
+
+    // bit 8 follows the strobe of its own byte
+    idle(1, '{enc_discard: 1, default: 0});
+    model_events('{enc_discard: 1, default: 0});
+    write(IRQ_STATUS, 32'h100, 4'h1);
+    read(IRQ_STATUS, irq_status);
+    write(IRQ_STATUS, 32'h100, 4'h2);
+    irq_status[IRQ_ENC_DISCARD] = 0;
+    read(IRQ_STATUS, irq_status);
+
+    // each encoder cause raises irq through its own enable
+    for (int bit_index = IRQ_ENC_DONE; bit_index <= IRQ_ENC_DISCARD; bit_index++) begin
+      side_t side;
+      side = NO_SIDE;
+      side.enc_done = bit_index == IRQ_ENC_DONE;
+      side.enc_error = bit_index == IRQ_ENC_ERROR;
+      side.enc_discard = bit_index == IRQ_ENC_DISCARD;
+      write(IRQ_STATUS, IRQ_MASK);
+      irq_status = 0;
+      write(IRQ_ENABLE, 32'(1) << bit_index);
+      irq_enable = 32'(1) << bit_index;
+      idle(1, side);
+      model_events(side);
+      #1;
+      check(irq === 1'b1, $sformatf("irq not raised by encoder cause %0d", bit_index));
+      read(IRQ_STATUS, irq_status);
+      write(IRQ_STATUS, 32'(1) << bit_index);
+      irq_status = 0;
+      #1;
+      check(irq === 1'b0, $sformatf("irq high after clearing encoder cause %0d", bit_index));
+    end
+    write(IRQ_ENABLE, 0);
+    irq_enable = 0;
+
+    // a second ENC_COMMIT replaces the first, and a racing encoder start
+    // takes the older one
+    write_shadow(ENC_CODE, {8'd3, 6'd0, 2'd1, 8'd7, 6'd0, 2'd2});
+    enc_commit();
+    older = pending;
+    check_cfg_blk(0, "first encoder commit");
+    write_shadow(ENC_CODE, {8'd119, 6'd0, 2'd2, 8'd0, 6'd0, 2'd0});
+    access_side.enc_blk_start = 1;
+    enc_commit();
+    check(access_cfg.enc_row == older.enc_row && access_cfg.enc_col == older.enc_col,
+          "racing encoder start did not take the older encoder commit");
+    active.enc_row = older.enc_row;
+    active.enc_col = older.enc_col;
+    check_cfg_blk(0, "newer encoder commit pending after the race");
+    read(STATUS, status_word());
+    enc_start();
+    check_cfg_blk(0, "newer encoder commit applied");
+    read(STATUS, status_word());
+
+    // shortening k-1 is the limit of the encoder check, and (256,247) is refused
+    write_shadow(ENC_CODE, {8'd57, 6'd0, 2'd1, 8'd56, 6'd0, 2'd1});
+    enc_commit();
+    read(IRQ_STATUS, irq_status);
+    write_shadow(ENC_CODE, {8'd56, 6'd0, 2'd1, 8'd0, 6'd0, 2'd3});
+    enc_commit();
+    read(IRQ_STATUS, irq_status);
+    write_shadow(ENC_CODE, {8'd119, 6'd0, 2'd2, 8'd25, 6'd0, 2'd0});
+    enc_commit();
+    check_cfg_blk(0, "encoder commit at the shortening limit");
+    enc_start();
+
+    // COMMIT and ENC_COMMIT in one write act independently
+    write(IRQ_STATUS, IRQ_MASK);
+    irq_status = 0;
+    set_code(2, 17, 1, 3);
+    set_delay(1, L_LINK + P_MAX);
+    write_shadow(ENC_CODE, {8'd1, 6'd0, 2'd0, 8'd2, 6'd0, 2'd0});
+    begin
+      pz_cfg_t cfg;
+      cfg = shadow_cfg();
+      write(CTRL, 32'd3, 4'h1);
+      cfg.enc_row = cfg.enc_row;
+      pending = cfg;
+      pending_valid = 1;
+      enc_pending_valid = 1;
+    end
+    read(STATUS, status_word());
+    check_cfg_blk(1, "COMMIT and ENC_COMMIT together");
+    start_block(1);
+    check_cfg_blk(0, "decoder applied, encoder still pending");
+    enc_start();
+    check_cfg_blk(0, "encoder applied");
+
+    // a refused COMMIT beside a valid ENC_COMMIT
+    set_code(3, 0, 0, 0);
+    write_shadow(ENC_CODE, {8'd0, 6'd0, 2'd1, 8'd0, 6'd0, 2'd1});
+    begin
+      pz_cfg_t cfg;
+      cfg = shadow_cfg();
+      write(CTRL, 32'd3, 4'h1);
+      pending.enc_row = cfg.enc_row;
+      pending.enc_col = cfg.enc_col;
+      enc_pending_valid = 1;
+      irq_status[IRQ_CFG_ERROR] = 1;
+    end
+    read(IRQ_STATUS, irq_status);
+    read(STATUS, status_word());
+    check_cfg_blk(0, "refused COMMIT beside a valid ENC_COMMIT");
+    enc_start();
+    set_code(0, 0, 0, 0);
+    read_all();
+  endtask
+
+  // ===========================================================================
+  // Terminal build
+  // ===========================================================================
+
+  task automatic set_iterations(input int iterations);
+    write_shadow(DECODE, (shadow_word[DECODE] & ~32'h0000_0F00) | 32'(iterations << 8));
+  endtask
+
+  // a commit that must be valid, applied at the next drained start
+  task automatic term_apply();
+    check(commit_valid(shadow_cfg()), "scenario commit is not valid");
+    commit();
+    drained = 1'b1;
+    start_block(1);
+    drained = 1'b0;
+  endtask
+
+  task automatic run_terminal();
+    int low;
+    side_t side;
+
+    set_code(0, 0, 0, 0);
+    write_shadow(DECODE, 32'h0000_0402);
+    set_delay(0, L_LINK);
+
+    // no encoder registers, bits or counters
+    write(ENC_CODE, 32'h0101_0101, 4'hF, 1);
+    write(ENC_BLOCKS, 0, 4'hF, 1);
+    write(ENC_DISCARDS, 0, 4'hF, 1);
+    write(CTRL, 32'd2, 4'h1);
+    read(STATUS, status_word());
+    side = '{enc_blk_start: 1, enc_done: 1, enc_error: 1, enc_discard: 1, default: 0};
+    idle(3, side);
+    read(IRQ_STATUS, irq_status);
+    read(STATUS, status_word());
+    write(IRQ_ENABLE, 32'hFFFF_FFFF);
+    read(IRQ_ENABLE, IRQ_MASK);
+    write(IRQ_ENABLE, 0);
+    check_cfg_blk(0, "encoder events in the terminal build");
+
+    // the iteration field is checked at COMMIT
+    for (int i = 0; i < 3; i++) begin
+      int bad;
+      bad = i == 0 ? 0 : i == 1 ? 9 : 15;
+      write(IRQ_STATUS, IRQ_MASK);
+      irq_status = 0;
+      set_iterations(bad);
+      commit();
+      read(IRQ_STATUS, 32'h04);
+      check_cfg_blk(0, "refused iteration count");
+    end
+    set_iterations(1);
+    term_apply();
+    read(LATENCY, natural(active));
+    set_iterations(8);
+    term_apply();
+    read(ACTIVE_TOTAL, effective(active));
+
+    // a valid commit waits for drain, and is offered only while drained
+    set_code(3, 0, 3, 0);
+    commit();
+    read(STATUS, status_word());
+    check_cfg_blk(0, "pending commit before drain");
+    idle(30);
+    check_cfg_blk(0, "pending commit still before drain");
+    @(negedge clk);
+    drained = 1'b1;
+    #1;
+    check_cfg_blk(1, "pending commit once drained");
+    @(negedge clk);
+    drained = 1'b0;
+    #1;
+    check_cfg_blk(0, "pending commit after drained fell");
+    drained = 1'b1;
+    start_block(1);
+    drained = 1'b0;
+    check_cfg_blk(0, "after the drained start");
+    read(STATUS, status_word());
+    read(LATENCY, natural(active));
+
+    // a start without a pending commit needs no drain
+    start_block(0);
+
+    // a COMMIT in the cycle of a start does not reach that block
+    set_code(1, 5, 2, 9);
+    access_side.blk_start = 1;
+    commit();
+    check(access_cfg.row == active.row && access_cfg.col == active.col && access_index == index,
+          "COMMIT reached the block starting in its cycle");
+    check_cfg_blk(0, "COMMIT raced a start");
+    read(STATUS, status_word());
+    idle(DUE_DELAY);
+    drained = 1'b1;
+    start_block(1);
+    drained = 1'b0;
+
+    // with an older commit pending and drained, a racing start takes the
+    // older one and the newer one waits for the next drain
+    set_code(2, 30, 0, 1);
+    commit();
+    begin
+      pz_cfg_t older;
+      older = pending;
+      set_code(0, 3, 3, 40);
+      set_iterations(3);
+      drained = 1'b1;
+      idle(10);
+      access_side.blk_start = 1;
+      commit();
+      check(access_cfg.row == older.row && access_cfg.col == older.col && access_index == index + 1,
+            "racing start did not take the older commit");
+      apply_pending(older);
+      pending_valid = 1;
+      drained = 1'b0;
+      #1;
+    end
+    check_cfg_blk(0, "newer commit waits for the next drain");
+    read(STATUS, status_word());
+    idle(DUE_DELAY);
+    drained = 1'b1;
+    start_block(1);
+    drained = 1'b0;
+
+    // wait states: a COMMIT right after a changed field, after an unchanged
+    // write, and after a half-iteration write
+    set_code(1, 0, 1, 0);
+    term_apply();
+    set_code(1, 0, 1, 0);
+    idle(COMMIT_SETTLE);
+    write_shadow(HI0 + 12'h3C, 32'h0001_0203);
+    write_shadow(CODE, shadow_word[CODE]);
+    term_apply();
+    write_shadow(TOTAL, shadow_word[TOTAL] ^ 32'h1);
+    idle(3);
+    term_apply();
+
+    // the total range follows the shadow's natural latency
+    for (int i = 0; i < 4; i++) begin
+      case (i)
+        0: begin
+          set_code(3, 0, 3, 0);
+          set_iterations(8);
+        end
+        1: begin
+          set_code(0, 0, 0, 0);
+          set_iterations(1);
+        end
+        2: begin
+          set_code(3, 224, 1, 32);
+          set_iterations(5);
+        end
+        default: begin
+          set_code(3, 223, 2, 96);
+          set_iterations(2);
+        end
+      endcase
+      low = natural(shadow_cfg());
+      write(IRQ_STATUS, IRQ_MASK);
+      irq_status = 0;
+      set_delay(1, low - 1);
+      commit();
+      set_delay(1, low + P_MAX + 1);
+      commit();
+      read(IRQ_STATUS, 32'h04);
+      check_cfg_blk(0, "total outside the range");
+      set_delay(1, low);
+      term_apply();
+      read(ACTIVE_TOTAL, low);
+      set_delay(1, low + P_MAX);
+      term_apply();
+      set_delay(0, low);
+      term_apply();
+      read(LATENCY, low);
+      read(ACTIVE_TOTAL, low);
+    end
+
+    // natural latency and due cycle over random configurations
+    repeat (40) begin
+      int row_code;
+      int col_code;
+      row_code = $urandom_range(0, 3);
+      col_code = $urandom_range(0, 3);
+      set_code(row_code, $urandom_range(0, info('{code: code_t'(row_code), short_len: 0}) - 1),
+               col_code, $urandom_range(0, info('{code: code_t'(col_code), short_len: 0}) - 1));
+      set_iterations($urandom_range(1, 8));
+      low = natural(shadow_cfg());
+      set_delay(1'($urandom_range(0, 1)), low + int'($urandom_range(0, P_MAX)));
+      if ($urandom_range(0, 1) == 1) idle($urandom_range(0, 9));
+      term_apply();
+      read(LATENCY, natural(active));
+      start_block(0);
+    end
+
+    // reset alone, then a COMMIT as the first access
+    @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    check(pready === 1'b0 && pslverr === 1'b0 && irq === 1'b0 && cfg_wait === 1'b0,
+          "outputs in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    last_change = cycle - 1;
+    model_reset();
+    commit();
+    check(waits == 5, $sformatf("first COMMIT after reset took %0d wait states", waits));
+    drained = 1'b1;
+    start_block(1);
+    drained = 1'b0;
+    read_all();
   endtask
 
   // ===========================================================================
@@ -532,6 +1059,7 @@ module tb_regs;
     psel    = 1'b0;
     penable = 1'b0;
     rst_n   = 1'b1;
+    last_change = cycle - 1;
     model_reset();
   endtask
 
@@ -560,6 +1088,7 @@ module tb_regs;
     check(pready === 1'b0 && pslverr === 1'b0 && irq === 1'b0, "outputs in reset");
     @(negedge clk);
     rst_n = 1'b1;
+    last_change = cycle - 1;
 
     // every reset value, and cfg_blk out of reset
     read_all();
@@ -579,7 +1108,7 @@ module tb_regs;
       choice = $urandom_range(0, 5);
       strobes = 4'($urandom());
       addr = choice == 0 ? CODE : choice == 1 ? DECODE : choice == 2 ? TOTAL :
-          choice == 3 ? ENC_CODE : HI0 + 12'(4 * $urandom_range(0, HI_MAX - 1));
+          choice == 3 ? (LINK ? ENC_CODE : CODE) : HI0 + 12'(4 * $urandom_range(0, HI_MAX - 1));
       if (choice == 5) begin
         logic [31:0] data;
         data = 32'($urandom());
@@ -614,6 +1143,9 @@ module tb_regs;
         side.discard = 1'($urandom());
         side.overrun = 1'($urandom());
         side.fail    = 1'($urandom());
+        side.enc_done    = 1'($urandom());
+        side.enc_error   = 1'($urandom());
+        side.enc_discard = 1'($urandom());
         side.tag     = {$urandom(), $urandom()};
         idle(1, side);
         model_events(side);
@@ -628,11 +1160,21 @@ module tb_regs;
     read(BLOCKS, counter[BLOCKS]);
 
     // clear, and clear with an increment in the same cycle
-    foreach (COUNTER_ADDR[i]) begin
+    for (int i = 0; i < COUNTERS; i++) begin
       logic [11:0] addr;
       side_t every;
       addr  = COUNTER_ADDR[i];
-      every = '{done: 1, abort: 1, discard: 1, overrun: 1, fail: 1, tag: 64'(i), default: 0};
+      every = '{
+          done: 1,
+          abort: 1,
+          discard: 1,
+          overrun: 1,
+          fail: 1,
+          enc_done: 1,
+          enc_discard: 1,
+          tag: 64'(i),
+          default: 0
+      };
       write(addr, 32'($urandom()), 4'($urandom()));
       counter[addr] = 0;
       read(addr, 0);
@@ -651,13 +1193,13 @@ module tb_regs;
     // ---- W1C and interrupts ----
     write(IRQ_STATUS, 32'h3F, 4'hE);
     read(IRQ_STATUS, irq_status);
-    write(IRQ_STATUS, 32'h3F);
+    write(IRQ_STATUS, IRQ_MASK);
     irq_status = 0;
     read(IRQ_STATUS, 0);
     check(irq === 1'b0, "irq with nothing pending");
 
-    write(IRQ_ENABLE, 32'h3F);
-    irq_enable = 32'h3F;
+    write(IRQ_ENABLE, IRQ_MASK);
+    irq_enable = IRQ_MASK;
     idle(1, '{fail: 1, default: 0});
     model_events('{fail: 1, default: 0});
     #1;
@@ -676,21 +1218,24 @@ module tb_regs;
     read(IRQ_STATUS, irq_status);
 
     // a disabled event raises its status bit but not irq
-    write(IRQ_ENABLE, 32'h2F);
-    irq_enable = 32'h2F;
+    write(IRQ_ENABLE, IRQ_MASK & ~32'h10);
+    irq_enable = IRQ_MASK & ~32'h10;
     idle(1, '{fail: 1, default: 0});
     model_events('{fail: 1, default: 0});
     #1;
     check(irq === 1'b0, "irq raised by a disabled event");
-    write(IRQ_ENABLE, 32'h3F);
-    irq_enable = 32'h3F;
+    write(IRQ_ENABLE, IRQ_MASK);
+    irq_enable = IRQ_MASK;
     #1;
     check(irq === 1'b1, "irq not raised when its enable was set");
-    write(IRQ_STATUS, 32'h3F);
+    write(IRQ_STATUS, IRQ_MASK);
     irq_status = 0;
     write(IRQ_ENABLE, 0);
     irq_enable = 0;
 
+    if (!LINK) begin
+      run_terminal();
+    end else begin
     // ---- commits ----
     // a valid commit is pending and offered at once, then applied at a start
     set_code(1, 10, 2, 40);
@@ -929,6 +1474,9 @@ module tb_regs;
     check_cfg_blk(0, "encoder setting applied after the race");
     read_all();
 
+    run_encoder();
+    end
+
     // ---- reset in mid-access, then an access right after ----
     write_shadow(CODE, 32'h0102_0304);
     idle(1, '{abort: 1, tag: 64'h1234, default: 0});
@@ -952,8 +1500,8 @@ module tb_regs;
     check_cfg_blk(0, "after the second reset");
 
     idle(2);
-    if (errors == 0 && checks > 0) $display("PASS regs checks=%0d", checks);
-    else $display("FAIL regs errors=%0d checks=%0d", errors, checks);
+    if (errors == 0 && checks > 0) $display("PASS %s checks=%0d", NAME, checks);
+    else $display("FAIL %s errors=%0d checks=%0d", NAME, errors, checks);
     $finish;
   end
 
