@@ -60,17 +60,30 @@ module pz_enc_syndrome_chk
     return result;
   endfunction
 
-  powers_t [CODES-1:0] power_table;
+  // H columns of a row beat's lanes with d beats of the row after it: the
+  // last position holds the overall parity and weighs 0.
+  typedef logic [B_MAX-1:0][LANES-1:0][PAR_W-1:0] lane_columns_t;
 
-  for (genvar code = 0; code < CODES; code++) begin : g_powers
-    assign power_table[code] = powers(code);
-  end
-
-  // H column of a grid line position counted from the line's end: the last
-  // position holds the overall parity and weighs 0.
-  function automatic logic [PAR_W-1:0] h_column(powers_t table_of_code, int from_end);
-    return from_end == 0 ? '0 : table_of_code[(from_end-1)%COLUMNS];
+  function automatic lane_columns_t lane_columns(int code);
+    powers_t       table_of_code;
+    lane_columns_t result;
+    table_of_code = powers(code);
+    for (int d = 0; d < B_MAX; d++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        result[d][lane] = (d == 0 && lane == LANES - 1) ? '0
+                        : table_of_code[LANES*d+LANES-2-lane];
+      end
+    end
+    return result;
   endfunction
+
+  powers_t       [CODES-1:0] power_table;
+  lane_columns_t [CODES-1:0] lane_table;
+
+  for (genvar code = 0; code < CODES; code++) begin : g_tables
+    assign power_table[code] = powers(code);
+    assign lane_table[code]  = lane_columns(code);
+  end
 
   // ===========================================================================
   // Block framing
@@ -87,8 +100,10 @@ module pz_enc_syndrome_chk
   code_cfg_t             col_now;
   logic [BEAT_IDX_W-1:0] beat_now;
   logic [ ROW_IDX_W-1:0] row_now_idx;
-  int                    row_beats;
-  int                    grid_rows;
+  logic [  BEAT_IDX_W:0] row_beats;
+  logic [   ROW_IDX_W:0] grid_rows;
+  logic [BEAT_IDX_W-1:0] beats_left;
+  logic [ ROW_IDX_W-1:0] rows_left;
   logic                  row_end;
   logic                  block_end;
 
@@ -99,10 +114,14 @@ module pz_enc_syndrome_chk
   assign row_now_idx = tuser ? '0 : row_q;
 
   // grid shape (Penzance-TPC specification, section 3)
-  assign row_beats = (1 << int'(row_now.code)) - int'(row_now.short_len) / LANES;
-  assign grid_rows = LANES * ((1 << int'(col_now.code)) - int'(col_now.short_len) / LANES);
-  assign row_end   = int'(beat_now) == row_beats - 1;
-  assign block_end = row_end && int'(row_now_idx) == grid_rows - 1;
+  assign row_beats = ((BEAT_IDX_W + 1)'(1) << row_now.code)
+                     - (BEAT_IDX_W + 1)'(row_now.short_len[SHORT_W-1:LANE_W]);
+  assign grid_rows = ((ROW_IDX_W + 1)'(1) << (int'(col_now.code) + LANE_W))
+                     - ((ROW_IDX_W + 1)'(col_now.short_len[SHORT_W-1:LANE_W]) << LANE_W);
+  assign beats_left = BEAT_IDX_W'(row_beats - 1'b1) - beat_now;
+  assign rows_left  = ROW_IDX_W'(grid_rows - 1'b1) - row_now_idx;
+  assign row_end    = beats_left == '0;
+  assign block_end  = row_end && rows_left == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,41 +153,43 @@ module pz_enc_syndrome_chk
   logic [COLUMNS-1:0][PAR_W-1:0]   col_syn;
   logic [COLUMNS-1:0]              col_par;
   logic                            short_clear;
-  powers_t                         row_powers;
-  powers_t                         col_powers;
+
+  lane_columns_t               row_columns;
+  powers_t                     col_powers;
+  logic [LANES-1:0][PAR_W-1:0] beat_columns;
+  logic [PAR_W-1:0]            row_column;
 
   always_comb begin
-    row_powers = power_table[0];
-    col_powers = power_table[0];
+    row_columns = lane_table[0];
+    col_powers  = power_table[0];
     for (int code = 1; code < CODES; code++) begin
-      if (int'(row_now.code) == code) row_powers = power_table[code];
+      if (int'(row_now.code) == code) row_columns = lane_table[code];
       if (int'(col_now.code) == code) col_powers = power_table[code];
     end
   end
 
+  assign beat_columns = row_columns[beats_left];
+  assign row_column   = rows_left == '0 ? '0 : col_powers[rows_left-1'b1];
+
   always_comb begin
-    logic first_of_row;
-    int   pos_from_end;
-    int   row_from_end;
-    int   column;
-    first_of_row = beat_now == '0;
-    row_syn      = first_of_row ? '0 : row_syn_q;
-    row_par      = first_of_row ? 1'b0 : row_par_q;
-    col_syn      = tuser ? '0 : col_syn_q;
-    col_par      = tuser ? '0 : col_par_q;
-    short_clear  = 1'b1;
-    row_from_end = grid_rows - 1 - int'(row_now_idx);
+    row_syn     = beat_now == '0 ? '0 : row_syn_q;
+    row_par     = beat_now == '0 ? 1'b0 : row_par_q;
+    col_syn     = tuser ? '0 : col_syn_q;
+    col_par     = tuser ? '0 : col_par_q;
+    short_clear = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
-      pos_from_end = LANES * (row_beats - 1 - int'(beat_now)) + LANES - 1 - lane;
-      column       = LANES * int'(beat_now) + lane;
       if (tdata[lane]) begin
-        row_syn ^= h_column(row_powers, pos_from_end);
+        row_syn ^= beat_columns[lane];
         row_par ^= 1'b1;
-        col_syn[column%COLUMNS] ^= h_column(col_powers, row_from_end);
-        col_par[column%COLUMNS] ^= 1'b1;
+        for (int b = 0; b < B_MAX; b++) begin
+          if (int'(beat_now) == b) begin
+            col_syn[LANES*b+lane] ^= row_column;
+            col_par[LANES*b+lane] ^= 1'b1;
+          end
+        end
         // grid rows and positions below the shortening
-        if (int'(row_now_idx) < int'(col_now.short_len) % LANES
-            || (beat_now == '0 && lane < int'(row_now.short_len) % LANES)) begin
+        if (row_now_idx < ROW_IDX_W'(col_now.short_len[LANE_W-1:0])
+            || (beat_now == '0 && LANE_W'(lane) < row_now.short_len[LANE_W-1:0])) begin
           short_clear = 1'b0;
         end
       end
