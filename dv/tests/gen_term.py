@@ -53,7 +53,7 @@ ROOT = Path(__file__).resolve().parents[2]
 ID, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE = 0x000, 0x004, 0x008, 0x00C, 0x010
 CODE, DECODE, TOTAL, HI = 0x014, 0x018, 0x01C, 0x040
 BLOCKS, ABORTS, OVERRUNS, DISCARDS, FAILS = 0x080, 0x084, 0x088, 0x08C, 0x090
-ABORT_TAG_LO, ABORT_TAG_HI = 0x0A0, 0x0A4
+ABORT_TAG_LO, ABORT_TAG_HI, LATENCY, ACTIVE_TOTAL = 0x0A0, 0x0A4, 0x0B0, 0x0B4
 
 COMMIT = 1
 IRQ_ABORT, IRQ_OVERRUN, IRQ_CFG_ERROR, IRQ_DISCARD, IRQ_FAIL, IRQ_APPLIED = (
@@ -61,10 +61,11 @@ IRQ_ABORT, IRQ_OVERRUN, IRQ_CFG_ERROR, IRQ_DISCARD, IRQ_FAIL, IRQ_APPLIED = (
 IRQ_ALL = 0x3F
 OPEN_RESET = 5
 
-# Cycles between a write of CODE, DECODE or TOTAL and a COMMIT, so that the
-# natural latency of the new shadow has settled and the commit takes no wait
-# state.
-SETTLE = 16
+# A COMMIT completes no earlier than this many cycles after the last write
+# that changed a field of the natural latency or the total.
+COMMIT_SETTLE = 8
+RESET_TOTAL = terminal.RESET_TOTAL
+CHECKED = {CODE: 0xFF03FF03, DECODE: 0x10F00, TOTAL: 0xFFFFF}
 
 
 def package_out_lat():
@@ -103,7 +104,9 @@ class Bench:
         self.queue = []
         self.grids = {}           # tag -> (R grid, intended configuration)
         self.commits = []
-        self.shadow_write = -SETTLE
+        self.apb_end = -1
+        self.shadow = {}
+        self.checked_write = -COMMIT_SETTLE
 
     # Stepping
     def advance(self, hold=None):
@@ -213,28 +216,28 @@ class Bench:
         self.window = 0
 
     # Registers
-    def free(self, cycle):
-        return all(c not in self.apb for c in (cycle - 1, cycle, cycle + 1))
-
     def place(self, cycle):
         if cycle < self.cycle:
             raise SystemExit(f"register access at cycle {cycle}, already stepped to {self.cycle}")
-        while not self.free(cycle):
-            cycle += 1
-        return cycle
+        return max(cycle, self.apb_end + 1)
 
     def apb_write(self, addr, value, cycle=None):
-        cycle = self.cycle if cycle is None else cycle
+        """A write from its setup cycle; a COMMIT waits for the latency fields to settle."""
+        cycle = self.place(self.cycle if cycle is None else cycle)
+        done = cycle + 1
         if addr == CTRL and value & COMMIT:
-            cycle = max(cycle, self.shadow_write + SETTLE - 1)
-        cycle = self.place(cycle)
-        if addr in (CODE, DECODE, TOTAL):
-            self.shadow_write = cycle + 1
-        self.apb[cycle] = [1, addr, value, 0, 0]
-        self.writes[cycle + 1] = (addr, value)
-        if addr == CTRL and value & COMMIT:
-            self.commits.append(cycle + 1)
-        return cycle + 2
+            done = max(done, self.checked_write + COMMIT_SETTLE)
+            self.commits.append(done)
+        if addr in CHECKED:
+            old = self.shadow.get(addr, RESET_TOTAL if addr == TOTAL else
+                                  terminal.RESET_DECODE if addr == DECODE else 0)
+            if (old ^ value) & CHECKED[addr]:
+                self.checked_write = done
+            self.shadow[addr] = value
+        self.apb[cycle] = [1 | (done - cycle - 1) << 4, addr, value, 0, 0]
+        self.writes[done] = (addr, value)
+        self.apb_end = done
+        return done + 1
 
     def apb_read(self, addr, expect, mask=0xFFFFFFFF, cycle=None):
         """A read; ``expect`` is a value or a callable of the model at the setup cycle."""
@@ -242,6 +245,7 @@ class Bench:
         self.apb[cycle] = [2, addr, 0, 0 if callable(expect) else expect & mask, mask]
         if callable(expect):
             self.reads[cycle] = expect
+        self.apb_end = cycle + 1
         return cycle + 2
 
     def writes_from(self, cycle, pairs):
@@ -261,9 +265,14 @@ class Bench:
             self.sink[cycle] = 0
 
     def reset(self, count):
+        """Reset from the current cycle; its last cycle counts as a latency-field write."""
+        if self.apb_end >= self.cycle:
+            raise SystemExit("a register access would be cut by the reset")
         for offset in range(count):
             self.rst[self.cycle + offset] = 0
         self.queue = []
+        self.shadow = {}
+        self.checked_write = self.cycle + count - 1
         self.idle(count)
 
     def expect_irq(self, cycle, high):
@@ -327,6 +336,9 @@ def closing(bench, cycle):
     if result.abort_tag is not None:
         bench.apb_read(ABORT_TAG_LO, result.abort_tag & 0xFFFFFFFF)
         bench.apb_read(ABORT_TAG_HI, result.abort_tag >> 32)
+    active = bench.term.registers.config()
+    bench.apb_read(LATENCY, active.natural, 0xFFFFF)
+    bench.apb_read(ACTIVE_TOTAL, active.latency, 0xFFFFF)
     bench.apb_read(ID, BUILD_TERM << 16, 0xFFFF0000)
     bench.apb_read(STATUS, result.status, 0xFF01)
     end = bench.apb_read(IRQ_STATUS, result.irq_status, IRQ_ALL)
@@ -561,10 +573,14 @@ def case_reset(bench, spec, rng):
     if bench.term.current is None:
         raise SystemExit("the reset must fall inside a block")
     bench.reset(spec["reset_cycles"])
-    # first cycle out of reset is not ready; the held beat goes in the next one
+    # first cycle out of reset is not ready; the held beat goes in the next
+    # one, with a COMMIT of the reset configuration that takes 5 wait states
     after = bench.cycle + 1
-    bench.apb_read(STATUS, 0, 0xFF01, after)
-    bench.apb_write(IRQ_ENABLE, IRQ_ALL, after + 2)
+    end = bench.apb_write(CTRL, COMMIT, after)
+    if end - after - 2 != 5:
+        raise SystemExit(f"the COMMIT after reset takes {end - after - 2} wait states")
+    end = bench.apb_read(STATUS, 1, 0xFF01, end)
+    bench.apb_write(IRQ_ENABLE, IRQ_ALL, end)
     bench.open_window(TermConfig(), measure=False)
     block = bench.offer(TermConfig(), spec["ebn0_db"])
     if block.start != after:
@@ -619,6 +635,8 @@ def case_commit_race(bench, spec, rng):
     cycle = bench.commit(d, cycle)
     cycle = bench.writes_from(cycle, [(DECODE, terminal.decode_word(d) & ~0xF00 | 9 << 8),
                                       (CTRL, COMMIT), (CODE, terminal.code_word(a))])
+    if bench.apb[bench.commits[-1] - 7][0] >> 4 != 6:
+        raise SystemExit("a COMMIT right after a DECODE write must take 6 wait states")
     bench.apb_read(STATUS, status_of, 0x1, cycle)
     bench.offer(d, spec["ebn0_db"])
     bench.offer(d, spec["ebn0_db"])

@@ -171,6 +171,7 @@ class PassTimes:
 CTRL, CODE, DECODE, TOTAL, HI = 0x004, 0x014, 0x018, 0x01C, 0x040
 CTRL_COMMIT = 1
 RESET_DECODE = PATTERN_FIELD[16] | 4 << 8
+RESET_TOTAL = 4554
 
 
 def code_word(cfg):
@@ -202,7 +203,7 @@ class Registers:
         self.reset()
 
     def reset(self):
-        self.shadow = {CODE: 0, DECODE: RESET_DECODE, TOTAL: 0}
+        self.shadow = {CODE: 0, DECODE: RESET_DECODE, TOTAL: RESET_TOTAL}
         for index, values in enumerate(HI_TERM_RESET):
             self.shadow[HI + 4 * index] = hi_word(*values)
         self.pending = None

@@ -97,6 +97,7 @@ module tb_term_top;
     logic [S_DATA_W-1:0]   tdata;
     logic                  tready;
     apb_op_t               op;
+    int                    waits;
     logic [APB_ADDR_W-1:0] addr;
     logic [APB_DATA_W-1:0] wdata;
     logic [APB_DATA_W-1:0] rdata;
@@ -155,7 +156,8 @@ module tb_term_top;
     rec.tuser   = tuser;
     rec.tdata   = tdata;
     rec.tready  = ready_bit[0];
-    rec.op      = apb_op_t'(op);
+    rec.op      = apb_op_t'(op[3:0]);
+    rec.waits   = int'(op[31:4]);
     rec.addr    = APB_ADDR_W'(addr);
     rec.wdata   = wdata;
     rec.rdata   = rdata;
@@ -213,6 +215,7 @@ module tb_term_top;
   stim_t current;
   stim_t access;
   bit    access_live;
+  int    wait_left;
   int    checks;
   int    errors;
   int    transfers;
@@ -289,6 +292,14 @@ module tb_term_top;
   endtask
 
   task automatic check_apb();
+    if (wait_left > 0) begin
+      if (pready !== 1'b0) begin
+        fail($sformatf("APB access to %h has pready %b with %0d wait states left", access.addr,
+                       pready, wait_left));
+      end
+      checks++;
+      return;
+    end
     if (pready !== 1'b1) begin
       fail($sformatf("APB access to %h has pready %b", access.addr, pready));
     end
@@ -340,7 +351,7 @@ module tb_term_top;
     s_axis_tdata  <= rec.tdata;
     m_axis_tready <= rec.tready;
 
-    // access phase of the previous record's transfer, or a new setup phase
+    // access phase, held through its wait states, or a new setup phase
     if (access_live) begin
       penable <= 1'b1;
     end else if (rec.op != APB_NONE && rec.rst_n) begin
@@ -412,6 +423,8 @@ module tb_term_top;
     pstrb         = '0;
     pprot         = '0;
     setup         = 1'b0;
+    access_live   = 1'b0;
+    wait_left     = 0;
     frame_open    = 1'b0;
     repeat (3) @(posedge clk);
 
@@ -420,9 +433,16 @@ module tb_term_top;
     while (read_stim(rec)) begin
       @(posedge clk);
       cycle++;
-      access_live = setup;
+      if (setup) begin
+        access      = current;
+        access_live = 1'b1;
+        wait_left   = current.waits;
+      end else if (access_live && wait_left == 0) begin
+        access_live = 1'b0;
+      end else if (access_live) begin
+        wait_left--;
+      end
       drive(rec);
-      if (setup) access = current;
       setup   = !access_live && rec.op != APB_NONE && rec.rst_n;
       current = rec;
     end
@@ -463,8 +483,5 @@ module tb_term_top;
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata)
       && $stable(m_axis_tlast) && $stable(m_axis_tuser));
-
-  a_apb_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready);
 
 endmodule
