@@ -9,8 +9,9 @@
     rst_n tvalid tuser tdata tready apb_op paddr pwdata rdata mask irq
     s_ready window
 
-The first eleven fields are those of the link top's case files. ``s_ready``
-is the expected ``s_axis_tready`` of the cycle. ``window`` is 0 or the
+The first eleven fields are those of the link top's case files, except that
+``apb_op`` carries in its bits above bit 3 the wait states that the access
+must take. ``s_ready`` is the expected ``s_axis_tready`` of the cycle. ``window`` is 0 or the
 measuring window that a start-of-block accepted in the cycle belongs to.
 
 ``<case>.exp`` holds one line per expected m_axis transfer:
@@ -94,15 +95,15 @@ class Bench:
         self.cycle = 0
         self.rst = {}
         self.lines = {}           # cycle -> (valid, tuser, tdata)
-        self.apb = {}             # setup cycle -> [op, addr, wdata, rdata, mask]
+        self.apb = {}             # setup cycle -> [op | waits << 4, addr, wdata, rdata, mask]
         self.reads = {}           # setup cycle -> expectation callable
-        self.writes = {}          # access cycle -> (addr, value)
+        self.writes = {}          # completion cycle -> (addr, value)
         self.irq = {}
         self.window = 0
         self.windows = {}         # window -> (iterations, latency, measure)
         self.window_of = {}
         self.queue = []
-        self.grids = {}           # tag -> (R grid, intended configuration)
+        self.grids = {}           # tag -> R grid
         self.commits = []
         self.apb_end = -1
         self.shadow = {}
@@ -644,7 +645,28 @@ def case_commit_race(bench, spec, rng):
     return bench.cycle
 
 
-CASES = {"b2b": case_b2b, "changes": case_changes, "const_delay": case_const_delay,
+def case_parity(bench, spec, rng):
+    """Blocks accepted on even and on odd cycles, each alone in the decoder."""
+    opening(bench)
+    for entry in spec["configs"]:
+        cfg = make_config(entry, entry["iterations"], rng)
+        bench.run_to(bench.commit(cfg))
+        bench.open_window(cfg, measure=False)
+        for parity in (0, 1):
+            bench.wait_idle()
+            while bench.term.waiting(bench.cycle):
+                bench.advance()
+            bench.run_to(bench.cycle + (bench.cycle % 2 != parity))
+            block = bench.offer(cfg, spec["ebn0_db"])
+            if block.start % 2 != parity:
+                raise SystemExit(f"block at {block.start} is not on the planned parity")
+        bench.drain_queue()
+        bench.close_window()
+        bench.report.append((cfg, 2))
+    return bench.cycle
+
+
+CASES = {"b2b": case_b2b, "parity": case_parity, "changes": case_changes, "const_delay": case_const_delay,
          "abort": case_abort, "sob_storm": case_sob_storm, "backpressure": case_backpressure,
          "reset": case_reset, "commit_race": case_commit_race}
 
