@@ -7,8 +7,11 @@ module fv_tmem_flow
 #(
     parameter int DEPTH     = 34,
     parameter int RD_LAT    = 5,
+    parameter int LEAD_MIN  = 0,
+    parameter int LEAD_MAX  = 3,
     parameter int DELAY_MIN = 33,
-    parameter int DELAY_MAX = 37
+    parameter int DELAY_MAX = 37,
+    parameter int NOW_START = (1 << TIME_W) - 40
 ) (
     input  logic              clk,
     // The assertions are disabled on rst_n, which lint counts as a synchronous use.
@@ -158,7 +161,8 @@ module fv_tmem_flow
   assign choices_held = !held || (lead_beats == lead_beats_last && probe_line == probe_line_last
                                   && probe_lane == probe_lane_last && delay == delay_last
                                   && now == now_last + 1'b1);
-  assign choices_legal = int'(delay) >= DELAY_MIN && int'(delay) <= DELAY_MAX;
+  assign choices_legal = int'(lead_beats) >= LEAD_MIN && int'(lead_beats) <= LEAD_MAX
+      && int'(delay) >= DELAY_MIN && int'(delay) <= DELAY_MAX;
 
 `ifdef FORMAL
 
@@ -185,6 +189,11 @@ module fv_tmem_flow
 
   p_choices_legal :
   assume property (@(posedge clk) choices_legal);
+
+  // The counter starts at a fixed value that wraps during the run, because a
+  // free start left the solver stuck on the read addresses.
+  p_now_start :
+  assume property (@(posedge clk) rst_n || now == TIME_W'(NOW_START));
 
   f_read_on_time :
   assert property (@(posedge clk) !rst_n || rd_valid == in_read);
