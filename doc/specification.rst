@@ -1116,6 +1116,42 @@ low, and the buffer, the grid sequencer, the pipeline and the output queue
 are emptied. Ready rises at the first rising edge of ``clk`` at which
 ``rst_n`` is high.
 
+14.5 Proof
+----------
+
+The proof property is that every block leaving the encoder has zero
+syndrome and even parity in every row and every column. The same property,
+with the grid framing (start-of-block on beat 0, ``tlast`` on beat T-1) and
+the shortened positions at 0, is checked in simulation on every block by a
+checker of the code stream (``pz_enc_syndrome_chk``). The proof runs at
+N_MAX = 32, so every block is a 32 by 32 grid of code 0 with free shortening.
+
+The encoder is linear in its information bits, and no information bit
+reaches its control, so zero syndromes for every input with a single bit set
+give zero syndromes for every input. The harnesses therefore set one
+information bit per block, at a word (or row) and lane held for the run,
+which narrows the datapath to one set lane. Shortenings, input gaps and start
+markers stay free. The runs are listed below, all of them bounded model
+checks.
+
+==========  ====================================  =====  ==============================
+Run         Harness                               Depth  Checked
+==========  ====================================  =====  ==============================
+syndrome    whole encoder, placed beat taken as   20     first eleven rows of a block
+            one-hot
+placement   whole encoder                         20     placed beat holds at most one
+                                                         set lane
+path rows   parity datapath fed with grid beats   33     every information row and the
+                                                         first column parity row
+path block  parity datapath fed with grid beats   37     a whole block, every row and
+                                                         every column
+==========  ====================================  =====  ==============================
+
+The whole-encoder runs hold ``rst_n`` high after the first cycle and the
+sink ready. The path runs feed the rows in the order and kinds of the grid
+sequencer, with gaps. The shortened-position check is left to simulation,
+because in the solver it alone took ten times as long as the syndromes.
+
 15 Unit interfaces
 ==================
 
