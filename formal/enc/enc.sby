@@ -5,10 +5,11 @@
 # The encoder is linear in its information bits, and no information bit
 # reaches its control, so a block of zero syndromes for every single-bit
 # input proves it for every input. The harness therefore sets one bit per
-# block, at a word and lane held for the run. Settings, shortenings, gaps,
-# start markers, discards, sink stalls and resets stay free.
+# block, at a word and lane held for the run. Settings, shortenings, input
+# gaps, start markers and discards stay free.
 #
-# A full 32-bit beat left the solver open after minutes at the first row, so
+# A full 32-bit beat, and even a single set bit, left the solver open after
+# minutes at the first rows, so
 # the syndrome task takes as given that the placed beat holds at most one set
 # lane, which the placement task proves on its own with the checker's
 # properties removed. Both tasks hold rst_n high after the first cycle and the
@@ -27,7 +28,7 @@ placement
 [options]
 mode bmc
 depth 20
-timeout 3000
+timeout 2400
 
 [engines]
 abc bmc3
