@@ -27,10 +27,10 @@ when that is not planned.
 
 ``<case>.encexp`` holds one line per expected ``m_axis_code`` beat:
 
-    data tuser tlast loop next
+    data tuser tlast loop next setting
 
-``loop`` keeps the beat for loopback and ``next`` asks for it in the cycle
-after the beat before it.
+``loop`` keeps the beat for loopback, ``next`` asks for it in the cycle
+after the beat before it and ``setting`` is the ENC_CODE word of its block.
 
 ``<case>.exp`` holds one line per expected m_axis transfer:
 
@@ -62,13 +62,16 @@ from pzmodel.config import (HI_RESET, L_LINK, P_MAX, PATTERN_FIELD, R_MAX,  # no
 ID, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE = 0x000, 0x004, 0x008, 0x00C, 0x010
 CODE, DECODE, TOTAL, ENC_CODE, HI = 0x014, 0x018, 0x01C, 0x020, 0x040
 BLOCKS, ABORTS, OVERRUNS, DISCARDS, FAILS = 0x080, 0x084, 0x088, 0x08C, 0x090
+ENC_BLOCKS, ENC_DISCARDS = 0x094, 0x098
 ABORT_TAG_LO, ABORT_TAG_HI, LATENCY, ACTIVE_TOTAL = 0x0A0, 0x0A4, 0x0B0, 0x0B4
 
 COMMIT = 1
 ENC_COMMIT = 2
 IRQ_ABORT, IRQ_OVERRUN, IRQ_CFG_ERROR, IRQ_DISCARD, IRQ_FAIL, IRQ_APPLIED = (
     1, 2, 4, 8, 16, 32)
-IRQ_ALL = 0x3F
+IRQ_ENC_DONE, IRQ_ENC_ERROR, IRQ_ENC_DISCARD = 64, 128, 256
+IRQ_ALL = 0x1FF
+STATUS_ENC_ERROR = 8
 BUILD_LINK = 1
 LINK_N_CODES = (0, 1, 2)
 
@@ -474,17 +477,23 @@ def solve(trace):
         result.transfers.append((cycle, word.data, int(last), user))
 
     aborted = [block for block in framing.blocks if not block.complete]
+    model = result.enc_model
     result.counters = {BLOCKS: len(framing.complete), ABORTS: framing.aborts,
-                       OVERRUNS: output.overruns, DISCARDS: framing.discards, FAILS: fails}
+                       OVERRUNS: output.overruns, DISCARDS: framing.discards, FAILS: fails,
+                       ENC_BLOCKS: sum(block.closed for block in model.blocks),
+                       ENC_DISCARDS: model.discards}
     result.abort_tag = aborted[-1].tag if aborted else None
     result.irq_status = ((IRQ_ABORT if framing.aborts else 0)
                          | (IRQ_OVERRUN if output.overruns else 0)
                          | (IRQ_CFG_ERROR if registers.refused else 0)
                          | (IRQ_DISCARD if framing.discards else 0)
                          | (IRQ_FAIL if fails else 0)
-                         | (IRQ_APPLIED if registers.applied else 0))
+                         | (IRQ_APPLIED if registers.applied else 0)
+                         | (IRQ_ENC_DONE if result.counters[ENC_BLOCKS] else 0)
+                         | (IRQ_ENC_ERROR if model.errors else 0)
+                         | (IRQ_ENC_DISCARD if model.discards else 0))
     result.index = registers.index
-    result.status = registers.status()
+    result.status = registers.status() | (STATUS_ENC_ERROR if model.errors else 0)
     result.active_total = registers.active_total()
     last_reset = max(trace.reset_at, default=0)
     enables = [value for cycle, addr, value in sorted(trace.writes)
@@ -511,7 +520,7 @@ def solve_encoder(trace, settings, result):
         for index, beat in enumerate(block.beats):
             follow = plan["steady"] and index > 0 or plan["joined"] and index == 0
             result.enc_beats.append((beat.data, int(beat.first), int(beat.last), int(plan["loop"]),
-                                     int(follow)))
+                                     int(follow), encoder.setting_word(block.cfg)))
     looped = [index for index, plan in enumerate(trace.enc_plan) if plan["loop"]]
     if [trace.loops[start][0] for start in sorted(trace.loops)] != looped:
         raise SystemExit("loopback blocks do not take the encoder blocks in order")
@@ -536,7 +545,7 @@ def closing_reads(trace, result, cycle):
     cycle = trace.apb_read(cycle, LATENCY, L_LINK, 0xFFFFF)
     cycle = trace.apb_read(cycle, ACTIVE_TOTAL, result.active_total, 0xFFFFF)
     cycle = trace.apb_read(cycle, ID, BUILD_LINK << 16, 0xFFFF0000)
-    cycle = trace.apb_read(cycle, STATUS, result.status, 0xFF07)
+    cycle = trace.apb_read(cycle, STATUS, result.status, 0xFF0F)
     cycle = trace.apb_read(cycle, IRQ_STATUS, result.irq_status, IRQ_ALL)
     trace.expect_irq(cycle + 2, result.irq_status & result.irq_enable != 0)
     cycle = trace.apb_write(cycle + 4, IRQ_STATUS, IRQ_ALL)
@@ -1136,8 +1145,8 @@ def write(trace, result, folder, name):
             out.write(f"{item['not_before']:x} {int(item['sob']):x} {item['data']:08x} "
                       f"{accept:08x}\n")
     with open(folder / f"{name}.encexp", "w") as out:
-        for data, first, last, loop, follow in result.enc_beats:
-            out.write(f"{data:08x} {first:x} {last:x} {loop:x} {follow:x}\n")
+        for data, first, last, loop, follow, word in result.enc_beats:
+            out.write(f"{data:08x} {first:x} {last:x} {loop:x} {follow:x} {word:08x}\n")
 
 
 def build(name, spec):

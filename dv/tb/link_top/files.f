@@ -1,3 +1,4 @@
 -f rtl/sim_models.f
 -f rtl/link.f
+dv/checkers/pz_enc_syndrome_chk.sv
 dv/tb/link_top/tb_link_top.sv

@@ -12,8 +12,13 @@ module tb_link_top;
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
   localparam int REPORTS    = 20;
+  localparam int INFO_W     = 32;
   localparam int STIM_FIELDS = 14;
   localparam int EXP_FIELDS  = 4;
+  localparam int ENC_FIELDS  = 4;
+  localparam int CODE_FIELDS = 6;
+  localparam int L_ENC       = 8;  // start accepted by an idle encoder to its first grid beat
+  localparam logic [31:0] UNPLANNED = 32'hFFFF_FFFF;
 
   // ===========================================================================
   // Design under test
@@ -41,11 +46,13 @@ module tb_link_top;
   logic [APB_DATA_W-1:0]   prdata;
   logic                    pslverr;
   logic                    irq;
-
-  // encoder streams idle
+  logic                    s_axis_info_tvalid;
   logic                    s_axis_info_tready;
+  logic [    INFO_W-1:0]   s_axis_info_tdata;
+  logic                    s_axis_info_tuser;
   logic                    m_axis_code_tvalid;
-  logic [          31:0]   m_axis_code_tdata;
+  logic                    m_axis_code_tready;
+  logic [    INFO_W-1:0]   m_axis_code_tdata;
   logic                    m_axis_code_tuser;
   logic                    m_axis_code_tlast;
 
@@ -72,15 +79,33 @@ module tb_link_top;
       .prdata       (prdata),
       .pslverr      (pslverr),
       .irq          (irq),
-      .s_axis_info_tvalid(1'b0),
+      .s_axis_info_tvalid(s_axis_info_tvalid),
       .s_axis_info_tready(s_axis_info_tready),
-      .s_axis_info_tdata (32'd0),
-      .s_axis_info_tuser (1'b0),
+      .s_axis_info_tdata (s_axis_info_tdata),
+      .s_axis_info_tuser (s_axis_info_tuser),
       .m_axis_code_tvalid(m_axis_code_tvalid),
-      .m_axis_code_tready(1'b1),
+      .m_axis_code_tready(m_axis_code_tready),
       .m_axis_code_tdata (m_axis_code_tdata),
       .m_axis_code_tuser (m_axis_code_tuser),
       .m_axis_code_tlast (m_axis_code_tlast)
+  );
+
+  // zero syndromes of every encoded block, with the setting of the block on the bus
+  code_cfg_t chk_row;
+  code_cfg_t chk_col;
+
+  pz_enc_syndrome_chk #(
+      .N_MAX(LINK_N_MAX)
+  ) u_syndrome_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tvalid (m_axis_code_tvalid),
+      .tready (m_axis_code_tready),
+      .tdata  (m_axis_code_tdata),
+      .tuser  (m_axis_code_tuser),
+      .tlast  (m_axis_code_tlast),
+      .row_cfg(chk_row),
+      .col_cfg(chk_col)
   );
 
   // rst_n falls before the first clock edge, so the flops start reset and not random
@@ -120,7 +145,26 @@ module tb_link_top;
     logic [APB_DATA_W-1:0] rdata;
     logic [APB_DATA_W-1:0] mask;
     irq_check_t            irq;
+    logic                  code_tready;
+    logic                  loop;
+    logic [S_DATA_W-1:0]   tdata1;
   } stim_t;
+
+  typedef struct {
+    int                not_before;
+    logic              sob;
+    logic [INFO_W-1:0] data;
+    logic [31:0]       accept;
+  } info_beat_t;
+
+  typedef struct {
+    logic [INFO_W-1:0] data;
+    logic              user;
+    logic              last;
+    logic              loop;
+    logic              follow;
+    logic [31:0]       setting;
+  } code_beat_t;
 
   typedef struct {
     int                  cycle;
@@ -129,9 +173,12 @@ module tb_link_top;
     logic [M_USER_W-1:0] user;
   } transfer_t;
 
-  string     case_path;
-  int        stim_file;
-  transfer_t expected[$];
+  string       case_path;
+  int          stim_file;
+  transfer_t   expected[$];
+  info_beat_t  info_beats[$];
+  code_beat_t  code_expected[$];
+  logic [INFO_W-1:0] loop_beats[$];
 
   function automatic bit read_stim(output stim_t rec);
     logic [31:0] rst_bit, valid_bit, ready_bit, op, addr, irq_check, code_ready_bit, loop_bit;
@@ -142,7 +189,6 @@ module tb_link_top;
     count = $fscanf(stim_file, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", rst_bit, valid_bit,
                     tuser, tdata, ready_bit, op, addr, wdata, rdata, mask, irq_check,
                     code_ready_bit, loop_bit, tdata1);
-    if (loop_bit[0]) $fatal(1, "tb_link_top: loopback needs the encoder streams");
     if (count <= 0) return 1'b0;
     if (count != STIM_FIELDS) $fatal(1, "tb_link_top: stimulus line holds %0d fields", count);
     rec.rst_n  = rst_bit[0];
@@ -156,8 +202,47 @@ module tb_link_top;
     rec.rdata  = rdata;
     rec.mask   = mask;
     rec.irq    = irq_check_t'(irq_check);
+    rec.code_tready = code_ready_bit[0];
+    rec.loop   = loop_bit[0];
+    rec.tdata1 = tdata1;
     return 1'b1;
   endfunction
+
+  task automatic read_encoder(string path);
+    int          file;
+    int          count;
+    logic [31:0] f[CODE_FIELDS];
+    info_beat_t  beat;
+    code_beat_t  code;
+    file = $fopen({path, ".enc"}, "r");
+    if (file == 0) $fatal(1, "tb_link_top: cannot open %s.enc", path);
+    forever begin
+      count = $fscanf(file, "%h %h %h %h\n", f[0], f[1], f[2], f[3]);
+      if (count <= 0) break;
+      if (count != ENC_FIELDS) $fatal(1, "tb_link_top: encoder source line holds %0d fields", count);
+      beat.not_before = int'(f[0]);
+      beat.sob        = f[1][0];
+      beat.data       = f[2];
+      beat.accept     = f[3];
+      info_beats.push_back(beat);
+    end
+    $fclose(file);
+    file = $fopen({path, ".encexp"}, "r");
+    if (file == 0) $fatal(1, "tb_link_top: cannot open %s.encexp", path);
+    forever begin
+      count = $fscanf(file, "%h %h %h %h %h %h\n", f[0], f[1], f[2], f[3], f[4], f[5]);
+      if (count <= 0) break;
+      if (count != CODE_FIELDS) $fatal(1, "tb_link_top: encoder beat line holds %0d fields", count);
+      code.data   = f[0];
+      code.user   = f[1][0];
+      code.last   = f[2][0];
+      code.loop   = f[3][0];
+      code.follow = f[4][0];
+      code.setting = f[5];
+      code_expected.push_back(code);
+    end
+    $fclose(file);
+  endtask
 
   task automatic read_expected(string path);
     int                  file;
@@ -196,6 +281,13 @@ module tb_link_top;
   int    first_out;
   int    last_in;
   int    accepted;
+  bit    info_taken;
+  int    info_present;
+  int    code_beats;
+  int    code_last;
+  int    loop_used;
+  int    idle_start;
+  int    idle_starts;
 
   task automatic fail(string text);
     errors++;
@@ -217,6 +309,70 @@ module tb_link_top;
       fail($sformatf("m_axis data/last/user %h/%b/%h, expected %h/%b/%h", m_axis_tdata,
                      m_axis_tlast, m_axis_tuser, beat.data, beat.last, beat.user));
     end
+    checks++;
+  endtask
+
+  task automatic check_info();
+    info_beat_t beat;
+    if (info_beats.size() == 0 || !s_axis_info_tvalid) return;
+    beat = info_beats[0];
+    if (s_axis_info_tready === 1'b1) begin
+      if (beat.accept != UNPLANNED) begin
+        if (int'(beat.accept) != cycle) begin
+          fail($sformatf("encoder beat %h accepted in cycle %0d, planned %0d", beat.data, cycle,
+                         beat.accept));
+        end
+        checks++;
+      end
+      info_taken = 1'b1;
+      if (beat.sob && (code_expected.size() == 0 || code_expected[0].user)) idle_start = cycle;
+    end else if (beat.accept != UNPLANNED && int'(beat.accept) == cycle) begin
+      fail($sformatf("encoder beat %h not accepted in its planned cycle", beat.data));
+    end
+  endtask
+
+  // the first grid beat of a block started on an idle encoder is valid L_ENC cycles later
+  task automatic check_idle_start();
+    if (idle_start < 0 || cycle <= idle_start) return;
+    if (cycle < idle_start + L_ENC) begin
+      if (m_axis_code_tvalid !== 1'b0) fail("grid beat valid before L_ENC after an idle start");
+    end else begin
+      if (m_axis_code_tvalid !== 1'b1 || m_axis_code_tuser !== 1'b1) begin
+        fail($sformatf("first grid beat not valid L_ENC = %0d cycles after an idle start", L_ENC));
+      end
+      idle_starts++;
+      idle_start = -1;
+      checks++;
+    end
+  endtask
+
+  task automatic check_code();
+    code_beat_t beat;
+    if (code_expected.size() != 0) begin
+      chk_row = '{code: code_t'(code_expected[0].setting[1:0]),
+                  short_len: code_expected[0].setting[15:8]};
+      chk_col = '{code: code_t'(code_expected[0].setting[17:16]),
+                  short_len: code_expected[0].setting[31:24]};
+    end
+    if (m_axis_code_tvalid !== 1'b1 || m_axis_code_tready !== 1'b1) return;
+    if (code_expected.size() == 0) begin
+      fail($sformatf("unexpected m_axis_code beat %h", m_axis_code_tdata));
+      return;
+    end
+    beat = code_expected.pop_front();
+    if (beat.follow && code_last != cycle - 1) begin
+      fail($sformatf("encoder beat %0d left %0d cycles after the one before it", code_beats,
+                     cycle - code_last));
+    end
+    if (m_axis_code_tdata !== beat.data || m_axis_code_tuser !== beat.user
+        || m_axis_code_tlast !== beat.last) begin
+      fail($sformatf("m_axis_code beat %0d data/user/last %h/%b/%b, expected %h/%b/%b", code_beats,
+                     m_axis_code_tdata, m_axis_code_tuser, m_axis_code_tlast, beat.data, beat.user,
+                     beat.last));
+    end
+    if (beat.loop) loop_beats.push_back(m_axis_code_tdata);
+    code_beats++;
+    code_last = cycle;
     checks++;
   endtask
 
@@ -258,6 +414,16 @@ module tb_link_top;
       end else if ($isunknown(m_axis_tvalid) && rst_n) begin
         fail("m_axis_tvalid unknown");
       end
+      if (rst_n && !rst_q && s_axis_info_tready !== 1'b0) begin
+        fail("s_axis_info_tready high before the first edge out of reset");
+      end
+      if (rst_n) begin
+        check_idle_start();
+        check_info();
+        check_code();
+      end else begin
+        idle_start = -1;
+      end
       if (access_live) check_apb();
       if (current.irq != IRQ_ANY) begin
         if (irq !== (current.irq == IRQ_HIGH)) fail($sformatf("irq %b", irq));
@@ -272,12 +438,47 @@ module tb_link_top;
   // Stimulus
   // ===========================================================================
 
+  // lane i from tdata where the encoder bit is 0 and from tdata1 where it is 1
+  function automatic logic [S_DATA_W-1:0] loop_lanes(stim_t rec, logic [INFO_W-1:0] bits);
+    logic [S_DATA_W-1:0] lanes;
+    for (int i = 0; i < LANES; i++) begin
+      lanes[i*R_W+:R_W] = bits[i] ? rec.tdata1[i*R_W+:R_W] : rec.tdata[i*R_W+:R_W];
+    end
+    return lanes;
+  endfunction
+
+  task automatic drive_info();
+    if (info_taken) begin
+      void'(info_beats.pop_front());
+      info_taken = 1'b0;
+    end
+    if (info_beats.size() != 0 && cycle >= info_beats[0].not_before) begin
+      s_axis_info_tvalid <= 1'b1;
+      s_axis_info_tuser  <= info_beats[0].sob;
+      s_axis_info_tdata  <= info_beats[0].data;
+    end else begin
+      s_axis_info_tvalid <= 1'b0;
+      s_axis_info_tuser  <= ~s_axis_info_tuser;
+      s_axis_info_tdata  <= ~s_axis_info_tdata;
+    end
+  endtask
+
   task automatic drive(stim_t rec);
     rst_n         <= rec.rst_n;
     s_axis_tvalid <= rec.tvalid;
     s_axis_tuser  <= rec.tuser;
     s_axis_tdata  <= rec.tdata;
     m_axis_tready <= rec.tready;
+    m_axis_code_tready <= rec.code_tready;
+    drive_info();
+    if (rec.loop) begin
+      if (loop_beats.size() == 0) begin
+        fail("no encoder beat has left for the loopback beat of this cycle");
+      end else begin
+        s_axis_tdata <= loop_lanes(rec, loop_beats.pop_front());
+        loop_used++;
+      end
+    end
 
     // access phase of the previous record's transfer, or a new setup phase
     if (access_live) begin
@@ -309,6 +510,7 @@ module tb_link_top;
     stim_file = $fopen({case_path, ".stim"}, "r");
     if (stim_file == 0) $fatal(1, "tb_link_top: cannot open %s.stim", case_path);
     read_expected({case_path, ".exp"});
+    read_encoder(case_path);
 
     s_axis_tvalid = 1'b0;
     s_axis_tuser  = '0;
@@ -321,6 +523,15 @@ module tb_link_top;
     pwdata        = '0;
     pstrb         = '0;
     pprot         = '0;
+    s_axis_info_tvalid = 1'b0;
+    s_axis_info_tuser  = 1'b0;
+    s_axis_info_tdata  = '0;
+    m_axis_code_tready = 1'b1;
+    info_taken    = 1'b0;
+    code_last     = -2;
+    idle_start    = -1;
+    chk_row       = '0;
+    chk_col       = '0;
     first_in      = -1;
     first_out     = -1;
     setup         = 1'b0;
@@ -345,6 +556,13 @@ module tb_link_top;
       fail($sformatf("%0d expected beats never left, first due in cycle %0d", expected.size(),
                      expected[0].cycle));
     end
+    if (info_beats.size() != 0) begin
+      fail($sformatf("%0d encoder source beats never accepted", info_beats.size()));
+    end
+    if (code_expected.size() != 0) begin
+      fail($sformatf("%0d expected encoder beats never left", code_expected.size()));
+    end
+    if (loop_beats.size() != 0) fail($sformatf("%0d loopback beats unused", loop_beats.size()));
     if (first_in >= 0 && first_out >= 0) begin
       $display("MEASURED L_LINK=%0d accepted=%0d/%0d", first_out - first_in, accepted,
                last_in - first_in + 1);
@@ -353,6 +571,8 @@ module tb_link_top;
     end
     $display("tb_link_top: %0d cycles, %0d output beats, %0d register accesses checked", cycle + 1,
              transfers, apb_checks);
+    $display("tb_link_top: %0d encoder beats checked, %0d loopback beats, %0d idle starts",
+             code_beats, loop_used, idle_starts);
     if (transfers == 0 || apb_checks == 0) $fatal(1, "tb_link_top: the case checked nothing");
     if (errors != 0) $fatal(1, "tb_link_top: %0d errors", errors);
     $display("PASS link_top checks=%0d", checks);
@@ -371,11 +591,22 @@ module tb_link_top;
 
   a_quiet_in_reset :
   assert property (@(negedge clk) !rst_n |-> !(s_axis_tready || m_axis_tvalid || pready
-                                               || pslverr || irq));
+                                               || pslverr || irq || s_axis_info_tready
+                                               || m_axis_code_tvalid));
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({s_axis_tready, m_axis_tvalid, pready, pslverr, irq}));
+      !$isunknown({s_axis_tready, m_axis_tvalid, pready, pslverr, irq, s_axis_info_tready,
+                   m_axis_code_tvalid}));
+
+  a_code_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_code_tvalid |-> !$isunknown({m_axis_code_tdata, m_axis_code_tuser, m_axis_code_tlast}));
+
+  a_code_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_code_tvalid && !m_axis_code_tready |=> m_axis_code_tvalid
+      && $stable(m_axis_code_tdata) && $stable(m_axis_code_tuser) && $stable(m_axis_code_tlast));
 
   a_m_axis_known :
   assert property (@(posedge clk) disable iff (!rst_n)
