@@ -437,8 +437,10 @@ module pz_term_top
   assert property (@(posedge clk) disable iff (!rst_n)
       out_idle == (out_released && !m_axis_tvalid));
 
+  // The first edge in reset is where the flops take their reset values, so
+  // ready is checked from the second.
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_axis_tready);
 `endif
 
 endmodule
