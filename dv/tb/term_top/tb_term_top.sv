@@ -69,8 +69,12 @@ module tb_term_top;
       .irq          (irq)
   );
 
+  // rst_n falls before the first clock edge, so the flops start reset and not random
   initial begin
-    clk = 1'b0;
+    clk   = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    #1;
     forever #1 clk = !clk;
   end
 
@@ -410,7 +414,6 @@ module tb_term_top;
     read_expected({case_path, ".exp"});
     read_windows({case_path, ".win"});
 
-    rst_n         = 1'b0;
     s_axis_tvalid = 1'b0;
     s_axis_tuser  = '0;
     s_axis_tdata  = '0;
