@@ -209,15 +209,15 @@ module pz_regs
   logic [DATA_W-1:0] rdata_q;
   logic              read_hit;
   logic [DATA_W-1:0] read_data;
-  logic              write;
+  logic              access;
   logic              commit_request;
   logic              setup_ready;
 
-  assign pready  = ready_q;
+  assign pready = ready_q;
   assign pslverr = error_q;
-  assign prdata  = rdata_q;
+  assign prdata = rdata_q;
 
-  assign write   = psel && penable && pwrite && ready_q;
+  assign access = psel && penable && ready_q;
 
   // A COMMIT holds pready low until the latency check has settled on the
   // shadow, and completes in the cycle after it has.
@@ -245,48 +245,104 @@ module pz_regs
   assign hi_sel = paddr[HI_BASE_LSB-1:2];
 
   // ===========================================================================
+  // Write decode
+  // ===========================================================================
+
+  // The APB inputs arrive late in the cycle, so the written register is
+  // decoded in the setup phase and the access phase uses the registered
+  // decode. The address is stable from setup to completion.
+  typedef struct packed {
+    logic                ctrl;
+    logic                irq_status;
+    logic                irq_enable;
+    logic                code;
+    logic                decode;
+    logic                total;
+    logic                enc_code;
+    logic                hi;
+    logic [COUNTERS-1:0] count;
+  } target_t;
+
+  target_t                target;
+  target_t                target_q;
+  logic    [HI_SEL_W-1:0] hi_sel_q;
+
+  always_comb begin
+    target                         = '0;
+    target.ctrl                    = paddr == ADDR_CTRL;
+    target.irq_status              = paddr == ADDR_IRQ_STATUS;
+    target.irq_enable              = paddr == ADDR_IRQ_ENABLE;
+    target.code                    = paddr == ADDR_CODE;
+    target.decode                  = paddr == ADDR_DECODE;
+    target.total                   = paddr == ADDR_TOTAL;
+    target.enc_code                = paddr == ADDR_ENC_CODE && HAS_ENC;
+    target.hi                      = hi_hit;
+    target.count[CNT_BLOCKS]       = paddr == ADDR_BLOCKS;
+    target.count[CNT_ABORTS]       = paddr == ADDR_ABORTS;
+    target.count[CNT_OVERRUNS]     = paddr == ADDR_OVERRUNS;
+    target.count[CNT_DISCARDS]     = paddr == ADDR_DISCARDS;
+    target.count[CNT_FAILS]        = paddr == ADDR_FAILS;
+    target.count[CNT_ENC_BLOCKS]   = paddr == ADDR_ENC_BLOCKS;
+    target.count[CNT_ENC_DISCARDS] = paddr == ADDR_ENC_DISCARDS;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_q <= '0;
+      hi_sel_q <= '0;
+    end else if (psel && !penable) begin
+      target_q <= pwrite ? target : '0;
+      hi_sel_q <= hi_sel;
+    end
+  end
+
+  target_t written;
+
+  assign written = access ? target_q : '0;
+
+  // ===========================================================================
   // Shadow copy
   // ===========================================================================
 
   logic [DATA_W-1:0] write_word;
 
-  // the read image of the addressed register is the base for byte strobes
-  assign write_word = strobe_merge(read_data, pwdata, pstrb);
+  // The read image of the addressed register, as registered in the setup
+  // phase, is the base for byte strobes. Only APB writes change these
+  // registers, so it still holds in the access phase.
+  assign write_word = strobe_merge(rdata_q, pwdata, pstrb);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_q     <= CFG_RESET;
       irq_enable_q <= '0;
-    end else if (write) begin
-      case (paddr)
-        ADDR_IRQ_ENABLE: irq_enable_q <= write_word[IRQS-1:0] & IRQ_BUILT;
-        ADDR_CODE: begin
-          shadow_q.row <= '{code: code_t'(write_word[1:0]), short_len: write_word[15:8]};
-          shadow_q.col <= '{code: code_t'(write_word[17:16]), short_len: write_word[31:24]};
-        end
-        ADDR_DECODE: begin
-          shadow_q.patterns    <= pat_t'(write_word[1:0]);
-          shadow_q.rule        <= rule_t'(write_word[4]);
-          shadow_q.iterations  <= write_word[11:8];
-          shadow_q.const_delay <= write_word[16];
-        end
-        ADDR_TOTAL:      shadow_q.total <= write_word[TOTAL_W-1:0];
-        ADDR_ENC_CODE: begin
-          if (HAS_ENC) begin
-            shadow_q.enc_row <= '{code: code_t'(write_word[1:0]), short_len: write_word[15:8]};
-            shadow_q.enc_col <= '{code: code_t'(write_word[17:16]), short_len: write_word[31:24]};
-          end
-        end
-        default: begin
-          if (hi_hit) begin
-            shadow_q.hi[hi_sel] <= '{
-                alpha: write_word[4:0],
-                beta: write_word[13:8],
-                gamma: write_word[21:16]
-            };
-          end
-        end
-      endcase
+    end else begin
+      if (written.irq_enable) begin
+        irq_enable_q <= write_word[IRQS-1:0] & IRQ_BUILT;
+      end
+      if (written.code) begin
+        shadow_q.row <= '{code: code_t'(write_word[1:0]), short_len: write_word[15:8]};
+        shadow_q.col <= '{code: code_t'(write_word[17:16]), short_len: write_word[31:24]};
+      end
+      if (written.decode) begin
+        shadow_q.patterns    <= pat_t'(write_word[1:0]);
+        shadow_q.rule        <= rule_t'(write_word[4]);
+        shadow_q.iterations  <= write_word[11:8];
+        shadow_q.const_delay <= write_word[16];
+      end
+      if (written.total) begin
+        shadow_q.total <= write_word[TOTAL_W-1:0];
+      end
+      if (written.enc_code) begin
+        shadow_q.enc_row <= '{code: code_t'(write_word[1:0]), short_len: write_word[15:8]};
+        shadow_q.enc_col <= '{code: code_t'(write_word[17:16]), short_len: write_word[31:24]};
+      end
+      if (written.hi) begin
+        shadow_q.hi[hi_sel_q] <= '{
+            alpha: write_word[4:0],
+            beta: write_word[13:8],
+            gamma: write_word[21:16]
+        };
+      end
     end
   end
 
@@ -303,7 +359,7 @@ module pz_regs
   logic enc_commit_ok;
   logic cfg_error;
 
-  assign ctrl_write = write && paddr == ADDR_CTRL && pstrb[0];
+  assign ctrl_write = written.ctrl && pstrb[0];
   assign commit = ctrl_write && pwdata[CTRL_COMMIT];
   assign enc_commit = ctrl_write && pwdata[CTRL_ENC_COMMIT] && HAS_ENC;
   assign commit_ok = commit && dec_ok;
@@ -363,16 +419,11 @@ module pz_regs
   assign count_event[CNT_ENC_BLOCKS] = enc_blk_done && HAS_ENC;
   assign count_event[CNT_ENC_DISCARDS] = enc_discard && HAS_ENC;
 
-  assign count_clear[CNT_BLOCKS] = write && paddr == ADDR_BLOCKS;
-  assign count_clear[CNT_ABORTS] = write && paddr == ADDR_ABORTS;
-  assign count_clear[CNT_OVERRUNS] = write && paddr == ADDR_OVERRUNS;
-  assign count_clear[CNT_DISCARDS] = write && paddr == ADDR_DISCARDS;
-  assign count_clear[CNT_FAILS] = write && paddr == ADDR_FAILS;
-  assign count_clear[CNT_ENC_BLOCKS] = write && paddr == ADDR_ENC_BLOCKS;
-  assign count_clear[CNT_ENC_DISCARDS] = write && paddr == ADDR_ENC_DISCARDS;
+  assign count_clear = written.count;
 
   // Each counter is incremented as two halves, with the carry taken from an
-  // and of the low half, to avoid a 32-bit ripple chain.
+  // and of the low half, to avoid a 32-bit ripple chain. The saturating step
+  // is formed from the counter alone, and the clear selects over it last.
   //
   // Synthesis lint can trace an unknown into the add below from the RAM
   // macro model, which drives its read data unknown after a write. That data
@@ -385,22 +436,28 @@ module pz_regs
     logic [HALF_W-1:0] high;
     logic              low_full;
     logic              high_full;
+    logic [DATA_W-1:0] step;
 
     assign low       = count_q[i][HALF_W-1:0];
     assign high      = count_q[i][DATA_W-1:HALF_W];
     assign low_full  = &low;
     assign high_full = &high;
 
+    always_comb begin
+      step = count_q[i];
+      if (count_event[i] && !(low_full && high_full)) begin
+        step[HALF_W-1:0] = low + 1'b1;
+        if (low_full) begin
+          step[DATA_W-1:HALF_W] = high + 1'b1;
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count_q[i] <= '0;
-      end else if (count_clear[i]) begin
-        count_q[i] <= DATA_W'(count_event[i]);
-      end else if (count_event[i] && !(low_full && high_full)) begin
-        count_q[i][HALF_W-1:0] <= low + 1'b1;
-        if (low_full) begin
-          count_q[i][DATA_W-1:HALF_W] <= high + 1'b1;
-        end
+      end else begin
+        count_q[i] <= count_clear[i] ? DATA_W'(count_event[i]) : step;
       end
     end
   end
@@ -436,13 +493,12 @@ module pz_regs
   assign irq_event[IRQ_ENC_DISCARD] = enc_discard && HAS_ENC;
 
   // bit 8 sits in the second byte and follows its own strobe
-  assign irq_clear = write && paddr == ADDR_IRQ_STATUS && pstrb[0] ? pwdata[IRQS-1:0] : '0;
-  assign irq_clear_high = write && paddr == ADDR_IRQ_STATUS && pstrb[1] && pwdata[IRQ_ENC_DISCARD];
+  assign irq_clear = written.irq_status && pstrb[0] ? pwdata[IRQS-1:0] : '0;
+  assign irq_clear_high = written.irq_status && pstrb[1] && pwdata[IRQ_ENC_DISCARD];
   assign irq_status_d = (irq_status_q & ~{irq_clear_high, irq_clear[IRQS-2:0]}) | irq_event;
 
   // irq follows the status and enable registers without a cycle of lag
-  assign irq_enable_d = write && paddr == ADDR_IRQ_ENABLE ? write_word[IRQS-1:0] & IRQ_BUILT
-                                                          : irq_enable_q;
+  assign irq_enable_d = written.irq_enable ? write_word[IRQS-1:0] & IRQ_BUILT : irq_enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
