@@ -537,6 +537,13 @@ block's first word. Banks are written in even cycles and read in odd cycles.
 A write of one column pair over one beat and a read of two rows over 32
 columns each touch every bank once.
 
+The words of a column pair are formed as the beats of the odd column
+arrive, one per cycle, and wait in a write queue for their bank cycle. At
+most floor(Bc/2) + 1 words wait at once, and that many do when the first
+beat of an odd column falls in an even cycle. The queue holds B_MAX/2 + 1
+words rounded up to a power of two, which is 4 in the link build and 8 in
+the terminal build.
+
 The reader reads rows in pairs and issues each read a cycle before its bank
 cycle. The products p*Bc are formed once per block from the queue head, so
 a read only adds: the word of the first column pair of the current beat

@@ -42,7 +42,10 @@ module pz_out_tp
   // ===========================================================================
 
   localparam int PAIR_W = 2;
-  localparam int QUEUE = 4;
+  // An odd column pushes a word every beat and the banks take one every
+  // second cycle, so up to B_MAX/2 + 1 words wait. The depth is rounded up to
+  // a power of two for the pointer wrap.
+  localparam int QUEUE = 1 << $clog2(B_MAX / 2 + 1);
   localparam int QUEUE_W = $clog2(QUEUE);
   localparam int SLOT_W = beat_index_w(B_MAX);
   localparam int SLOTS = 1 << SLOT_W;
@@ -246,5 +249,8 @@ module pz_out_tp
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       pair_push |-> queue_count < (QUEUE_W + 1)'(QUEUE) || queue_pop);
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) <= B_MAX / 2 + 1);
 
 endmodule

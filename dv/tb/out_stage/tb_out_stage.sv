@@ -589,6 +589,15 @@ module tb_out_stage
       if (i > first_lowered) blocks[i].e0 = blocks[i-1].e0 + blocks[i-1].t;
       blocks[i].due = blocks[i].e0 + NATURAL;
     end
+
+    // eight column beats (Bc = 8) from first beats on both cycle parities
+    next_e0 = blocks[blocks.size()-1].e0 + blocks[blocks.size()-1].t;
+    add_block(3, 0, 3, 0, 0, 1, 0);
+    add_block(3, 31, 2, 0, 1, 0, 0);
+    add_block(3, 0, 3, 0, 2, 1, 0);
+    add_block(3, 5, 0, 0, 0, 0, 0);
+    add_block(3, 0, 1, 3, 0, 3, 0);
+    add_block(3, 0, 3, 0, 0, 0, 0);
   endfunction
 
   initial begin
