@@ -50,24 +50,29 @@ module pz_regs_cfg
 
   // The decoder fields and the encoder codes of one struct are pending and
   // applied independently.
-  pz_cfg_t pending_q;
-  pz_cfg_t pending_d;
-  pz_cfg_t active_d;
-  logic    pending_valid_d;
-  logic    apply_now;
+  pz_cfg_t   pending_q;
+  pz_cfg_t   pending_d;
+  pz_cfg_t   active_d;
+  logic      pending_valid_d;
+  logic      enc_pending_d;
+  logic      apply_now;
+  code_cfg_t enc_row_q;
+  code_cfg_t enc_col_q;
+  code_cfg_t enc_row_d;
+  code_cfg_t enc_col_d;
 
   assign apply = blk_start && apply_now;
 
-  // encoder view first, since cfg_blk carries the same encoder fields
+  // The encoder codes for a block starting now are registered from the next
+  // pending and active copies, so the encoder's block setup arithmetic starts
+  // at a flop rather than behind the pending select.
   always_comb begin
-    enc_cfg_blk = active_q;
-    if (enc_pending_q) begin
-      enc_cfg_blk.enc_row = pending_q.enc_row;
-      enc_cfg_blk.enc_col = pending_q.enc_col;
-    end
-    cfg_blk         = apply_now ? pending_q : active_q;
-    cfg_blk.enc_row = enc_cfg_blk.enc_row;
-    cfg_blk.enc_col = enc_cfg_blk.enc_col;
+    enc_cfg_blk         = active_q;
+    enc_cfg_blk.enc_row = enc_row_q;
+    enc_cfg_blk.enc_col = enc_col_q;
+    cfg_blk             = apply_now ? pending_q : active_q;
+    cfg_blk.enc_row     = enc_row_q;
+    cfg_blk.enc_col     = enc_col_q;
   end
 
   assign cfg_blk_index = apply_now ? cfg_index_q + 1'b1 : cfg_index_q;
@@ -99,6 +104,9 @@ module pz_regs_cfg
   end
 
   assign pending_valid_d = commit_ok || (pending_valid_q && !apply);
+  assign enc_pending_d   = enc_commit_ok || (enc_pending_q && !enc_blk_start);
+  assign enc_row_d       = enc_pending_d ? pending_d.enc_row : active_d.enc_row;
+  assign enc_col_d       = enc_pending_d ? pending_d.enc_col : active_d.enc_col;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,12 +114,16 @@ module pz_regs_cfg
       active_q        <= CFG_RESET;
       pending_valid_q <= 1'b0;
       enc_pending_q   <= 1'b0;
+      enc_row_q       <= CFG_RESET.enc_row;
+      enc_col_q       <= CFG_RESET.enc_col;
       cfg_index_q     <= '0;
     end else begin
       pending_q       <= pending_d;
       active_q        <= active_d;
       pending_valid_q <= pending_valid_d;
-      enc_pending_q   <= enc_commit_ok || (enc_pending_q && !enc_blk_start);
+      enc_pending_q   <= enc_pending_d;
+      enc_row_q       <= enc_row_d;
+      enc_col_q       <= enc_col_d;
       if (apply) begin
         cfg_index_q <= cfg_index_q + 1'b1;
       end
@@ -265,6 +277,11 @@ module pz_regs_cfg
 
   a_apply_needs_pending :
   assert property (@(posedge clk) disable iff (!rst_n) apply_now |-> pending_valid_q);
+
+  a_enc_view :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_row_q == (enc_pending_q ? pending_q.enc_row : active_q.enc_row)
+      && enc_col_q == (enc_pending_q ? pending_q.enc_col : active_q.enc_col));
 
   a_enc_apply_at_start :
   assert property (@(posedge clk) disable iff (!rst_n)
