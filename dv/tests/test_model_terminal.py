@@ -10,7 +10,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from pzmodel import channel, decoder, grid, terminal, timing  # noqa: E402
+from pzmodel import channel, code, decoder, grid, terminal, timing  # noqa: E402
 from pzmodel.config import code_k  # noqa: E402
 from pzmodel.terminal import (TERM_L_ENG, TERM_L_TP, TERM_OUT_LAT, TERM_P_MAX,  # noqa: E402
                               TERM_T_MAX, TERM_TP_DEPTH, PassTimes, TermConfig, Terminal)
@@ -126,7 +126,6 @@ def test_largest_code_noiseless_round_trip():
     cfg = TermConfig(row_code=3, col_code=3, iterations=1, cfg_index=3)
     rng = np.random.default_rng(5)
     info = rng.integers(0, 2, (1, cfg.k1, cfg.k2), dtype=np.uint8)
-    from pzmodel import code
     arrays = code.product_encode(info, cfg)
     r = np.where(grid.code_to_grid(arrays, cfg)[0] == 1, -15, 15)
     result = terminal.decode_block(r, cfg)
