@@ -82,9 +82,10 @@ that none does yet.
        E1 framed for the old block and T1 staging pairing old data with the
        new block.
      - serious
-     - The formatter signals the abort in the cycle of the gap. E1 and T1
-       discard the aborted block's lines and staging entries
-       (specification, sections 5.3 and 7.3).
+     - The formatter signals the abort in the cycle of the gap. E1 discards
+       the aborted block's lines, and T1's write staging restarts at the next
+       start-of-block, because the aborted block's staged words only fill its
+       own write slots (specification, sections 5.4 and 7.3).
      - link_abort; hi_engine (abort at every beat); tmem (abort at every beat of every shape)
    * - DR9
      - A sink stall that fills the FIFO with block N, followed by block N+1's

@@ -947,9 +947,10 @@ from the link build, which accepts the marked beat at once.
 An aborted block releases every slot it held from the cycle after the abort,
 and it no longer counts for the idle rule. ``s_axis_tready`` stays low until
 the start of the next free pass-0 slot, which is the next cycle when the
-decoder is then idle. The engine drops the block's beats, and the transpose
-memory discards its staging entries. The block has no descriptor and gives
-no output frame.
+decoder is then idle. The engine drops the block's beats. The transpose
+memory needs no action, because the block's staged words only fill its own
+write slots (section 7.3). The block has no descriptor and gives no output
+frame.
 
 13.6 Configuration change
 -------------------------
@@ -984,8 +985,8 @@ At most K + 1 blocks are in the decoder at once, counted from the accepted
 start-of-block to the descriptor hand-over of the last pass. The sequencer
 holds four descriptors. Blocks between the descriptor hand-over and the end
 of their frame number at most (L_TP + L_OUT_T + P_MAX + T_MAX)/64 + 4, about
-1,100, which sizes the output stage's queues. Its release buffer holds about
-33,000 beats of 32 bits.
+1,100, which sizes the output stage's queues. Its release buffer holds
+38,121 beats of 32 bits (section 8.7).
 
 14 Encoder
 ==========
