@@ -14,7 +14,7 @@ Port                        Dir  Width  Meaning
 clk                         in   1      clock, 480 MHz
 rst_n                       in   1      asynchronous reset, active low, release synchronized by the integrator
 s_axis_tvalid               in   1      soft input valid
-s_axis_tready               out  1      soft input ready, high outside reset
+s_axis_tready               out  1      soft input ready, high outside reset (link build)
 s_axis_tdata                in   160    32 lanes of R, lane i in bits 5i+4 to 5i
 s_axis_tuser                in   65     bit 0 start-of-block, bits 64 to 1 tag (read on the start beat)
 m_axis_tvalid               out  1      hard output valid
@@ -44,6 +44,11 @@ m_axis_code_tuser           out  1      start-of-block, on the block's first gri
 m_axis_code_tlast           out  1      last grid beat of the block
 ==========================  ===  =====  ===============================================
 
+The terminal build's top, ``pz_term_top``, has the same ports without the
+encoder streams (``s_axis_info_*`` and ``m_axis_code_*``). Its
+``s_axis_tready`` follows the slot rule of section 2.1 instead of being held
+high.
+
 2 Streams
 =========
 
@@ -70,6 +75,16 @@ start-of-block on a block's T-th beat      old block aborted, new block starts
 A block ends after its T-th beat, so a start-of-block that arrives right
 after it starts a new block with no abort. The first block after reset gets
 sequence number 0.
+
+The rules above are those of the link build. In the terminal build a block
+can start only at a free pass-0 slot of the one engine, so
+``s_axis_tready`` is high only in the first cycle of a free slot and during
+the beats of a block in progress (Penzance-TPC specification, section 13.4).
+While a block is in progress, ``s_axis_tready`` is low in a cycle that
+presents ``s_axis_tvalid`` with ``s_axis_tuser[0]`` set, so a start-of-block
+inside a block is not accepted. The block is aborted in that cycle, and the
+marked beat is accepted at the next free slot as a new block. A beat without
+a start-of-block accepted at a slot start is discarded and counted.
 
 2.2 Hard output
 ---------------
