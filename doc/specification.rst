@@ -1428,6 +1428,7 @@ out_released        out  every block handed to the output stage is past its
 
 The register block applies a pending commit at a start-of-block only in a
 cycle in which ``drained`` is high, and ``commit_wait`` falls when it
-applies. Until the output stage reports ``out_idle`` itself, the terminal top
-drives it from ``out_released`` and a low ``m_axis_tvalid``, which is the
-rule of section 13.6.
+applies. The terminal top takes ``out_idle`` from the output stage's
+``idle`` output (section 15.7) and asserts that it agrees with
+``out_released`` and a low ``m_axis_tvalid``, which is the rule of section
+13.6.
