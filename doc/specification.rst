@@ -1258,8 +1258,8 @@ TERM_OUT_LAT.
 that enters Ek (valid, sol, eol, beat and context, with the void-line flag of
 the current line). For each transpose Tk (1 to 7) it gives the write
 start-of-block and shape in the cycle of Ek's first output beat of the block,
-and the read start command L_TP - TP_RD_LAT cycles after the block's first
-write. For the output stage it gives the block's descriptor and due cycle in
+and the read start command L_TP - 8 cycles after the block's first write,
+8 being the link build's read lead. For the output stage it gives the block's descriptor and due cycle in
 the cycle of E8's first output beat of the block.
 
 15.5 Transpose memory

@@ -122,7 +122,6 @@ package pz_pkg;
   localparam int TP_EXTRA       = 8;    // transpose delay beyond T_MAX
   localparam int OUT_LAT        = 168;  // output transpose read start to first m_axis beat
   localparam int LINK_P_MAX     = 1024;
-  localparam int TP_RD_LAT      = 8;    // transpose rd_start to first read beat
   localparam int LINK_TP_RD_LAT = 8;    // link transpose read lead
   localparam int TERM_TP_RD_LAT = 12;   // terminal transpose read lead, B_MAX + 4
   localparam int TERM_TP_DEPTH  = 3072; // terminal transpose words per bank
