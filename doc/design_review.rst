@@ -150,7 +150,8 @@ below. Each was checked against the specification as it stands.
      - The encoder setting has its own pending copy, loaded by ENC_COMMIT and
        applied at the encoder's own next block start (specification,
        section 9.4).
-     - regs (encoder pending copy); the encoder itself is not built
+     - regs (encoder pending copy); link_enc_dr14 (encoder commits and setting
+       changes while decoder blocks pass)
    * - DR15
      - Shadow writes made after a COMMIT but before the next start-of-block
        reach the active configuration unchecked.
