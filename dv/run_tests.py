@@ -143,7 +143,7 @@ def run_verilator(test, root, build, timeout, threads):
 def run_simulator(test, root, build, timeout):
     template = os.environ.get("SIM_CMD", "")
     if not template:
-        return "fail", "SIM_CMD is not set, so the simulator cannot run"
+        return "error", "SIM_CMD is not set, so the simulator cannot run"
     folder = Path(build).resolve() / test["name"]
     folder.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ, FILES=test["files"], TOP=test["top"], SEED=test["seed"],
@@ -154,7 +154,11 @@ def run_simulator(test, root, build, timeout):
 
 
 def run_testbench(test, root, build, timeout, threads=2, simulators=("verilator", "sim")):
-    """Returns (status, reason): status is pass, fail, build or timeout."""
+    """Returns (status, reason): status is pass, fail, build, timeout or error.
+
+    error means the test could not run at all, which is never a pass and, for a
+    mutant, never a kill.
+    """
     results = []
     if "verilator" in simulators:
         results.append(("verilator",) + run_verilator(test, root, build, timeout, threads))

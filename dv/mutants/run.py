@@ -61,7 +61,7 @@ def run_mutant(row, tests, build, timeout):
     status, _ = run_tests.run_testbench(test, root, root / "build", timeout,
                                         simulators=simulators)
     return {"fail": "killed", "pass": "survived", "build": "build error",
-            "timeout": "timeout"}[status]
+            "timeout": "timeout", "error": "cannot run"}[status]
 
 
 def main():
