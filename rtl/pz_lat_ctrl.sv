@@ -234,7 +234,9 @@ module pz_lat_ctrl
 
     // The active copy takes the block's configuration in the cycle after its
     // start, and its lane gives the latency NATURAL_LAT cycles later.
-    logic [ TIME_W-1:0] start_time_q;
+    // A block aborted early can be followed by a start two cycles later, so
+    // every start carries its own time down the pipeline.
+    logic [ TIME_W-1:0] start_time_q[DUE_LAT-1];
     logic [DUE_LAT-1:0] start_q;
     logic [ TIME_W-1:0] due_q;
     logic [TOTAL_W-1:0] blk_latency;
@@ -243,16 +245,19 @@ module pz_lat_ctrl
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        start_time_q <= '0;
-        start_q      <= '0;
-        due_q        <= '0;
+        start_q <= '0;
+        due_q   <= '0;
+        for (int stage = 0; stage < DUE_LAT - 1; stage++) begin
+          start_time_q[stage] <= '0;
+        end
       end else begin
-        start_q <= {start_q[DUE_LAT-2:0], blk_start};
-        if (blk_start) begin
-          start_time_q <= now;
+        start_q         <= {start_q[DUE_LAT-2:0], blk_start};
+        start_time_q[0] <= now;
+        for (int stage = 1; stage < DUE_LAT - 1; stage++) begin
+          start_time_q[stage] <= start_time_q[stage-1];
         end
         if (start_q[DUE_LAT-2]) begin
-          due_q <= start_time_q + TIME_W'(blk_latency);
+          due_q <= start_time_q[DUE_LAT-2] + TIME_W'(blk_latency);
         end
       end
     end
@@ -263,9 +268,6 @@ module pz_lat_ctrl
     // =========================================================================
     // Assertions
     // =========================================================================
-
-    a_start_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n) blk_start |-> start_q == '0);
 
     a_natural_range :
     assert property (@(posedge clk) disable iff (!rst_n)
