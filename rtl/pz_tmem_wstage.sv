@@ -140,17 +140,26 @@ module pz_tmem_wstage
   // ===========================================================================
 
   entry_t [ ENTRIES-1:0] entry;
+  entry_t                head_entry;
   logic   [   PTR_W-1:0] head;
   logic   [   PTR_W-1:0] tail;
   logic   [ COUNT_W-1:0] count;
   logic                  pop;
   logic   [TARGET_W-1:0] now_next;
 
+  // and-or select, so a pointer past the last entry reads zero in every model
+  always_comb begin
+    head_entry = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      head_entry |= entry[i] & {$bits(entry_t){head == PTR_W'(i)}};
+    end
+  end
+
   // a write slot is an even cycle, so the head leaves in the odd cycle before it
   assign now_next   = TARGET_W'(now) + 1'b1;
-  assign pop        = count != '0 && now[0] && entry[head].target == now_next;
+  assign pop        = count != '0 && now[0] && head_entry.target == now_next;
   assign slot_write = pop;
-  assign slot_words = entry[head].words;
+  assign slot_words = head_entry.words;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,7 +192,7 @@ module pz_tmem_wstage
 
   logic signed [TARGET_W-1:0] head_lead;
 
-  assign head_lead = $signed(entry[head].target - TARGET_W'(now));
+  assign head_lead = $signed(head_entry.target - TARGET_W'(now));
 
   a_sob_valid :
   assert property (@(posedge clk) disable iff (!rst_n) wr_sob |-> wr_valid);
@@ -198,6 +207,10 @@ module pz_tmem_wstage
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> count < COUNT_W'(ENTRIES) || pop);
+
+  a_pointers_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(head) < ENTRIES && 32'(tail) < ENTRIES);
 
   // the head is never behind its slot
   a_head_on_time :
