@@ -564,6 +564,16 @@ the FIFO absorbs sink stalls, so the sink always has 64 beats of stall
 allowance. The status word and tag of every frame in the FIFO wait in a
 64-entry header queue beside it.
 
+The reader and the release buffer each hold their blocks in a queue whose
+head is kept in a register, loaded as the head advances. The reader's start
+compare and the release buffer's due compare are made a cycle ahead, between
+that register and a register loaded with now + 3 (which holds now + 2 in the
+cycle of the compare), so each is one subtract between flops. A head counts
+as not due in its first cycle. No block is delayed by this, because a block
+is queued at least L_TP cycles before its reads start and its due cycle,
+blocks are due at least 32 cycles apart, and the reader is still busy in the
+cycle after a start.
+
 8.5 Output latency
 ------------------
 
