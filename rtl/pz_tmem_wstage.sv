@@ -80,8 +80,8 @@ module pz_tmem_wstage
     end else begin
       if (accept) begin
         if (wr_sob) begin
-          bw_m1 <= wr_bw_m1;
-          rb_m1 <= wr_rb_m1;
+          bw_m1  <= wr_bw_m1;
+          rb_m1  <= wr_rb_m1;
           // first write slot at or after w0 + B_MAX + 2, on an even cycle
           target <= TARGET_W'(now + TIME_W'(LEAD) + TIME_W'(now[0] ^ LEAD[0]));
         end
@@ -151,7 +151,7 @@ module pz_tmem_wstage
   always_comb begin
     head_entry = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      head_entry |= entry[i] & {$bits(entry_t){head == PTR_W'(i)}};
+      head_entry |= entry[i] & {$bits(entry_t) {head == PTR_W'(i)}};
     end
   end
 
@@ -209,8 +209,7 @@ module pz_tmem_wstage
   assert property (@(posedge clk) disable iff (!rst_n) push |-> count < COUNT_W'(ENTRIES) || pop);
 
   a_pointers_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(head) < ENTRIES && 32'(tail) < ENTRIES);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(head) < ENTRIES && 32'(tail) < ENTRIES);
 
   // the head is never behind its slot
   a_head_on_time :
