@@ -6,6 +6,7 @@ module pz_fifo #(
     parameter  int WIDTH      = 32,
     parameter  int DEPTH      = 16,
     parameter  int MACRO_BITS = 4096,
+    parameter  bit HEAD_REG   = 1'b0,
     localparam int COUNT_W    = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -43,9 +44,10 @@ module pz_fifo #(
 
     localparam int PTR_W = $clog2(DEPTH);
 
-    logic [WIDTH-1:0] entries[DEPTH];
+    logic [WIDTH-1:0] entries     [DEPTH];
     logic [PTR_W-1:0] write_ptr;
     logic [PTR_W-1:0] read_ptr;
+    logic [WIDTH-1:0] head_select;
 
     function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
       return ptr == PTR_W'(DEPTH - 1) ? '0 : ptr + 1'b1;
@@ -75,11 +77,50 @@ module pz_fifo #(
 
     // and-or select, so a pointer past DEPTH reads zero in every model
     always_comb begin
-      head_data = '0;
+      head_select = '0;
       for (int i = 0; i < DEPTH; i++) begin
-        head_data |= entries[i] & {WIDTH{read_ptr == PTR_W'(i)}};
+        head_select |= entries[i] & {WIDTH{read_ptr == PTR_W'(i)}};
       end
     end
+
+    if (HEAD_REG) begin : g_head_reg
+      logic [PTR_W-1:0] read_next;
+      logic [WIDTH-1:0] next_select;
+      logic [WIDTH-1:0] head_q;
+
+      assign read_next = next_ptr(read_ptr);
+
+      always_comb begin
+        next_select = '0;
+        for (int i = 0; i < DEPTH; i++) begin
+          next_select |= entries[i] & {WIDTH{read_next == PTR_W'(i)}};
+        end
+      end
+
+      // A queue left empty by this cycle's pop takes the entry written in the
+      // same cycle as its next head.
+      always_ff @(posedge clk) begin
+        if (count == COUNT_W'(pop)) begin
+          if (push) begin
+            head_q <= push_data;
+          end
+        end else if (pop) begin
+          head_q <= next_select;
+        end
+      end
+
+      assign head_data = head_q;
+
+    end else begin : g_head_select
+      assign head_data = head_select;
+    end
+
+    // =========================================================================
+    // Assertions
+    // =========================================================================
+
+    a_head_reg_exact :
+    assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head_data == head_select);
 
   end else begin : g_ram
 
@@ -117,6 +158,8 @@ module pz_fifo #(
     logic              ram_store;
     logic              ram_load;
     logic [PAIR_W-1:0] ram_rdata;
+    logic              fill;
+    logic [ WIDTH-1:0] fill_data;
 
     function automatic logic [ADDR_W-1:0] next_addr(logic [ADDR_W-1:0] addr);
       return addr == ADDR_W'(PAIRS - 1) ? '0 : addr + 1'b1;
@@ -128,6 +171,10 @@ module pz_fifo #(
     assign ram_store = !phase && !bypass && in_count >= (END_W + 1)'(2);
     assign ram_load  = phase && ram_pairs != '0 && !ram_pending
                        && out_count <= (END_W + 1)'(END_N - 2);
+
+    // entry written at the output queue tail
+    assign fill = ram_pending || bypass || direct;
+    assign fill_data = ram_pending ? ram_rdata[WIDTH-1:0] : bypass ? in_queue[in_head] : push_data;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -185,13 +232,11 @@ module pz_fifo #(
       if (push && !direct) begin
         in_queue[in_tail] <= push_data;
       end
+      if (fill) begin
+        out_queue[out_tail] <= fill_data;
+      end
       if (ram_pending) begin
-        out_queue[out_tail]      <= ram_rdata[WIDTH-1:0];
         out_queue[out_tail+1'b1] <= ram_rdata[PAIR_W-1:WIDTH];
-      end else if (bypass) begin
-        out_queue[out_tail] <= in_queue[in_head];
-      end else if (direct) begin
-        out_queue[out_tail] <= push_data;
       end
     end
 
@@ -210,7 +255,27 @@ module pz_fifo #(
     );
 
     assign head_valid = out_count != '0;
-    assign head_data  = out_queue[out_head];
+
+    if (HEAD_REG) begin : g_head_reg
+      logic [WIDTH-1:0] head_q;
+
+      // A queue left empty by this cycle's pop takes the entry written in the
+      // same cycle as its next head.
+      always_ff @(posedge clk) begin
+        if (out_count == (END_W + 1)'(pop)) begin
+          if (fill) begin
+            head_q <= fill_data;
+          end
+        end else if (pop) begin
+          head_q <= out_queue[out_head+1'b1];
+        end
+      end
+
+      assign head_data = head_q;
+
+    end else begin : g_head_select
+      assign head_data = out_queue[out_head];
+    end
 
     // =========================================================================
     // Assertions
@@ -227,6 +292,10 @@ module pz_fifo #(
 
     a_pairs_in_range :
     assert property (@(posedge clk) disable iff (!rst_n) ram_pairs <= (ADDR_W + 1)'(PAIRS));
+
+    a_head_reg_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_valid |-> head_data == out_queue[out_head]);
 
   end
 

@@ -91,8 +91,9 @@ module pz_out_reader
   assign queue_in = '{start: now + TIME_W'(L_TP), base: blk_base, shape: blk_shape};
 
   pz_fifo #(
-      .WIDTH($bits(read_blk_t)),
-      .DEPTH(QUEUE)
+      .WIDTH   ($bits(read_blk_t)),
+      .DEPTH   (QUEUE),
+      .HEAD_REG(1'b1)
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -128,6 +129,7 @@ module pz_out_reader
   logic                     row_step;
   logic                     group_step;
   logic                     start_ready_q;
+  logic       [ TIME_W-1:0] now_ahead;
   logic                     start_due;
   logic       [ ADDR_W-1:0] head_base;
   out_shape_t               head_shape;
@@ -135,12 +137,16 @@ module pz_out_reader
   // The start compare is made a cycle ahead, off the read address path. A new
   // head reads as not ready in its first cycle, which is exact because the
   // reader is still busy after a pop and a pushed block starts L_TP later.
-  // The head is copied in the same cycle, so a start loads from flops.
+  // The head is copied in the same cycle, so a start loads from flops. The
+  // queue head and now + 2 come from flops, the latter loaded with now + 3
+  // because now advances every cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      now_ahead     <= '0;
       start_ready_q <= 1'b0;
     end else begin
-      start_ready_q <= head_valid && !head_pop && $signed(now + TIME_W'(2) - head.start) >= 0;
+      now_ahead     <= now + TIME_W'(3);
+      start_ready_q <= head_valid && !head_pop && $signed(now_ahead - head.start) >= 0;
     end
   end
 
@@ -345,6 +351,11 @@ module pz_out_reader
 
   a_issue_before_slot :
   assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !read_slot);
+
+  a_now_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> now_ahead == now + TIME_W'(2));
 
   a_start_ready_exact :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -101,7 +101,8 @@ module pz_out_release
   pz_fifo #(
       .WIDTH     ($bits(blk_t)),
       .DEPTH     (BLOCKS),
-      .MACRO_BITS(MACRO_BITS)
+      .MACRO_BITS(MACRO_BITS),
+      .HEAD_REG  (1'b1)
   ) u_blocks (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -120,20 +121,25 @@ module pz_out_release
   // A beat released in cycle t is valid on m_axis in cycle t + 1, so a block
   // starts one cycle before its due cycle.
 
-  rel_state_t state;
-  logic       due_q;
-  logic       start;
-  logic       cut;
+  rel_state_t              state;
+  logic                    due_q;
+  logic       [TIME_W-1:0] now_ahead;
+  logic                    start;
+  logic                    cut;
 
   // The due compare is made a cycle ahead, to keep the time subtract off the
   // FIFO write enables. A new head reads as not due in its first cycle, which
   // is exact because blocks are due at least 32 cycles apart and arrive well
-  // ahead of their due cycle.
+  // ahead of their due cycle. The queue head and now + 2 both come from flops,
+  // so the compare is one subtract. now_ahead is loaded with now + 3 because
+  // now advances every cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      due_q <= 1'b0;
+      now_ahead <= '0;
+      due_q     <= 1'b0;
     end else begin
-      due_q <= blk_head_valid && !blk_pop && $signed(now + TIME_W'(2) - blk_head.due) >= 0;
+      now_ahead <= now + TIME_W'(3);
+      due_q     <= blk_head_valid && !blk_pop && $signed(now_ahead - blk_head.due) >= 0;
     end
   end
 
@@ -191,6 +197,11 @@ module pz_out_release
 
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> !queue_full);
+
+  a_now_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> now_ahead == now + TIME_W'(2));
 
   a_due_exact :
   assert property (@(posedge clk) disable iff (!rst_n) blk_head_valid |-> due_q == ($signed(
