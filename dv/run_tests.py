@@ -115,10 +115,14 @@ def build_verilator(test, root, build, timeout, threads):
         if "ok" not in entry:
             shutil.rmtree(obj, ignore_errors=True)
             obj.mkdir(parents=True)
-            # The C++ of the full top takes minutes at -O2, so it is built at -O1
-            # on every core, with a build limit of its own.
+            # The C++ of the full top takes minutes at -O2, so the per-cycle code
+            # is built at -O1 on every core, with a build limit of its own. The
+            # run-once code stays unoptimized, because its coverage set-up is one
+            # function of many thousand lines that takes the compiler a quarter
+            # of an hour at -O1 and seconds at -O0.
             command = ["verilator", "--binary", "--assert", "--timing", "-O2", "-j",
-                       str(os.cpu_count() or threads), "-CFLAGS", "-O1",
+                       str(os.cpu_count() or threads),
+                       "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0",
                        "--coverage-line", "--coverage-user", "--x-assign", "unique",
                        "--x-initial", "unique", "rtl/lint_waivers.vlt", "-f", test["files"],
                        "--top-module", test["top"], "--Mdir", str(obj), "-o", "sim"]
