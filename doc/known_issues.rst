@@ -39,10 +39,9 @@ known weakness. Each gives its reason.
        encoder and link tests. Reset and sink stalls are held fixed in the
        proofs.
    * - Coverage target
-     - ``make coverage`` measured 100.0 % of lines and 99.8 % of branches
-       before the terminal build and the encoder were added. It runs outside
-       CI, has not been rerun over the new units, and the test plan's cover
-       points are not written yet.
+     - ``make coverage`` measured 99.3 % of lines and 99.1 % of branches over
+       every test of both builds, but it runs outside CI, and the test plan's
+       cover points are not written yet.
    * - Random initial state
      - Runs in Verilator only. The simulator's command does not start from
        a random state.
