@@ -296,12 +296,26 @@ column and locate tables            m = 5 to 7  m = 5 to 8
 ==================================  ==========  ==========
 
 A position is 8 bits in both builds, so the selector keys and the
-reliability entries are the same width. The locate table of m = 8 has 256
-entries and takes most of a cycle. The pattern decoder therefore forms two
-sets of partial syndromes in its first stage: the line syndrome with the
-columns of LRP0 and LRP1, for each of their four flip combinations, and the
-columns of LRP2 and LRP3 likewise. The syndrome of a pattern is then one XOR
-of the two in the stage that reads the table.
+reliability entries are the same width.
+
+The pattern decoder takes six cycles in both builds, with the stages listed
+below. The locate table of m = 8 has 256 entries and takes most of a cycle,
+so it has a stage of its own. The H columns of the LRPs are registered before
+any pattern syndrome is formed, because the beat-plus-offset add in front of
+the column table leaves no room for the XOR.
+
+=====  ================================================================
+Stage  Work
+=====  ================================================================
+1      code positions of the LRPs (beat part plus grid offset) and their
+       H columns
+2      pattern syndromes and parities, codeword and correction flags
+3      located positions
+4      shortening check of the correction, flip folding, grid position
+       and lane of the correction
+5      beat of the correction, sum of the flipped LRP magnitudes
+6      metric, with the fields of a rejected pattern cleared
+=====  ================================================================
 
 5.4 Abort
 ---------

@@ -30,10 +30,7 @@ module pz_tp_dec
   localparam int BEAT_SEL_W = $clog2(B_MAX);
   localparam int FIELD_W = $clog2(N_MAX);  // largest m of the build
   localparam int HIGH_W = POS_W - LANE_W;  // beat part of a position
-  localparam int PAIR_W = MAG_W + 1;
   localparam int LRP_SUM_W = MAG_W + 2;
-  localparam int HALF_LRPS = LRPS / 2;
-  localparam int HALF_PATTERNS = 1 << HALF_LRPS;
 
   typedef logic [N_MAX-1:0][MAG_W-1:0] mag_line_t;
   typedef logic [LRPS-1:0][POS_W-1:0] lrp_pos_t;
@@ -74,37 +71,18 @@ module pz_tp_dec
     end
   end
 
-  // The syndrome of pattern t is split by the low and high halves of t. The
-  // low half takes the line syndrome here, so that stage 2 needs one XOR in
-  // front of the locate table, whose 256-entry decode fills the cycle.
-  logic [HALF_PATTERNS-1:0][M_MAX-1:0] low_syn;
-  logic [HALF_PATTERNS-1:0][M_MAX-1:0] high_syn;
-
-  always_comb begin
-    for (int h = 0; h < HALF_PATTERNS; h++) begin
-      low_syn[h]  = in_syn & field_mask;
-      high_syn[h] = '0;
-      for (int i = 0; i < HALF_LRPS; i++) begin
-        if (h[i]) begin
-          low_syn[h]  = low_syn[h] ^ lrp_column[i];
-          high_syn[h] = high_syn[h] ^ lrp_column[HALF_LRPS+i];
-        end
-      end
-    end
-  end
-
-  logic                                     s1_valid;
-  code_t                                    s1_code;
-  logic      [      SHORT_W-1:0]            s1_short;
-  logic      [       HIGH_W-1:0]            s1_offset;
-  logic      [HALF_PATTERNS-1:0][M_MAX-1:0] s1_low_syn;
-  logic      [HALF_PATTERNS-1:0][M_MAX-1:0] s1_high_syn;
-  logic                                     s1_par;
-  logic      [     PATTERNS-1:0]            s1_limit;
-  logic      [         LRPS-1:0]            s1_lrp_valid;
-  lrp_pos_t                                 s1_lrp_pos;
-  lrp_mag_t                                 s1_lrp_mag;
-  mag_line_t                                s1_mag_line;
+  logic                                s1_valid;
+  code_t                               s1_code;
+  logic      [ SHORT_W-1:0]            s1_short;
+  logic      [  HIGH_W-1:0]            s1_offset;
+  logic      [   M_MAX-1:0]            s1_syn;
+  logic                                s1_par;
+  logic      [    LRPS-1:0][M_MAX-1:0] s1_column;
+  logic      [PATTERNS-1:0]            s1_limit;
+  logic      [    LRPS-1:0]            s1_lrp_valid;
+  lrp_pos_t                            s1_lrp_pos;
+  lrp_mag_t                            s1_lrp_mag;
+  mag_line_t                           s1_mag_line;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,9 +96,9 @@ module pz_tp_dec
     s1_code      <= in_code;
     s1_short     <= in_short;
     s1_offset    <= grid_offset;
-    s1_low_syn   <= low_syn;
-    s1_high_syn  <= high_syn;
+    s1_syn       <= in_syn & field_mask;
     s1_par       <= in_par;
+    s1_column    <= lrp_column;
     s1_limit     <= pattern_limit;
     s1_lrp_valid <= in_lrp.valid;
     s1_lrp_pos   <= lrp_code_pos;
@@ -129,37 +107,31 @@ module pz_tp_dec
   end
 
   // ===========================================================================
-  // Stage 2: pattern syndromes and located positions
+  // Stage 2: pattern syndromes
   // ===========================================================================
 
   logic [PATTERNS-1:0][M_MAX-1:0] pattern_syn;
   logic [PATTERNS-1:0]            pattern_par;
   logic [PATTERNS-1:0]            pattern_allowed;
-  logic [PATTERNS-1:0][POS_W-1:0] located;
 
   always_comb begin
     for (int t = 0; t < PATTERNS; t++) begin
-      pattern_syn[t] = s1_low_syn[t%HALF_PATTERNS] ^ s1_high_syn[t/HALF_PATTERNS];
+      pattern_syn[t] = s1_syn;
+      for (int i = 0; i < LRPS; i++) begin
+        if (t[i]) begin
+          pattern_syn[t] = pattern_syn[t] ^ s1_column[i];
+        end
+      end
       pattern_par[t] = s1_par ^ (^t[LRPS-1:0]);
       pattern_allowed[t] = s1_limit[t] && ((t[LRPS-1:0] & ~s1_lrp_valid) == '0);
     end
   end
 
-  // A zero syndrome locates position n-1, which an odd parity then corrects.
-  for (genvar t = 0; t < PATTERNS; t++) begin : g_locate
-    pz_tpd_locate_rom #(
-        .N_MAX(N_MAX)
-    ) u_locate_rom (
-        .code    (s1_code),
-        .syndrome(pattern_syn[t][FIELD_W-1:0]),
-        .position(located[t])
-    );
-  end
-
   logic                                s2_valid;
+  code_t                               s2_code;
+  logic      [PATTERNS-1:0][M_MAX-1:0] s2_syn;
   logic      [PATTERNS-1:0]            s2_plain;
   logic      [PATTERNS-1:0]            s2_fix;
-  logic      [PATTERNS-1:0][POS_W-1:0] s2_located;
   logic      [ SHORT_W-1:0]            s2_short;
   logic      [  HIGH_W-1:0]            s2_offset;
   logic      [    LRPS-1:0]            s2_lrp_valid;
@@ -180,7 +152,8 @@ module pz_tp_dec
       s2_plain[t] <= pattern_allowed[t] && pattern_syn[t] == '0 && !pattern_par[t];
       s2_fix[t]   <= pattern_allowed[t] && pattern_par[t];
     end
-    s2_located   <= located;
+    s2_code      <= s1_code;
+    s2_syn       <= pattern_syn;
     s2_short     <= s1_short;
     s2_offset    <= s1_offset;
     s2_lrp_valid <= s1_lrp_valid;
@@ -190,34 +163,34 @@ module pz_tp_dec
   end
 
   // ===========================================================================
-  // Stage 3: correction checks, flip folding and lane select
+  // Stage 3: located positions
   // ===========================================================================
 
-  logic [PATTERNS-1:0]                       fix_kept;
-  logic [PATTERNS-1:0][ LRPS-1:0]            fix_hit;
-  logic [PATTERNS-1:0][POS_W-1:0]            fix_grid_pos;
-  logic [PATTERNS-1:0][B_MAX-1:0][MAG_W-1:0] lane_mag;
+  // The m = 8 table is a 256-entry decode that takes most of the cycle, so
+  // nothing else shares this stage.
+  logic [PATTERNS-1:0][POS_W-1:0] located;
 
-  always_comb begin
-    for (int t = 0; t < PATTERNS; t++) begin
-      fix_kept[t] = s2_located[t] >= s2_short;
-      for (int i = 0; i < LRPS; i++) begin
-        fix_hit[t][i] = s2_lrp_valid[i] && s2_located[t] == s2_lrp_pos[i];
-      end
-      fix_grid_pos[t] = {s2_located[t][POS_W-1:LANE_W] - s2_offset, s2_located[t][LANE_W-1:0]};
-      for (int b = 0; b < B_MAX; b++) begin
-        lane_mag[t][b] = s2_mag_line[b*LANES+int'(s2_located[t][LANE_W-1:0])];
-      end
-    end
+  // A zero syndrome locates position n-1, which an odd parity then corrects.
+  for (genvar t = 0; t < PATTERNS; t++) begin : g_locate
+    pz_tpd_locate_rom #(
+        .N_MAX(N_MAX)
+    ) u_locate_rom (
+        .code    (s2_code),
+        .syndrome(s2_syn[t][FIELD_W-1:0]),
+        .position(located[t])
+    );
   end
 
-  logic                                          s3_valid;
-  logic     [PATTERNS-1:0]                       s3_keep;
-  logic     [PATTERNS-1:0][ LRPS-1:0]            s3_flip;
-  logic     [PATTERNS-1:0]                       s3_extra;
-  logic     [PATTERNS-1:0][POS_W-1:0]            s3_extra_pos;
-  logic     [PATTERNS-1:0][B_MAX-1:0][MAG_W-1:0] s3_lane_mag;
-  lrp_mag_t                                      s3_lrp_mag;
+  logic                                s3_valid;
+  logic      [PATTERNS-1:0]            s3_plain;
+  logic      [PATTERNS-1:0]            s3_fix;
+  logic      [PATTERNS-1:0][POS_W-1:0] s3_located;
+  logic      [ SHORT_W-1:0]            s3_short;
+  logic      [  HIGH_W-1:0]            s3_offset;
+  logic      [    LRPS-1:0]            s3_lrp_valid;
+  lrp_pos_t                            s3_lrp_pos;
+  lrp_mag_t                            s3_lrp_mag;
+  mag_line_t                           s3_mag_line;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,31 +200,47 @@ module pz_tp_dec
     end
   end
 
-  // A correction on an LRP toggles that LRP's flip, which removes it from a
-  // pattern that flips it and adds it to one that does not.
   always_ff @(posedge clk) begin
-    for (int t = 0; t < PATTERNS; t++) begin
-      s3_keep[t]  <= s2_plain[t] || (s2_fix[t] && fix_kept[t]);
-      s3_flip[t]  <= LRPS'(t) ^ (s2_fix[t] ? fix_hit[t] : '0);
-      s3_extra[t] <= s2_fix[t] && fix_hit[t] == '0;
-    end
-    s3_extra_pos <= fix_grid_pos;
-    s3_lane_mag  <= lane_mag;
+    s3_plain     <= s2_plain;
+    s3_fix       <= s2_fix;
+    s3_located   <= located;
+    s3_short     <= s2_short;
+    s3_offset    <= s2_offset;
+    s3_lrp_valid <= s2_lrp_valid;
+    s3_lrp_pos   <= s2_lrp_pos;
     s3_lrp_mag   <= s2_lrp_mag;
+    s3_mag_line  <= s2_mag_line;
   end
 
   // ===========================================================================
-  // Stage 4: beat select and LRP pair sums
+  // Stage 4: correction checks, flip folding and lane select
   // ===========================================================================
 
-  logic                            s4_valid;
-  logic [PATTERNS-1:0]             s4_keep;
-  logic [PATTERNS-1:0][  LRPS-1:0] s4_flip;
-  logic [PATTERNS-1:0]             s4_extra;
-  logic [PATTERNS-1:0][ POS_W-1:0] s4_extra_pos;
-  logic [PATTERNS-1:0][ MAG_W-1:0] s4_extra_mag;
-  logic [PATTERNS-1:0][PAIR_W-1:0] s4_sum_low;
-  logic [PATTERNS-1:0][PAIR_W-1:0] s4_sum_high;
+  logic [PATTERNS-1:0]                       fix_kept;
+  logic [PATTERNS-1:0][ LRPS-1:0]            fix_hit;
+  logic [PATTERNS-1:0][POS_W-1:0]            fix_grid_pos;
+  logic [PATTERNS-1:0][B_MAX-1:0][MAG_W-1:0] lane_mag;
+
+  always_comb begin
+    for (int t = 0; t < PATTERNS; t++) begin
+      fix_kept[t] = s3_located[t] >= s3_short;
+      for (int i = 0; i < LRPS; i++) begin
+        fix_hit[t][i] = s3_lrp_valid[i] && s3_located[t] == s3_lrp_pos[i];
+      end
+      fix_grid_pos[t] = {s3_located[t][POS_W-1:LANE_W] - s3_offset, s3_located[t][LANE_W-1:0]};
+      for (int b = 0; b < B_MAX; b++) begin
+        lane_mag[t][b] = s3_mag_line[b*LANES+int'(s3_located[t][LANE_W-1:0])];
+      end
+    end
+  end
+
+  logic                                          s4_valid;
+  logic     [PATTERNS-1:0]                       s4_keep;
+  logic     [PATTERNS-1:0][ LRPS-1:0]            s4_flip;
+  logic     [PATTERNS-1:0]                       s4_extra;
+  logic     [PATTERNS-1:0][POS_W-1:0]            s4_extra_pos;
+  logic     [PATTERNS-1:0][B_MAX-1:0][MAG_W-1:0] s4_lane_mag;
+  lrp_mag_t                                      s4_lrp_mag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,23 +250,33 @@ module pz_tp_dec
     end
   end
 
+  // A correction on an LRP toggles that LRP's flip, which removes it from a
+  // pattern that flips it and adds it to one that does not.
   always_ff @(posedge clk) begin
     for (int t = 0; t < PATTERNS; t++) begin
-      s4_extra_mag[t] <= s3_lane_mag[t][s3_extra_pos[t][LANE_W+:BEAT_SEL_W]];
-      s4_sum_low[t]   <= (s3_flip[t][0] ? PAIR_W'(s3_lrp_mag[0]) : '0)
-                       + (s3_flip[t][1] ? PAIR_W'(s3_lrp_mag[1]) : '0);
-      s4_sum_high[t]  <= (s3_flip[t][2] ? PAIR_W'(s3_lrp_mag[2]) : '0)
-                       + (s3_flip[t][3] ? PAIR_W'(s3_lrp_mag[3]) : '0);
+      s4_keep[t]  <= s3_plain[t] || (s3_fix[t] && fix_kept[t]);
+      s4_flip[t]  <= LRPS'(t) ^ (s3_fix[t] ? fix_hit[t] : '0);
+      s4_extra[t] <= s3_fix[t] && fix_hit[t] == '0;
     end
-    s4_keep      <= s3_keep;
-    s4_flip      <= s3_flip;
-    s4_extra     <= s3_extra;
-    s4_extra_pos <= s3_extra_pos;
+    s4_extra_pos <= fix_grid_pos;
+    s4_lane_mag  <= lane_mag;
+    s4_lrp_mag   <= s3_lrp_mag;
   end
 
   // ===========================================================================
-  // Stage 5: LRP sum
+  // Stage 5: beat select and LRP sum
   // ===========================================================================
+
+  logic [PATTERNS-1:0][LRP_SUM_W-1:0] lrp_sum;
+
+  always_comb begin
+    for (int t = 0; t < PATTERNS; t++) begin
+      lrp_sum[t] = '0;
+      for (int i = 0; i < LRPS; i++) begin
+        lrp_sum[t] = lrp_sum[t] + (s4_flip[t][i] ? LRP_SUM_W'(s4_lrp_mag[i]) : '0);
+      end
+    end
+  end
 
   logic                               s5_valid;
   logic [PATTERNS-1:0]                s5_keep;
@@ -297,9 +296,9 @@ module pz_tp_dec
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < PATTERNS; t++) begin
-      s5_lrp_sum[t]   <= LRP_SUM_W'(s4_sum_low[t]) + LRP_SUM_W'(s4_sum_high[t]);
-      s5_extra_mag[t] <= s4_extra[t] ? s4_extra_mag[t] : '0;
+      s5_extra_mag[t] <= s4_extra[t] ? s4_lane_mag[t][s4_extra_pos[t][LANE_W+:BEAT_SEL_W]] : '0;
     end
+    s5_lrp_sum   <= lrp_sum;
     s5_keep      <= s4_keep;
     s5_flip      <= s4_flip;
     s5_extra     <= s4_extra;
@@ -393,7 +392,7 @@ module pz_tp_dec
 
   for (genvar t = 0; t < PATTERNS; t++) begin : g_cand
     a_one_hit :
-    assert property (s2_valid |-> $onehot0(fix_hit[t]));
+    assert property (s3_valid |-> $onehot0(fix_hit[t]));
 
     a_pattern_limit :
     assert property (out_valid && out_cand[t].valid |-> t < 4 << $past(in_patterns, TPD_LAT));
