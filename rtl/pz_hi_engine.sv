@@ -624,6 +624,7 @@ module pz_hi_engine
     logic [BEAT_W-1:0]         beat;
     logic [SEQ_W-1:0]          seq;
     logic [LANES-1:0][R_W-1:0] r;
+    logic [LANES-1:0]          shortened;
   } shadow_t;
 
   function automatic shadow_t shadow_step(input shadow_t entry, input logic close,
@@ -640,15 +641,26 @@ module pz_hi_engine
   shadow_t shadow_in;
   shadow_t shadow[1:L_ENG];
 
+  // Code position of lane i of beat b is n - 32*B + 32*b + i.
+  logic [LANES-1:0] in_shortened;
+
   always_comb begin
-    shadow_in.valid = in_accept;
-    shadow_in.open  = in_in_line && !in_req.eol;
-    shadow_in.done  = in_close;
-    shadow_in.sol   = in_req.sol;
-    shadow_in.eol   = in_req.eol;
-    shadow_in.beat  = in_req.beat;
-    shadow_in.seq   = in_req.ctx.seq;
-    shadow_in.r     = in_req.r;
+    for (int lane = 0; lane < LANES; lane++) begin
+      in_shortened[lane] = code_n(in_req.ctx.code) - LANES * (int'(in_req.ctx.beats_m1) + 1) +
+          LANES * int'(in_req.beat) + lane < int'(in_req.ctx.short_len);
+    end
+  end
+
+  always_comb begin
+    shadow_in.valid     = in_accept;
+    shadow_in.open      = in_in_line && !in_req.eol;
+    shadow_in.done      = in_close;
+    shadow_in.sol       = in_req.sol;
+    shadow_in.eol       = in_req.eol;
+    shadow_in.beat      = in_req.beat;
+    shadow_in.seq       = in_req.ctx.seq;
+    shadow_in.r         = in_req.r;
+    shadow_in.shortened = in_shortened;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -676,6 +688,18 @@ module pz_hi_engine
 
   a_out_sol_beat :
   assert property (out_valid && out_rsp.sol |-> out_rsp.beat == '0);
+
+  // ---------------------------------------------------------------------------
+  // Shortened positions
+  // ---------------------------------------------------------------------------
+
+  a_short_not_flipped :
+  assert property (out_valid |-> (out_rsp.d & shadow[L_ENG].shortened) == '0);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_short_w
+    a_short_w_max :
+    assert property (out_valid && shadow[L_ENG].shortened[lane] |-> out_rsp.w[lane] == W_SHORT);
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 
