@@ -27,7 +27,7 @@ LINK_TOPS := $(strip $(if $(filter pz_link_top,$(MODULES)),pz_link_top,\
 .PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw coverage accuracy formal synth synth-term pnr clean
 
 # The test summary closes the run, so it is the last line CI reads.
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 	@cat $(BUILD)/tests/summary.txt
 
 # -----------------------------------------------------------------------------
@@ -122,15 +122,14 @@ accuracy:
 # holds only sby's status database and is skipped.
 FORMAL_BUILD  := $(abspath $(BUILD))/formal
 FORMAL_PROOFS := $(wildcard formal/*/*.sby)
+FORMAL_JOBS   ?= 2
 
 formal:
 	@rm -rf $(FORMAL_BUILD) && mkdir -p $(FORMAL_BUILD)
-	@for proof in $(FORMAL_PROOFS); do \
-	  name=$$(basename $$proof .sby); \
-	  echo "formal: $$name"; \
-	  (cd $$(dirname $$proof) && sby -f --prefix $(FORMAL_BUILD)/$$name $$name.sby \
-	    > $(FORMAL_BUILD)/$$name.log 2>&1) || echo $$name >> $(FORMAL_BUILD)/failed; \
-	done
+	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} sh -c '\
+	  name=$$(basename {} .sby); echo "formal: $$name"; \
+	  cd $$(dirname {}) && sby -f --prefix $(FORMAL_BUILD)/$$name $$name.sby \
+	    > $(FORMAL_BUILD)/$$name.log 2>&1 || echo $$name >> $(FORMAL_BUILD)/failed'
 	@fail=0; \
 	test ! -e $(FORMAL_BUILD)/failed || { echo "  sby failed on: $$(cat $(FORMAL_BUILD)/failed)"; fail=1; }; \
 	for run in $(FORMAL_BUILD)/*/; do \
