@@ -140,8 +140,8 @@ module pz_fifo #(
     localparam int PAIR_W = 2 * WIDTH;
 
     logic              phase;
-    logic [ WIDTH-1:0] in_queue    [END_N];
-    logic [ WIDTH-1:0] out_queue   [END_N];
+    logic [ WIDTH-1:0] in_queue       [END_N];
+    logic [ WIDTH-1:0] out_queue      [END_N];
     logic [ END_W-1:0] in_head;
     logic [ END_W-1:0] in_tail;
     logic [   END_W:0] in_count;
@@ -151,6 +151,9 @@ module pz_fifo #(
     logic [ADDR_W-1:0] ram_write;
     logic [ADDR_W-1:0] ram_read;
     logic [  ADDR_W:0] ram_pairs;
+    logic              ram_pairs_zero;
+    logic              ram_pairs_one;
+    logic [ADDR_W-1:0] ram_addr;
     logic              ram_pending;
     logic              ram_empty;
     logic              direct;
@@ -165,11 +168,11 @@ module pz_fifo #(
       return addr == ADDR_W'(PAIRS - 1) ? '0 : addr + 1'b1;
     endfunction
 
-    assign ram_empty = ram_pairs == '0 && !ram_pending;
+    assign ram_empty = ram_pairs_zero && !ram_pending;
     assign direct = push && in_count == '0 && ram_empty && out_count < (END_W + 1)'(END_N);
     assign bypass = in_count != '0 && ram_empty && out_count < (END_W + 1)'(END_N);
     assign ram_store = !phase && !bypass && in_count >= (END_W + 1)'(2);
-    assign ram_load  = phase && ram_pairs != '0 && !ram_pending
+    assign ram_load  = phase && !ram_pairs_zero && !ram_pending
                        && out_count <= (END_W + 1)'(END_N - 2);
 
     // entry written at the output queue tail
@@ -178,17 +181,20 @@ module pz_fifo #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        phase       <= 1'b0;
-        in_head     <= '0;
-        in_tail     <= '0;
-        in_count    <= '0;
-        out_head    <= '0;
-        out_tail    <= '0;
-        out_count   <= '0;
-        ram_write   <= '0;
-        ram_read    <= '0;
-        ram_pairs   <= '0;
-        ram_pending <= 1'b0;
+        phase          <= 1'b0;
+        in_head        <= '0;
+        in_tail        <= '0;
+        in_count       <= '0;
+        out_head       <= '0;
+        out_tail       <= '0;
+        out_count      <= '0;
+        ram_write      <= '0;
+        ram_read       <= '0;
+        ram_pairs      <= '0;
+        ram_pairs_zero <= 1'b1;
+        ram_pairs_one  <= 1'b0;
+        ram_addr       <= '0;
+        ram_pending    <= 1'b0;
       end else begin
         phase       <= !phase;
         ram_pending <= ram_load;
@@ -213,6 +219,20 @@ module pz_fifo #(
           ram_read <= next_addr(ram_read);
         end
         ram_pairs <= ram_pairs + (ADDR_W + 1)'(ram_store) - (ADDR_W + 1)'(ram_load);
+
+        // pair count flags
+        if (ram_store) begin
+          ram_pairs_zero <= 1'b0;
+          ram_pairs_one  <= ram_pairs_zero;
+        end else if (ram_load) begin
+          ram_pairs_zero <= ram_pairs_one;
+          ram_pairs_one  <= ram_pairs == (ADDR_W + 1)'(2);
+        end
+
+        // The macro address is registered a cycle ahead. Stores fall only in
+        // even slots and loads only in odd ones, so the pointer that the next
+        // slot uses does not move in this one.
+        ram_addr <= phase ? ram_write : ram_read;
 
         // output queue
         if (ram_pending) begin
@@ -249,7 +269,7 @@ module pz_fifo #(
         .rst_n (rst_n),
         .en   (ram_store || ram_load),
         .we   (ram_store),
-        .addr (ram_store ? ram_write : ram_read),
+        .addr (ram_addr),
         .wdata({in_queue[in_head+1'b1], in_queue[in_head]}),
         .rdata(ram_rdata)
     );
@@ -292,6 +312,15 @@ module pz_fifo #(
 
     a_pairs_in_range :
     assert property (@(posedge clk) disable iff (!rst_n) ram_pairs <= (ADDR_W + 1)'(PAIRS));
+
+    a_pairs_flags :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ram_pairs_zero == (ram_pairs == '0)
+        && ram_pairs_one == (ram_pairs == (ADDR_W + 1)'(1)));
+
+    a_ram_addr :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ram_store || ram_load |-> ram_addr == (ram_store ? ram_write : ram_read));
 
     a_head_reg_exact :
     assert property (@(posedge clk) disable iff (!rst_n)
