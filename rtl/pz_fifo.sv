@@ -140,19 +140,22 @@ module pz_fifo #(
     localparam int PAIR_W = 2 * WIDTH;
 
     logic              phase;
-    logic [ WIDTH-1:0] in_queue       [END_N];
-    logic [ WIDTH-1:0] out_queue      [END_N];
+    logic [ WIDTH-1:0] in_queue            [END_N];
+    logic [ WIDTH-1:0] out_queue           [END_N];
     logic [ END_W-1:0] in_head;
     logic [ END_W-1:0] in_tail;
     logic [   END_W:0] in_count;
+    logic [   END_W:0] in_count_next;
     logic [ END_W-1:0] out_head;
     logic [ END_W-1:0] out_tail;
     logic [   END_W:0] out_count;
+    logic [   END_W:0] out_count_next;
     logic [ADDR_W-1:0] ram_write;
     logic [ADDR_W-1:0] ram_read;
     logic [  ADDR_W:0] ram_pairs;
     logic              ram_pairs_zero;
     logic              ram_pairs_one;
+    logic              ram_pairs_zero_next;
     logic [ADDR_W-1:0] ram_addr;
     logic              ram_pending;
     logic              ram_empty;
@@ -160,6 +163,11 @@ module pz_fifo #(
     logic              bypass;
     logic              ram_store;
     logic              ram_load;
+    logic              bypass_next;
+    logic              store_next;
+    logic              load_next;
+    logic              ram_en;
+    logic              ram_we;
     logic [PAIR_W-1:0] ram_rdata;
     logic              fill;
     logic [ WIDTH-1:0] fill_data;
@@ -179,6 +187,25 @@ module pz_fifo #(
     assign fill = ram_pending || bypass || direct;
     assign fill_data = ram_pending ? ram_rdata[WIDTH-1:0] : bypass ? in_queue[in_head] : push_data;
 
+    // next state
+    assign in_count_next = in_count + (END_W + 1)'(push && !direct)
+                           - (END_W + 1)'(bypass) - (ram_store ? (END_W + 1)'(2) : '0);
+    assign out_count_next = out_count
+                            + (ram_pending ? (END_W + 1)'(2) : (END_W + 1)'(direct || bypass))
+                            - (END_W + 1)'(pop);
+    assign ram_pairs_zero_next = ram_store ? 1'b0 : ram_load ? ram_pairs_one : ram_pairs_zero;
+
+    // The macro port is driven from flops loaded a cycle ahead, to keep the
+    // store and load decisions off the macro pins of deep queues. The enable
+    // is decided again from the next state. Stores fall only in even slots and
+    // loads only in odd ones, so the pointer of the next slot does not move in
+    // this one and the write enable is the parity of the next slot.
+    assign bypass_next = in_count_next != '0 && ram_pairs_zero_next && !ram_load
+                         && out_count_next < (END_W + 1)'(END_N);
+    assign store_next = phase && !bypass_next && in_count_next >= (END_W + 1)'(2);
+    assign load_next = !phase && !ram_pairs_zero_next && !ram_load
+                       && out_count_next <= (END_W + 1)'(END_N - 2);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         phase          <= 1'b0;
@@ -194,6 +221,8 @@ module pz_fifo #(
         ram_pairs_zero <= 1'b1;
         ram_pairs_one  <= 1'b0;
         ram_addr       <= '0;
+        ram_en         <= 1'b0;
+        ram_we         <= 1'b1;
         ram_pending    <= 1'b0;
       end else begin
         phase       <= !phase;
@@ -208,8 +237,7 @@ module pz_fifo #(
         end else if (ram_store) begin
           in_head <= in_head + END_W'(2);
         end
-        in_count <= in_count + (END_W + 1)'(push && !direct)
-                    - (END_W + 1)'(bypass) - (ram_store ? (END_W + 1)'(2) : '0);
+        in_count <= in_count_next;
 
         // RAM
         if (ram_store) begin
@@ -221,18 +249,17 @@ module pz_fifo #(
         ram_pairs <= ram_pairs + (ADDR_W + 1)'(ram_store) - (ADDR_W + 1)'(ram_load);
 
         // pair count flags
+        ram_pairs_zero <= ram_pairs_zero_next;
         if (ram_store) begin
-          ram_pairs_zero <= 1'b0;
-          ram_pairs_one  <= ram_pairs_zero;
+          ram_pairs_one <= ram_pairs_zero;
         end else if (ram_load) begin
-          ram_pairs_zero <= ram_pairs_one;
-          ram_pairs_one  <= ram_pairs == (ADDR_W + 1)'(2);
+          ram_pairs_one <= ram_pairs == (ADDR_W + 1)'(2);
         end
 
-        // The macro address is registered a cycle ahead. Stores fall only in
-        // even slots and loads only in odd ones, so the pointer that the next
-        // slot uses does not move in this one.
+        // macro port, a cycle ahead
         ram_addr <= phase ? ram_write : ram_read;
+        ram_en   <= store_next || load_next;
+        ram_we   <= phase;
 
         // output queue
         if (ram_pending) begin
@@ -243,8 +270,7 @@ module pz_fifo #(
         if (pop) begin
           out_head <= out_head + 1'b1;
         end
-        out_count <= out_count + (ram_pending ? (END_W + 1)'(2) : (END_W + 1)'(direct || bypass))
-                     - (END_W + 1)'(pop);
+        out_count <= out_count_next;
       end
     end
 
@@ -267,8 +293,8 @@ module pz_fifo #(
     ) u_ram (
         .clk  (clk),
         .rst_n (rst_n),
-        .en   (ram_store || ram_load),
-        .we   (ram_store),
+        .en   (ram_en),
+        .we   (ram_we),
         .addr (ram_addr),
         .wdata({in_queue[in_head+1'b1], in_queue[in_head]}),
         .rdata(ram_rdata)
@@ -317,6 +343,12 @@ module pz_fifo #(
     assert property (@(posedge clk) disable iff (!rst_n)
         ram_pairs_zero == (ram_pairs == '0)
         && ram_pairs_one == (ram_pairs == (ADDR_W + 1)'(1)));
+
+    a_ram_en :
+    assert property (@(posedge clk) disable iff (!rst_n) ram_en == (ram_store || ram_load));
+
+    a_ram_we :
+    assert property (@(posedge clk) disable iff (!rst_n) ram_en |-> ram_we == ram_store);
 
     a_ram_addr :
     assert property (@(posedge clk) disable iff (!rst_n)
