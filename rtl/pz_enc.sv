@@ -56,17 +56,19 @@ module pz_enc
 
   localparam int FACTOR_W = INFO_W / 2;
   localparam int COUNT_W = $clog2(WORDS + 1);
+  localparam int PTR_W = $clog2(WORDS);
   localparam int CREDIT_W = $clog2(OUT_DEPTH + 1);
 
   typedef struct packed {
-    code_t              row_code;
-    code_t              col_code;
-    logic [BIDX_W-1:0]  beats_m1;   // Br - 1
-    logic [LANE_W-1:0]  lo_first;   // first information lane of a row's beat 0
-    logic [LANE_W:0]    hi_last;    // lane after the information of a row's last beat
-    logic [LANE_W-1:0]  info_row;   // first information grid row
-    logic [ROW_W-1:0]   parity_row; // first column parity grid row
-    logic [ROW_W-1:0]   last_row;   // 32*Bc - 1
+    code_t             row_code;
+    code_t             col_code;
+    logic [BIDX_W-1:0] beats_m1;      // Br - 1
+    logic [LANE_W-1:0] lo_first;      // first information lane of a row's beat 0
+    logic [LANE_W:0]   hi_last;       // lane after the information of a row's last beat
+    logic [LANE_W-1:0] info_row;      // first information grid row
+    logic [ROW_W-1:0]  parity_row;    // first column parity grid row
+    logic [ROW_W-1:0]  info_end_row;  // last information grid row
+    logic [ROW_W-1:0]  last_row;      // 32*Bc - 1
   } shape_t;
 
   // Code lengths are multiples of 32, so the grid drops the whole beats of
@@ -87,6 +89,7 @@ module pz_enc
     result.info_row     = col_cfg.short_len[LANE_W-1:0];
     result.last_row     = ROW_W'(rows - 1'b1);
     result.parity_row   = result.last_row - ROW_W'(M_MIN) - ROW_W'(col_cfg.code);
+    result.info_end_row = result.parity_row - 1'b1;
     return result;
   endfunction
 
@@ -95,23 +98,38 @@ module pz_enc
     return FACTOR_W'(code_k(code_cfg.code)) - FACTOR_W'(code_cfg.short_len);
   endfunction
 
+  // a block of a by b information bits fits one word
+  function automatic logic fits_one_word(logic [FACTOR_W-1:0] a, logic [FACTOR_W-1:0] b);
+    logic fits;
+    fits = 1'b0;
+    for (int i = 1; i <= LANES; i++) begin
+      if (int'(a) == i && int'(b) <= LANES / i) fits = 1'b1;
+    end
+    return fits;
+  endfunction
+
   // ===========================================================================
   // Information input
   // ===========================================================================
 
-  logic                ready_q;
-  logic [INFO_W-1:0]   left_q;   // information bits from the newest word of the open block on
-  logic                fill_q;
-  logic [COUNT_W-1:0]  count_q;
-  logic                open;
-  logic                space;
-  logic                filling;
-  logic                accept;
-  logic                push;
-  logic                push_sob;
-  logic [ LANES-1:0]   push_data;
-  logic [INFO_W-1:0]   left_next;
-  shape_t              start_shape;
+  logic                  ready_q;
+  logic   [  INFO_W-1:0] left_q;  // information bits from the newest word of the open block on
+  logic                  open_q;
+  logic                  fill_q;
+  logic                  start_q;
+  logic   [FACTOR_W-1:0] row_len_q;
+  logic   [FACTOR_W-1:0] col_len_q;
+  logic   [ COUNT_W-1:0] count_q;
+  logic                  space;
+  logic                  filling;
+  logic                  accept;
+  logic                  push;
+  logic                  push_sob;
+  logic   [   LANES-1:0] push_data;
+  logic   [  INFO_W-1:0] left_now;
+  logic   [  INFO_W-1:0] left_next;
+  logic                  open_next;
+  shape_t                start_shape;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,14 +139,13 @@ module pz_enc
     end
   end
 
-  assign open    = left_q > INFO_W'(LANES);
   assign space   = count_q < COUNT_W'(WORDS);
-  assign filling = fill_q || (open && s_axis_info_tvalid && s_axis_info_tuser);
+  assign filling = fill_q || (open_q && s_axis_info_tvalid && s_axis_info_tuser);
 
   always_comb begin
     if (!ready_q || fill_q) begin
       s_axis_info_tready = 1'b0;
-    end else if (open) begin
+    end else if (open_q) begin
       s_axis_info_tready = space && !s_axis_info_tuser;
     end else begin
       s_axis_info_tready = space || !s_axis_info_tuser;
@@ -137,32 +154,49 @@ module pz_enc
 
   assign accept        = s_axis_info_tvalid && s_axis_info_tready;
   assign enc_blk_start = accept && s_axis_info_tuser;
-  assign enc_discard   = accept && !s_axis_info_tuser && !open;
+  assign enc_discard   = accept && !s_axis_info_tuser && !open_q;
   assign enc_error     = filling && !fill_q;
 
   // A missing beat of a block cut short by a start-of-block becomes a zero word.
-  assign push      = (accept && (s_axis_info_tuser || open)) || (filling && space);
-  assign push_sob  = enc_blk_start;
-  assign push_data = filling ? '0 : s_axis_info_tdata;
+  assign push          = (accept && (s_axis_info_tuser || open_q)) || (filling && space);
+  assign push_sob      = enc_blk_start;
+  assign push_data     = filling ? '0 : s_axis_info_tdata;
 
-  assign start_shape = block_shape(cfg_blk.enc_row, cfg_blk.enc_col);
+  assign start_shape   = block_shape(cfg_blk.enc_row, cfg_blk.enc_col);
+
+  // The block's bit count is multiplied out in the cycle after its start, so
+  // the product stays off the path from the setting. Only whether the block
+  // outlasts its first word is needed at once.
+  assign left_now      = start_q ? INFO_W'(row_len_q * col_len_q) : left_q;
 
   always_comb begin
-    left_next = left_q;
-    if (enc_blk_start) begin
-      left_next = info_len(cfg_blk.enc_row) * info_len(cfg_blk.enc_col);
-    end else if (push) begin
-      left_next = left_q - INFO_W'(LANES);
+    left_next = left_now;
+    if (push) begin
+      left_next = left_now - INFO_W'(LANES);
     end
   end
 
+  assign open_next = enc_blk_start ? !fits_one_word(
+      info_len(cfg_blk.enc_row), info_len(cfg_blk.enc_col)
+  ) : left_next > INFO_W'(LANES);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      left_q <= '0;
-      fill_q <= 1'b0;
+      left_q    <= '0;
+      open_q    <= 1'b0;
+      fill_q    <= 1'b0;
+      start_q   <= 1'b0;
+      row_len_q <= '0;
+      col_len_q <= '0;
     end else begin
-      left_q <= left_next;
-      fill_q <= filling && left_next > INFO_W'(LANES);
+      left_q  <= left_next;
+      open_q  <= open_next;
+      fill_q  <= filling && open_next;
+      start_q <= enc_blk_start;
+      if (enc_blk_start) begin
+        row_len_q <= info_len(cfg_blk.enc_row);
+        col_len_q <= info_len(cfg_blk.enc_col);
+      end
     end
   end
 
@@ -170,52 +204,57 @@ module pz_enc
   // Word buffer
   // ===========================================================================
 
-  logic   [WORDS-1:0][LANES-1:0] word_q;
-  logic   [WORDS-1:0]            word_sob_q;
-  shape_t [WORDS-1:0]            word_shape_q;
-  logic   [COUNT_W-1:0]          pop_count;
-  logic   [COUNT_W-1:0]          count_after_pop;
+  // A ring, so that a pop moves only the head index and the words stay put.
+  logic   [  WORDS-1:0][LANES-1:0] word_q;
+  logic   [  WORDS-1:0]            word_sob_q;
+  shape_t [  WORDS-1:0]            word_shape_q;
+  logic   [  PTR_W-1:0]            head_q;
+  logic   [  PTR_W-1:0]            tail_q;
+  logic   [  PTR_W-1:0]            head_next;
+  logic   [COUNT_W-1:0]            pop_count;
+  logic                            head_sob;
+  shape_t                          head_shape;
+  logic   [2*LANES-1:0]            window;
 
-  assign count_after_pop = count_q - pop_count;
+  function automatic logic [PTR_W-1:0] ring_step(logic [PTR_W-1:0] index, int steps);
+    int sum;
+    sum = int'(index) + steps;
+    return PTR_W'(sum >= WORDS ? sum - WORDS : sum);
+  endfunction
+
+  assign head_sob   = word_sob_q[head_q];
+  assign head_shape = word_shape_q[head_q];
+  assign window     = {word_q[ring_step(head_q, 1)], word_q[head_q]};
+
+  always_comb begin
+    head_next = head_q;
+    if (pop_count == COUNT_W'(1)) begin
+      head_next = ring_step(head_q, 1);
+    end else if (pop_count == COUNT_W'(2)) begin
+      head_next = ring_step(head_q, 2);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
     end else begin
-      count_q <= count_after_pop + COUNT_W'(push);
-    end
-  end
-
-  // entries after the pops, the index wrapped only where it is never used
-  logic   [WORDS-1:0][LANES-1:0] kept_word;
-  logic   [WORDS-1:0]            kept_sob;
-  shape_t [WORDS-1:0]            kept_shape;
-
-  always_comb begin
-    for (int i = 0; i < WORDS; i++) begin
-      kept_word[i]  = word_q[i];
-      kept_sob[i]   = word_sob_q[i];
-      kept_shape[i] = word_shape_q[i];
-      for (int pops = 1; pops < 3; pops++) begin
-        if (int'(pop_count) == pops && i + pops < WORDS) begin
-          kept_word[i]  = word_q[(i+pops)%WORDS];
-          kept_sob[i]   = word_sob_q[(i+pops)%WORDS];
-          kept_shape[i] = word_shape_q[(i+pops)%WORDS];
-        end
+      count_q <= count_q - pop_count + COUNT_W'(push);
+      head_q  <= head_next;
+      if (push) begin
+        tail_q <= ring_step(tail_q, 1);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < WORDS; i++) begin
-      if (push && COUNT_W'(i) == count_after_pop) begin
+      if (push && tail_q == PTR_W'(i)) begin
         word_q[i]       <= push_data;
         word_sob_q[i]   <= push_sob;
         word_shape_q[i] <= start_shape;
-      end else begin
-        word_q[i]       <= kept_word[i];
-        word_sob_q[i]   <= kept_sob[i];
-        word_shape_q[i] <= kept_shape[i];
       end
     end
   end
@@ -224,43 +263,71 @@ module pz_enc
   // Grid sequencer
   // ===========================================================================
 
+  // The beat to issue next is described by registers loaded one beat ahead,
+  // so the issue decision sees only the bit span add and the buffer count.
+  typedef struct packed {
+    logic [1:0]        kind;
+    logic              row_first;
+    logic              row_last;
+    logic              block_last;
+    logic              info_last;
+    logic              col_first;
+    logic              sob;
+    logic [LANE_W-1:0] lo;
+    logic [LANE_W:0]   hi;
+    logic [LANE_W:0]   span;
+    code_t             row_code;
+    code_t             col_code;
+  } beat_t;
+
+  function automatic beat_t beat_at(shape_t shape, logic [ROW_W-1:0] row, logic [BIDX_W-1:0] beat);
+    beat_t result;
+    if (row < ROW_W'(shape.info_row)) begin
+      result.kind = KIND_ZERO;
+    end else if (row < shape.parity_row) begin
+      result.kind = KIND_INFO;
+    end else if (row < shape.last_row) begin
+      result.kind = KIND_CPAR;
+    end else begin
+      result.kind = KIND_COVR;
+    end
+    result.row_first  = beat == '0;
+    result.row_last   = beat == shape.beats_m1;
+    result.block_last = result.row_last && row == shape.last_row;
+    result.info_last  = result.kind == KIND_INFO && result.row_last && row == shape.info_end_row;
+    result.col_first  = row == ROW_W'(shape.info_row);
+    result.sob        = row == '0 && beat == '0;
+    result.lo         = result.row_first ? shape.lo_first : '0;
+    result.hi         = result.row_last ? shape.hi_last : (LANE_W + 1)'(LANES);
+    result.span       = result.hi - (LANE_W + 1)'(result.lo);
+    result.row_code   = shape.row_code;
+    result.col_code   = shape.col_code;
+    return result;
+  endfunction
+
   logic                  active_q;
   shape_t                shape_q;
-  logic [ ROW_W-1:0]     row_q;
-  logic [BIDX_W-1:0]     beat_q;
-  logic [LANE_W-1:0]     offset_q;
-  logic [CREDIT_W-1:0]   credit_q;
+  logic   [   ROW_W-1:0] row_q;
+  logic   [  BIDX_W-1:0] beat_q;
+  beat_t                 this_q;
+  logic   [  LANE_W-1:0] offset_q;
+  logic   [CREDIT_W-1:0] credit_q;
 
-  logic [       1:0]     kind;
-  logic [LANE_W-1:0]     lo;
-  logic [  LANE_W:0]     hi;
-  logic [  LANE_W:0]     bit_end;
-  logic                  row_last;
-  logic                  block_last;
-  logic                  info_last;
+  logic   [   ROW_W-1:0] next_row;
+  logic   [  BIDX_W-1:0] next_beat;
+  beat_t                 next;
+  beat_t                 first;
+  logic   [    LANE_W:0] bit_end;
   logic                  bits_ready;
   logic                  issue;
   logic                  load;
   logic                  out_pop;
 
-  always_comb begin
-    if (row_q < ROW_W'(shape_q.info_row)) begin
-      kind = KIND_ZERO;
-    end else if (row_q < shape_q.parity_row) begin
-      kind = KIND_INFO;
-    end else if (row_q < shape_q.last_row) begin
-      kind = KIND_CPAR;
-    end else begin
-      kind = KIND_COVR;
-    end
-  end
-
-  assign row_last   = beat_q == shape_q.beats_m1;
-  assign block_last = row_last && row_q == shape_q.last_row;
-  assign info_last  = kind == KIND_INFO && row_last && row_q == shape_q.parity_row - 1'b1;
-  assign lo         = beat_q == '0 ? shape_q.lo_first : '0;
-  assign hi         = row_last ? shape_q.hi_last : (LANE_W + 1)'(LANES);
-  assign bit_end    = (LANE_W + 1)'(offset_q) + hi - (LANE_W + 1)'(lo);
+  assign next_row = this_q.row_last ? row_q + 1'b1 : row_q;
+  assign next_beat = this_q.row_last ? '0 : beat_q + 1'b1;
+  assign next = beat_at(shape_q, next_row, next_beat);
+  assign first = beat_at(head_shape, '0, '0);
+  assign bit_end = (LANE_W + 1)'(offset_q) + this_q.span;
 
   // Two words always cover a beat. One word covers it when the beat ends
   // inside that word, which also holds for a block's last word.
@@ -268,13 +335,13 @@ module pz_enc
                       || (count_q == COUNT_W'(1) && bit_end <= (LANE_W + 1)'(LANES));
 
   assign issue = active_q && credit_q < CREDIT_W'(OUT_DEPTH)
-                 && (kind != KIND_INFO || bits_ready);
-  assign load  = count_q != '0 && word_sob_q[0] && (!active_q || (issue && block_last));
+                 && (this_q.kind != KIND_INFO || bits_ready);
+  assign load = count_q != '0 && head_sob && (!active_q || (issue && this_q.block_last));
 
   always_comb begin
     pop_count = '0;
-    if (issue && kind == KIND_INFO) begin
-      if (info_last) begin
+    if (issue && this_q.kind == KIND_INFO) begin
+      if (this_q.info_last) begin
         pop_count = bit_end > (LANE_W + 1)'(LANES) ? COUNT_W'(2) : COUNT_W'(1);
       end else begin
         pop_count = bit_end >= (LANE_W + 1)'(LANES) ? COUNT_W'(1) : '0;
@@ -285,24 +352,35 @@ module pz_enc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
-      shape_q  <= '0;
       row_q    <= '0;
       beat_q   <= '0;
+      this_q   <= '0;
       offset_q <= '0;
     end else begin
       if (load) begin
         active_q <= 1'b1;
-        shape_q  <= word_shape_q[0];
         row_q    <= '0;
         beat_q   <= '0;
+        this_q   <= first;
       end else if (issue) begin
-        active_q <= !block_last;
-        beat_q   <= row_last ? '0 : beat_q + 1'b1;
-        row_q    <= row_last ? row_q + 1'b1 : row_q;
+        active_q <= !this_q.block_last;
+        row_q    <= next_row;
+        beat_q   <= next_beat;
+        this_q   <= next;
       end
-      if (issue && kind == KIND_INFO) begin
-        offset_q <= info_last ? '0 : bit_end[LANE_W-1:0];
+      if (issue && this_q.kind == KIND_INFO) begin
+        offset_q <= this_q.info_last ? '0 : bit_end[LANE_W-1:0];
       end
+    end
+  end
+
+  // Past a block's last beat the shape only feeds beats that are never
+  // issued, so it follows the buffer head without waiting for the issue.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shape_q <= '0;
+    end else if (!active_q || this_q.block_last) begin
+      shape_q <= head_shape;
     end
   end
 
@@ -319,20 +397,12 @@ module pz_enc
   // Stage 1: issue register
   // ===========================================================================
 
-  logic                  issue_valid_q;
-  logic [       1:0]     issue_kind_q;
-  logic [LANE_W-1:0]     issue_lo_q;
-  logic [  LANE_W:0]     issue_hi_q;
-  logic                  issue_row_first_q;
-  logic                  issue_row_last_q;
-  logic                  issue_col_first_q;
-  logic [BIDX_W-1:0]     issue_beat_q;
-  logic                  issue_sob_q;
-  logic                  issue_eob_q;
-  code_t                 issue_row_code_q;
-  code_t                 issue_col_code_q;
-  logic [       5:0]     issue_offset_q;
-  logic [2*LANES-1:0]    issue_window_q;
+  // The fields load every cycle and are read only with the valid bit.
+  logic                issue_valid_q;
+  beat_t               issue_beat_q;
+  logic  [ BIDX_W-1:0] issue_index_q;
+  logic  [        5:0] issue_offset_q;
+  logic  [2*LANES-1:0] issue_window_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,22 +413,15 @@ module pz_enc
   end
 
   always_ff @(posedge clk) begin
-    if (issue) begin
-      issue_kind_q      <= kind;
-      issue_lo_q        <= lo;
-      issue_hi_q        <= hi;
-      issue_row_first_q <= beat_q == '0;
-      issue_row_last_q  <= row_last;
-      issue_col_first_q <= row_q == ROW_W'(shape_q.info_row);
-      issue_beat_q      <= beat_q;
-      issue_sob_q       <= row_q == '0 && beat_q == '0;
-      issue_eob_q       <= block_last;
-      issue_row_code_q  <= shape_q.row_code;
-      issue_col_code_q  <= shape_q.col_code;
-      issue_offset_q    <= 6'(offset_q);
-      issue_window_q    <= {word_q[1], word_q[0]};
-    end
+    issue_beat_q   <= this_q;
+    issue_index_q  <= beat_q;
+    issue_offset_q <= 6'(offset_q);
+    issue_window_q <= window;
   end
+
+  // the datapath needs neither the span nor the information end
+  logic unused_ok;
+  assign unused_ok = ^{issue_beat_q.span, issue_beat_q.info_last};
 
   // ===========================================================================
   // Parity datapath
@@ -375,17 +438,17 @@ module pz_enc
       .clk         (clk),
       .rst_n       (rst_n),
       .in_valid    (issue_valid_q),
-      .in_kind     (issue_kind_q),
-      .in_lo       (issue_lo_q),
-      .in_hi       (issue_hi_q),
-      .in_row_first(issue_row_first_q),
-      .in_row_last (issue_row_last_q),
-      .in_col_first(issue_col_first_q),
-      .in_beat     (issue_beat_q),
-      .in_sob      (issue_sob_q),
-      .in_eob      (issue_eob_q),
-      .in_row_code (issue_row_code_q),
-      .in_col_code (issue_col_code_q),
+      .in_kind     (issue_beat_q.kind),
+      .in_lo       (issue_beat_q.lo),
+      .in_hi       (issue_beat_q.hi),
+      .in_row_first(issue_beat_q.row_first),
+      .in_row_last (issue_beat_q.row_last),
+      .in_col_first(issue_beat_q.col_first),
+      .in_beat     (issue_index_q),
+      .in_sob      (issue_beat_q.sob),
+      .in_eob      (issue_beat_q.block_last),
+      .in_row_code (issue_beat_q.row_code),
+      .in_col_code (issue_beat_q.col_code),
       .in_offset   (issue_offset_q),
       .in_window   (issue_window_q),
       .out_valid   (path_valid),
@@ -417,11 +480,11 @@ module pz_enc
       .pop       (out_pop)
   );
 
-  assign out_pop            = m_axis_code_tvalid && m_axis_code_tready;
-  assign m_axis_code_tdata  = out_head[LANES-1:0];
-  assign m_axis_code_tuser  = out_head[LANES];
-  assign m_axis_code_tlast  = out_head[LANES+1];
-  assign enc_blk_done       = out_pop && m_axis_code_tlast;
+  assign out_pop           = m_axis_code_tvalid && m_axis_code_tready;
+  assign m_axis_code_tdata = out_head[LANES-1:0];
+  assign m_axis_code_tuser = out_head[LANES];
+  assign m_axis_code_tlast = out_head[LANES+1];
+  assign enc_blk_done      = out_pop && m_axis_code_tlast;
 
   // ===========================================================================
   // Assertions
@@ -432,12 +495,22 @@ module pz_enc
   a_info_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axis_info_tvalid && !s_axis_info_tready |=> s_axis_info_tvalid
-      && $stable(s_axis_info_tdata) && $stable(s_axis_info_tuser));
+      && $stable(
+      s_axis_info_tdata
+  ) && $stable(
+      s_axis_info_tuser
+  ));
 
   a_code_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_code_tvalid && !m_axis_code_tready |=> m_axis_code_tvalid
-      && $stable(m_axis_code_tdata) && $stable(m_axis_code_tuser) && $stable(m_axis_code_tlast));
+      && $stable(
+      m_axis_code_tdata
+  ) && $stable(
+      m_axis_code_tuser
+  ) && $stable(
+      m_axis_code_tlast
+  ));
 
   a_quiet_in_reset :
   assert property (@(posedge clk) !ready_q |-> !s_axis_info_tready && !m_axis_code_tvalid);
@@ -447,21 +520,39 @@ module pz_enc
       credit_q <= CREDIT_W'(OUT_DEPTH) && !(path_valid && out_full));
 
   a_buffer_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pop_count <= count_q);
+  assert property (@(posedge clk) disable iff (!rst_n) pop_count <= count_q);
 
   a_window_own_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue && kind == KIND_INFO && bit_end > (LANE_W + 1)'(LANES) |-> !word_sob_q[1]);
+      issue && this_q.kind == KIND_INFO && bit_end > (LANE_W + 1)'(LANES)
+      |-> !word_sob_q[ring_step(
+      head_q, 1
+  )]);
 
   a_fill_only_open :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_q |-> open);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_q |-> open_q);
+
+  a_open_from_count :
+  assert property (@(posedge clk) disable iff (!rst_n) open_q == (left_now > INFO_W'(LANES)));
+
+  a_ring_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(tail_q) == (int'(head_q) + int'(count_q)) % WORDS && head_q < PTR_W'(WORDS));
+
+  a_beat_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q && !this_q.block_last |-> this_q == beat_at(
+      shape_q, row_q, beat_q
+  ));
 
   a_setting_in_build :
   assert property (@(posedge clk) disable iff (!rst_n)
       enc_blk_start |-> int'(cfg_blk.enc_row.code) < CODES && int'(cfg_blk.enc_col.code) < CODES
-      && int'(cfg_blk.enc_row.short_len) < code_k(cfg_blk.enc_row.code)
-      && int'(cfg_blk.enc_col.short_len) < code_k(cfg_blk.enc_col.code));
+      && int'(cfg_blk.enc_row.short_len) < code_k(
+      cfg_blk.enc_row.code
+  ) && int'(cfg_blk.enc_col.short_len) < code_k(
+      cfg_blk.enc_col.code
+  ));
 
   // Output framing: every block is T beats, tuser on beat 0 and tlast on
   // beat T-1. Blocks leave in the order they were loaded, so a short ring
@@ -485,8 +576,8 @@ module pz_enc
       out_in_block_q <= 1'b0;
     end else begin
       if (load) begin
-        ring_beats_q[ring_in_q] <= T_W'((int'(word_shape_q[0].beats_m1) + 1)
-                                        * (int'(word_shape_q[0].last_row) + 1));
+        ring_beats_q[ring_in_q] <= T_W'((int'(head_shape.beats_m1) + 1)
+                                        * (int'(head_shape.last_row) + 1));
         ring_in_q <= ring_in_q + 1'b1;
       end
       if (out_pop) begin
