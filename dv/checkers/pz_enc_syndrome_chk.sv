@@ -77,12 +77,10 @@ module pz_enc_syndrome_chk
     return result;
   endfunction
 
-  powers_t       [CODES-1:0] power_table;
   lane_columns_t [CODES-1:0] lane_table;
 
   for (genvar code = 0; code < CODES; code++) begin : g_tables
-    assign power_table[code] = powers(code);
-    assign lane_table[code]  = lane_columns(code);
+    assign lane_table[code] = lane_columns(code);
   end
 
   // ===========================================================================
@@ -155,21 +153,32 @@ module pz_enc_syndrome_chk
   logic                            short_clear;
 
   lane_columns_t               row_columns;
-  powers_t                     col_powers;
   logic [LANES-1:0][PAR_W-1:0] beat_columns;
-  logic [PAR_W-1:0]            row_column;
+  logic [PAR_W-1:0]            col_poly;
+  logic                        col_weighed;
 
   always_comb begin
     row_columns = lane_table[0];
-    col_powers  = power_table[0];
+    col_poly    = poly_of(0);
     for (int code = 1; code < CODES; code++) begin
       if (int'(row_now.code) == code) row_columns = lane_table[code];
-      if (int'(col_now.code) == code) col_powers = power_table[code];
+      if (int'(col_now.code) == code) col_poly = poly_of(code);
     end
   end
 
   assign beat_columns = row_columns[beats_left];
-  assign row_column   = rows_left == '0 ? '0 : col_powers[rows_left-1'b1];
+  assign col_weighed  = rows_left != '0;
+
+  // A column syndrome is summed by Horner's rule, one row at a time: the sum
+  // so far is multiplied by a and the row's bit added. After row n-2 it is
+  // the syndrome, and the overall parity row n-1 weighs 0.
+  function automatic logic [PAR_W-1:0] times_alpha(logic [PAR_W-1:0] value,
+                                                   logic [PAR_W-1:0] poly, code_t code);
+    logic [PAR_W-1:0] result;
+    result = value << 1;
+    if (value[M_MIN+int'(code)-1]) result = result ^ poly;
+    return result & PAR_W'((1 << (M_MIN + int'(code))) - 1);
+  endfunction
 
   always_comb begin
     row_syn     = beat_now == '0 ? '0 : row_syn_q;
@@ -178,12 +187,17 @@ module pz_enc_syndrome_chk
     col_par     = tuser ? '0 : col_par_q;
     short_clear = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
+      for (int b = 0; b < B_MAX; b++) begin
+        if (int'(beat_now) == b && col_weighed) begin
+          col_syn[LANES*b+lane] = times_alpha(col_syn[LANES*b+lane], col_poly, col_now.code)
+                                  ^ PAR_W'(tdata[lane]);
+        end
+      end
       if (tdata[lane]) begin
         row_syn ^= beat_columns[lane];
         row_par ^= 1'b1;
         for (int b = 0; b < B_MAX; b++) begin
           if (int'(beat_now) == b) begin
-            col_syn[LANES*b+lane] ^= row_column;
             col_par[LANES*b+lane] ^= 1'b1;
           end
         end

@@ -5,10 +5,7 @@
 module fv_enc_path
   import pz_pkg::*;
 #(
-    parameter int N_MAX = 32,
-    // information rows the set bit may take, from ROW_FIRST for ROW_SPAN rows
-    parameter int ROW_FIRST = 0,
-    parameter int ROW_SPAN = 32
+    parameter int N_MAX = 32
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -23,44 +20,42 @@ module fv_enc_path
   // Grid beats of 32 by 32 blocks
   // ===========================================================================
 
-  // One beat is one row at N_MAX = 32. The harness issues the rows of a block
-  // in the order and kinds of the grid sequencer, with the information of a
-  // row already at its lanes, so the window needs no rotation.
+  // One beat is one row at N_MAX = 32. The harness issues the rows of every
+  // block in the order and kinds of the grid sequencer, with the information
+  // of a row already at its lanes, so the window needs no rotation.
   localparam int K = 26;
+  localparam int M = 5;
+  localparam int ROWS = 32;
+  localparam int PAR_ROW = K;
+  localparam int LAST_ROW = ROWS - 1;
   localparam logic [1:0] KIND_ZERO = 2'd0;
   localparam logic [1:0] KIND_INFO = 2'd1;
   localparam logic [1:0] KIND_CPAR = 2'd2;
   localparam logic [1:0] KIND_COVR = 2'd3;
 
   logic [4:0]         row_q;
-  code_cfg_t          row_cfg_q;
-  code_cfg_t          col_cfg_q;
   code_cfg_t          row_cfg;
   code_cfg_t          col_cfg;
   logic [1:0]         kind;
   logic [LANES-1:0]   info;
 
-  assign row_cfg = row_q == '0 ? '{code: CODE_32, short_len: row_short} : row_cfg_q;
-  assign col_cfg = row_q == '0 ? '{code: CODE_32, short_len: col_short} : col_cfg_q;
+  assign row_cfg = '{code: CODE_32, short_len: row_short};
+  assign col_cfg = '{code: CODE_32, short_len: col_short};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_q     <= '0;
-      row_cfg_q <= '0;
-      col_cfg_q <= '0;
+      row_q <= '0;
     end else if (beat_valid) begin
-      row_q     <= row_q + 1'b1;
-      row_cfg_q <= row_cfg;
-      col_cfg_q <= col_cfg;
+      row_q <= row_q + 1'b1;
     end
   end
 
   always_comb begin
-    if (int'(row_q) < int'(col_cfg.short_len)) begin
+    if (int'(row_q) < int'(col_short)) begin
       kind = KIND_ZERO;
-    end else if (int'(row_q) < K) begin
+    end else if (int'(row_q) < PAR_ROW) begin
       kind = KIND_INFO;
-    end else if (int'(row_q) < LANES - 1) begin
+    end else if (int'(row_q) < LAST_ROW) begin
       kind = KIND_CPAR;
     end else begin
       kind = KIND_COVR;
@@ -74,30 +69,35 @@ module fv_enc_path
   // Unit under proof
   // ===========================================================================
 
-  logic             out_valid;
-  logic [LANES-1:0] out_data;
-  logic             out_sob;
-  logic             out_eob;
+  logic                        out_valid;
+  logic [LANES-1:0]            out_data;
+  logic                        out_sob;
+  logic                        out_eob;
+  logic [LANES-1:0][M-1:0]     col_state;
+  logic [LANES-1:0]            col_parity;
 
-  pz_enc_path #(
-      .N_MAX(N_MAX)
-  ) u_dut (
+  pz_enc_path u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .in_valid    (beat_valid),
       .in_kind     (kind),
-      .in_lo       (row_cfg.short_len[LANE_W-1:0]),
+      .in_lo       (row_short[LANE_W-1:0]),
       .in_hi       ((LANE_W + 1)'(K)),
       .in_row_first(1'b1),
       .in_row_last (1'b1),
-      .in_col_first(int'(row_q) == int'(col_cfg.short_len)),
+      .in_col_first(int'(row_q) == int'(col_short)),
       .in_beat     (1'b0),
       .in_sob      (row_q == '0),
-      .in_eob      (row_q == 5'd31),
+      .in_eob      (int'(row_q) == LAST_ROW),
       .in_row_code (CODE_32),
       .in_col_code (CODE_32),
-      .in_offset   (6'(row_cfg.short_len[LANE_W-1:0])),
+      .in_offset   (6'(row_short[LANE_W-1:0])),
       .in_window   ({{LANES{1'b0}}, info}),
+`ifdef FORMAL
+      // exposed by the proof script
+      .col_state_q (col_state),
+      .col_parity_q(col_parity),
+`endif
       .out_valid   (out_valid),
       .out_data    (out_data),
       .out_sob     (out_sob),
@@ -108,43 +108,52 @@ module fv_enc_path
   // Checker
   // ===========================================================================
 
-  // The datapath delays every beat by exactly four cycles.
-  localparam int PATH_LAT = 4;
+  logic [LANES-1:0][M-1:0] check_syndrome_q;
+  logic [LANES-1:0]        check_parity_q;
+  logic [      4:0]        check_row;
+  logic                    check_in_block;
+  logic                    check_beat;
+  code_cfg_t               check_row_cfg;
+  code_cfg_t               check_col_cfg;
 
-  code_cfg_t [PATH_LAT-1:0] row_cfg_delay_q;
-  code_cfg_t [PATH_LAT-1:0] col_cfg_delay_q;
-
-  always_ff @(posedge clk) begin
-    row_cfg_delay_q <= {row_cfg_delay_q[PATH_LAT-2:0], row_cfg};
-    col_cfg_delay_q <= {col_cfg_delay_q[PATH_LAT-2:0], col_cfg};
-  end
-
-  pz_enc_syndrome_chk #(
-      .N_MAX(N_MAX)
-  ) u_check (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .tvalid (out_valid),
-      .tready (1'b1),
-      .tdata  (out_data),
-      .tuser  (out_sob),
-      .tlast  (out_eob),
-      .row_cfg(row_cfg_delay_q[PATH_LAT-1]),
-      .col_cfg(col_cfg_delay_q[PATH_LAT-1])
+  pz_enc_syndrome_chk u_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+`ifdef FORMAL
+      // exposed by the proof script
+      .col_syn_q  (check_syndrome_q),
+      .col_par_q  (check_parity_q),
+      .row_q      (check_row),
+      .in_block_q (check_in_block),
+      .beat_q     (check_beat),
+      .row_cfg_q  (check_row_cfg),
+      .col_cfg_q  (check_col_cfg),
+`endif
+      .tvalid     (out_valid),
+      .tready     (1'b1),
+      .tdata      (out_data),
+      .tuser      (out_sob),
+      .tlast      (out_eob),
+      .row_cfg    (row_cfg),
+      .col_cfg    (col_cfg)
   );
 
   // ===========================================================================
   // Environment
   // ===========================================================================
 
-  logic init = 1'b1;
-  logic [4:0] pick_row_q;
+  logic              init = 1'b1;
+  logic [4:0]        pick_row_q;
   logic [LANE_W-1:0] pick_lane_q;
+  logic [SHORT_W-1:0] row_short_q;
+  logic [SHORT_W-1:0] col_short_q;
 
   always_ff @(posedge clk) begin
     init        <= 1'b0;
     pick_row_q  <= pick_row;
     pick_lane_q <= pick_lane;
+    row_short_q <= row_short;
+    col_short_q <= col_short;
   end
 
   always_comb begin
@@ -153,10 +162,167 @@ module fv_enc_path
     end else begin
       assume (rst_n);
       assume (pick_row == pick_row_q && pick_lane == pick_lane_q);
+      assume (row_short == row_short_q && col_short == col_short_q);
     end
-    assume (int'(pick_row) >= ROW_FIRST && int'(pick_row) < ROW_FIRST + ROW_SPAN);
     assume (int'(row_short) < K);
     assume (int'(col_short) < K);
   end
+
+  // ===========================================================================
+  // Invariants
+  // ===========================================================================
+
+  // Beats in the datapath, which delays every beat by exactly four cycles
+  localparam int PATH_LAT = 4;
+
+  logic [PATH_LAT-1:0] flight_q;
+  logic [         2:0] in_flight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= {flight_q[PATH_LAT-2:0], beat_valid};
+    end
+  end
+
+  assign in_flight = 3'(flight_q[0]) + 3'(flight_q[1]) + 3'(flight_q[2]) + 3'(flight_q[3]);
+
+  localparam int ORDER = (1 << M) - 1;
+
+  // a^(e+b) for every exponent e and state bit b
+  typedef logic [ORDER-1:0][M-1:0][M-1:0] power_table_t;
+
+  function automatic power_table_t power_table();
+    power_table_t result;
+    logic [M-1:0] value;
+    logic top;
+    value = M'(1);
+    for (int e = 0; e < 2 * ORDER; e++) begin
+      for (int b = 0; b < M; b++) begin
+        if (e - b >= 0 && e - b < ORDER) result[e-b][b] = value;
+      end
+      top   = value[M-1];
+      value = value << 1;
+      if (top) value = value ^ M'(POLY_M5);
+    end
+    return result;
+  endfunction
+
+  localparam power_table_t POWERS = power_table();
+
+  // The column state after row r is the remainder of the column so far times
+  // x^m, and the checker's Horner sum is that column evaluated at a, so the
+  // sum is the state times a^-m for every row r. The parity rows shift the
+  // state out from the top, so after row r >= K its lowest r - K + 1 bits
+  // are clear.
+  logic                     check_open;
+  logic [4:0]               check_last;
+  logic [M-1:0]             state_weighed;
+  logic                     syndrome_tracks;
+  logic                     parity_tracks;
+  logic                     shifted_clear;
+  logic                     shortened_zero;
+  logic                     state_rows_coded;
+
+  // checker sums with the beat of this cycle
+  logic [LANES-1:0][M-1:0] check_syndrome;
+  logic [LANES-1:0]        check_parity;
+
+  assign check_open = out_valid || check_in_block;
+  assign check_last = !out_valid ? check_row - 1'b1 : out_sob ? '0 : check_row;
+
+  always_comb begin
+    for (int c = 0; c < LANES; c++) begin
+      check_syndrome[c] = out_valid && out_sob ? '0 : check_syndrome_q[c];
+      check_parity[c]   = out_valid && out_sob ? 1'b0 : check_parity_q[c];
+      if (out_valid && int'(check_last) < LAST_ROW) begin
+        check_syndrome[c] = {check_syndrome[c][M-2:0], 1'b0} ^ (check_syndrome[c][M-1]
+                            ? M'(POLY_M5) : '0) ^ M'(out_data[c]);
+      end
+      if (out_valid && out_data[c]) begin
+        check_parity[c] = !check_parity[c];
+      end
+    end
+  end
+
+  always_comb begin
+    state_weighed = '0;
+    for (int b = 0; b < M; b++) begin
+      if (col_state[pick_lane][b]) state_weighed ^= POWERS[ORDER-M][b];
+    end
+  end
+
+  always_comb begin
+    syndrome_tracks = int'(check_last) == LAST_ROW || check_syndrome[pick_lane] == state_weighed;
+    parity_tracks   = int'(check_last) == LAST_ROW || check_parity[pick_lane] == col_parity[pick_lane];
+    shifted_clear   = 1'b1;
+    for (int r = PAR_ROW; r < LAST_ROW; r++) begin
+      if (int'(check_last) == r && (col_state[pick_lane] & M'((1 << (r - PAR_ROW + 1)) - 1)) != '0)
+      begin
+        shifted_clear = 1'b0;
+      end
+    end
+    shortened_zero = check_syndrome == '0 && check_parity == '0;
+  end
+
+  // Every information row but the picked one is zero, so every column that
+  // the picked row's codeword sets holds the same state, and every other
+  // column is clear.
+  typedef logic [LANES-1:0][LANES-1:0] lane_words_t;
+
+  function automatic lane_words_t unit_codewords();
+    lane_words_t result;
+    result = '0;
+    for (int lane = 0; lane < K; lane++) begin
+      result[lane] = LANES'(1) << lane;
+      for (int e = 0; e < M; e++) begin
+        result[lane][LANES-2-e] = POWERS[LANES-2-lane][0][e];
+      end
+      result[lane][LANES-1] = ^result[lane][LANES-2:0];
+    end
+    return result;
+  endfunction
+
+  localparam lane_words_t UNIT_CODEWORDS = unit_codewords();
+
+  logic [LANES-1:0] picked_word;
+
+  assign picked_word = int'(pick_lane) >= int'(row_short) && int'(pick_lane) < K
+                       ? UNIT_CODEWORDS[pick_lane] : '0;
+
+  always_comb begin
+    state_rows_coded = 1'b1;
+    for (int c = 0; c < LANES; c++) begin
+      if (col_state[c] != (picked_word[c] ? col_state[pick_lane] : '0)
+          || col_parity[c] != (picked_word[c] && col_parity[pick_lane])
+          || check_syndrome[c] != (picked_word[c] ? check_syndrome[pick_lane] : '0)
+          || check_parity[c] != (picked_word[c] && check_parity[pick_lane])) begin
+        state_rows_coded = 1'b0;
+      end
+    end
+  end
+
+  f_check_one_beat_rows :
+  assert property (@(posedge clk) !rst_n || !check_beat);
+
+  f_check_framing :
+  assert property (@(posedge clk) !rst_n || check_in_block == (check_row != '0));
+
+  f_check_setting :
+  assert property (@(posedge clk)
+      !rst_n || !check_in_block || (check_row_cfg == row_cfg && check_col_cfg == col_cfg));
+
+  f_check_row :
+  assert property (@(posedge clk) !rst_n || check_row == row_q - 5'(in_flight));
+
+  f_column_state :
+  assert property (@(posedge clk)
+      !rst_n || !check_open || int'(check_last) < int'(col_short)
+      || (syndrome_tracks && parity_tracks && shifted_clear && state_rows_coded));
+
+  f_shortened_rows :
+  assert property (@(posedge clk)
+      !rst_n || !check_open || int'(check_last) >= int'(col_short) || shortened_zero);
 
 endmodule
