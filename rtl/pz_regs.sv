@@ -610,6 +610,47 @@ module pz_regs
       enc_cfg_blk.enc_col
   ));
 
+  // The active copy moves only at a block start, the decoder fields at
+  // blk_start and the encoder fields at enc_blk_start, and each start loads
+  // the setting that its unit was offered in that cycle.
+  function automatic pz_cfg_t decoder_fields(pz_cfg_t cfg);
+    pz_cfg_t fields;
+    fields         = cfg;
+    fields.enc_row = '0;
+    fields.enc_col = '0;
+    return fields;
+  endfunction
+
+  pz_cfg_t         decoder_active;
+  pz_cfg_t         decoder_offered;
+  code_cfg_t [1:0] encoder_active;
+  code_cfg_t [1:0] encoder_offered;
+
+  assign decoder_active  = decoder_fields(active_q);
+  assign decoder_offered = decoder_fields(cfg_blk);
+  assign encoder_active  = {active_q.enc_row, active_q.enc_col};
+  assign encoder_offered = {enc_cfg_blk.enc_row, enc_cfg_blk.enc_col};
+
+  a_decoder_cfg_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !blk_start |=> decoder_active == $past(
+      decoder_active
+  ));
+
+  a_encoder_cfg_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !enc_blk_start |=> encoder_active == $past(
+      encoder_active
+  ));
+
+  a_start_takes_block_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_start |=> decoder_active == $past(
+      decoder_offered
+  ));
+
+  a_enc_start_takes_setting :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_blk_start |=> encoder_active == $past(
+      encoder_offered
+  ));
+
   a_unbuilt_irq_clear :
   assert property (@(posedge clk) disable iff (!rst_n) (irq_status_q & ~IRQ_BUILT) == '0);
 

@@ -120,6 +120,7 @@ module fv_regs
   logic    enc_start_last;
   pz_cfg_t active_last;
   pz_cfg_t started_last;
+  pz_cfg_t enc_started_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,22 +129,26 @@ module fv_regs
       enc_start_last <= 1'b0;
       active_last    <= '0;
       started_last   <= '0;
+      enc_started_last <= '0;
     end else begin
       known          <= 1'b1;
       start_last     <= blk_start;
       enc_start_last <= enc_blk_start;
       active_last    <= active;
       started_last   <= cfg_blk;
+      enc_started_last <= enc_cfg_blk;
     end
   end
 
   logic decoder_held;
   logic encoder_held;
   logic start_taken;
+  logic enc_start_taken;
 
   assign decoder_held = decoder_part(active) == decoder_part(active_last);
   assign encoder_held = encoder_part(active) == encoder_part(active_last);
   assign start_taken  = decoder_part(active) == decoder_part(started_last);
+  assign enc_start_taken = encoder_part(active) == encoder_part(enc_started_last);
 
 `ifdef FORMAL
 
@@ -174,8 +179,14 @@ module fv_regs
   f_start_takes_block_cfg :
   assert property (@(posedge clk) !rst_n || !known || !start_last || start_taken);
 
+  f_enc_start_takes_setting :
+  assert property (@(posedge clk) !rst_n || !known || !enc_start_last || enc_start_taken);
+
   c_decoder_change :
   cover property (@(posedge clk) rst_n && known && !decoder_held);
+
+  c_encoder_change :
+  cover property (@(posedge clk) rst_n && known && !encoder_held);
 
 `else
 
@@ -191,6 +202,10 @@ module fv_regs
 
   a_start_takes_block_cfg :
   assert property (@(posedge clk) disable iff (!rst_n) known && start_last |-> start_taken);
+
+  a_enc_start_takes_setting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      known && enc_start_last |-> enc_start_taken);
 
 `endif
 
