@@ -1,52 +1,43 @@
 # =============================================================================
-# enc.sby : zero syndromes of every encoded block, 32 by 32 codes
+# enc.sby : encoder issues each block's grid rows in order, 32 by 32 codes
 # =============================================================================
 
-# The encoder is linear in its information bits, and no information bit
-# reaches its control, so a block of zero syndromes for every single-bit
-# input proves it for every input. The harness therefore sets one bit per
-# block, at a word and lane held for the run. Settings, shortenings, input
-# gaps, start markers and discards stay free.
-#
-# A full 32-bit beat, and even a single set bit, left the solver open after
-# minutes at the first rows, so
-# the syndrome task takes as given that the placed beat holds at most one set
-# lane, which the placement task proves on its own with the checker's
-# properties removed. Both tasks hold rst_n high after the first cycle and the
-# sink ready, and leave the shortened-position check to simulation, because
-# it alone took the solver ten times as long.
-#
-# A start-of-block accepted in cycle 1 has its first grid beat checked in
-# cycle 9, so depth 20 checks the first eleven rows of a block and every
-# shortening of those rows. The column parity rows need depth 41 and are
-# proved on the datapath alone (enc_path.sby).
-
-[tasks]
-syndrome
-placement
+# Settings, shortenings, input gaps, start markers, discards, information
+# bits and sink stalls are free, with rst_n low in the first cycle only. The
+# grid sequencer takes its control from the block shape and the word count
+# only, so the rows issued to the parity datapath are checked with the
+# datapath left free. The harness states the sequencer's own invariants,
+# which makes the proof unbounded.
 
 [options]
-mode bmc
-depth 20
-timeout 2400
+mode prove
+depth 6
+timeout 600
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang --ignore-assertions -DFORMAL -G N_MAX=32 pz_pkg.sv pz_fifo.sv pz_ram_sp.sv pz_enc_path.sv pz_enc.sv --top pz_enc
 cd pz_enc
-rename u_path.place_valid_q u_path_place_valid_q
-rename u_path.place_data_q u_path_place_data_q
+rename u_path.in_valid u_path_in_valid
+rename u_path.in_kind u_path_in_kind
+rename u_path.in_lo u_path_in_lo
+rename u_path.in_hi u_path_in_hi
+rename u_path.in_row_first u_path_in_row_first
+rename u_path.in_row_last u_path_in_row_last
+rename u_path.in_col_first u_path_in_col_first
+rename u_path.in_beat u_path_in_beat
+rename u_path.in_sob u_path_in_sob
+rename u_path.in_eob u_path_in_eob
+rename u_path.in_row_code u_path_in_row_code
+rename u_path.in_col_code u_path_in_col_code
+rename u_path.in_offset u_path_in_offset
 cd ..
-expose pz_enc/w:u_path_place_valid_q pz_enc/w:u_path_place_data_q pz_enc/w:path_valid pz_enc/w:path_data pz_enc/w:path_sob pz_enc/w:path_eob
-syndrome: read_slang -DFORMAL -G SINGLE_BIT=1 -G HINT=1 -G STEADY=1 pz_pkg.sv pz_enc_syndrome_chk.sv fv_enc.sv --top fv_enc
-placement: read_slang -DFORMAL -G SINGLE_BIT=1 -G HINT=0 -G STEADY=1 pz_pkg.sv pz_enc_syndrome_chk.sv fv_enc.sv --top fv_enc
+expose pz_enc/w:u_path_in_* pz_enc/w:active_q pz_enc/w:row_q pz_enc/w:beat_q pz_enc/w:this_q pz_enc/w:shape_q pz_enc/w:word_shape_q pz_enc/w:word_sob_q pz_enc/w:head_q pz_enc/w:count_q pz_enc/w:tail_q
+read_slang -DFORMAL pz_pkg.sv fv_enc.sv --top fv_enc
 prep -top fv_enc
-placement: flatten
-placement: chformal -assert -remove fv_enc/c:u_check.* fv_enc/c:u_path_check.*
-syndrome: flatten
-syndrome: chformal -assert -remove fv_enc/c:u_check.f_row_zero_syndrome fv_enc/c:u_check.f_column_zero_syndrome fv_enc/c:u_check.f_shortened_clear fv_enc/c:u_path_check.f_shortened_clear
+flatten
 
 [files]
 ../../rtl/pz_pkg.sv
@@ -54,5 +45,4 @@ syndrome: chformal -assert -remove fv_enc/c:u_check.f_row_zero_syndrome fv_enc/c
 ../../rtl/pz_ram_sp.sv
 ../../rtl/pz_enc_path.sv
 ../../rtl/pz_enc.sv
-../../dv/checkers/pz_enc_syndrome_chk.sv
 fv_enc.sv

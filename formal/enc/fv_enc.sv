@@ -1,18 +1,10 @@
 // =============================================================================
-// fv_enc.sv : encoder blocks checked for zero syndromes
+// fv_enc.sv : encoder issues each block's grid rows in order
 // =============================================================================
 
 module fv_enc
   import pz_pkg::*;
-#(
-    parameter int N_MAX = 32,
-    // one information bit set in a block, at a position held for the run
-    parameter bit SINGLE_BIT = 1'b0,
-    // the placed beat taken to hold at most one set lane
-    parameter bit HINT = 1'b0,
-    // reset only at the start and the sink always ready
-    parameter bit STEADY = 1'b0
-) (
+(
     input logic             clk,
     input logic             rst_n,
     input logic             s_axis_info_tvalid,
@@ -20,10 +12,83 @@ module fv_enc
     input logic             s_axis_info_tuser,
     input logic             m_axis_code_tready,
     input code_cfg_t        enc_row,
-    input code_cfg_t        enc_col,
-    input logic [4:0]       pick_word,
-    input logic [4:0]       pick_bit
+    input code_cfg_t        enc_col
 );
+
+  // ===========================================================================
+  // Grid of a 32 by 32 block
+  // ===========================================================================
+
+  localparam int K = 26;
+  localparam int ROWS = 32;
+  localparam logic [1:0] KIND_ZERO = 2'd0;
+  localparam logic [1:0] KIND_INFO = 2'd1;
+  localparam logic [1:0] KIND_CPAR = 2'd2;
+  localparam logic [1:0] KIND_COVR = 2'd3;
+
+  // The encoder's block shape and beat description at N_MAX = 32, in the
+  // field order of the encoder, so that the exposed registers read as these.
+  typedef struct packed {
+    logic [1:0] row_code;
+    logic [1:0] col_code;
+    logic       beats_m1;
+    logic [4:0] lo_first;
+    logic [5:0] hi_last;
+    logic [4:0] info_row;
+    logic [4:0] parity_row;
+    logic [4:0] info_end_row;
+    logic [4:0] last_row;
+  } shape_t;
+
+  typedef struct packed {
+    logic [1:0] kind;
+    logic       row_first;
+    logic       row_last;
+    logic       block_last;
+    logic       info_last;
+    logic       col_first;
+    logic       sob;
+    logic [4:0] lo;
+    logic [5:0] hi;
+    logic [5:0] span;
+    logic [1:0] row_code;
+    logic [1:0] col_code;
+  } beat_t;
+
+  // a shape that some setting of code 0 gives (Penzance-TPC specification,
+  // sections 3 and 14.1)
+  function automatic logic shape_valid(shape_t shape);
+    return shape.row_code == 2'd0 && shape.col_code == 2'd0 && shape.beats_m1 == 1'b0
+           && int'(shape.lo_first) < K && int'(shape.hi_last) == K
+           && int'(shape.info_row) < K && int'(shape.parity_row) == K
+           && int'(shape.info_end_row) == K - 1 && int'(shape.last_row) == ROWS - 1;
+  endfunction
+
+  // row r of a block of that shape, one beat per row
+  function automatic beat_t grid_row(shape_t shape, logic [4:0] row);
+    beat_t result;
+    if (row < shape.info_row) begin
+      result.kind = KIND_ZERO;
+    end else if (int'(row) < K) begin
+      result.kind = KIND_INFO;
+    end else if (int'(row) < ROWS - 1) begin
+      result.kind = KIND_CPAR;
+    end else begin
+      result.kind = KIND_COVR;
+    end
+    result.row_first  = 1'b1;
+    result.row_last   = 1'b1;
+    result.block_last = int'(row) == ROWS - 1;
+    result.info_last  = int'(row) == K - 1 && row >= shape.info_row;
+    result.col_first  = row == shape.info_row;
+    result.sob        = row == '0;
+    result.lo         = shape.lo_first;
+    result.hi         = 6'(K);
+    result.span       = 6'(K) - 6'(shape.lo_first);
+    result.row_code   = 2'd0;
+    result.col_code   = 2'd0;
+    return result;
+  endfunction
 
   // ===========================================================================
   // Unit under proof
@@ -46,17 +111,59 @@ module fv_enc
     cfg_blk.enc_col = enc_col;
   end
 
-  // read by the proof script at N_MAX = 32, without its assertions
-  logic             placed_valid;
-  logic [LANES-1:0] placed;
-  logic             path_valid;
-  logic [LANES-1:0] path_data;
-  logic             path_sob;
-  logic             path_eob;
+  // exposed by the proof script
+  logic                 path_valid;
+  logic [          1:0] path_kind;
+  logic [          4:0] path_lo;
+  logic [          5:0] path_hi;
+  logic                 path_row_first;
+  logic                 path_row_last;
+  logic                 path_col_first;
+  logic                 path_beat;
+  logic                 path_sob;
+  logic                 path_eob;
+  logic [          1:0] path_row_code;
+  logic [          1:0] path_col_code;
+  logic [          5:0] path_offset;
+  logic                 active;
+  logic [          4:0] row;
+  logic                 beat;
+  beat_t                this_beat;
+  shape_t               shape;
+  shape_t [        2:0] word_shape;
+  logic   [        2:0] word_sob;
+  logic   [        1:0] head;
+  logic   [        2:0] count;
+  logic   [        1:0] tail;
 
   pz_enc u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
+`ifdef FORMAL
+      .u_path_in_valid    (path_valid),
+      .u_path_in_kind     (path_kind),
+      .u_path_in_lo       (path_lo),
+      .u_path_in_hi       (path_hi),
+      .u_path_in_row_first(path_row_first),
+      .u_path_in_row_last (path_row_last),
+      .u_path_in_col_first(path_col_first),
+      .u_path_in_beat     (path_beat),
+      .u_path_in_sob      (path_sob),
+      .u_path_in_eob      (path_eob),
+      .u_path_in_row_code (path_row_code),
+      .u_path_in_col_code (path_col_code),
+      .u_path_in_offset   (path_offset),
+      .active_q           (active),
+      .row_q              (row),
+      .beat_q             (beat),
+      .this_q             (this_beat),
+      .shape_q            (shape),
+      .word_shape_q       (word_shape),
+      .word_sob_q         (word_sob),
+      .head_q             (head),
+      .count_q            (count),
+      .tail_q             (tail),
+`endif
       .s_axis_info_tvalid(s_axis_info_tvalid),
       .s_axis_info_tready(s_axis_info_tready),
       .s_axis_info_tdata (s_axis_info_tdata),
@@ -68,149 +175,74 @@ module fv_enc
       .m_axis_code_tlast (m_axis_code_tlast),
       .cfg_blk           (cfg_blk),
       .enc_blk_start     (enc_blk_start),
+      .enc_blk_done      (enc_blk_done),
       .enc_error         (enc_error),
-      .enc_discard       (enc_discard),
-`ifdef FORMAL
-      // exposed by the proof script
-      .u_path_place_valid_q(placed_valid),
-      .u_path_place_data_q(placed),
-      .path_valid         (path_valid),
-      .path_data          (path_data),
-      .path_sob           (path_sob),
-      .path_eob           (path_eob),
-`endif
-      .enc_blk_done      (enc_blk_done)
+      .enc_discard       (enc_discard)
   );
 
   // ===========================================================================
-  // Settings of the blocks in flight
+  // Rows reaching the parity datapath
   // ===========================================================================
 
-  // Blocks leave in the order they started. The buffer holds at most three
-  // marked words and the grid one more block, so eight entries never fill.
-  localparam int QUEUE = 8;
-
-  code_cfg_t [QUEUE-1:0] queue_row_q;
-  code_cfg_t [QUEUE-1:0] queue_col_q;
-  logic      [      2:0] queue_in_q;
-  logic      [      2:0] queue_out_q;
-  logic      [      2:0] queue_path_q;
-  logic      [      3:0] queue_count_q;
-  logic                  first_out;
-
-  assign first_out = m_axis_code_tvalid && m_axis_code_tready && m_axis_code_tuser;
+  // A block's shape is taken from the sequencer when its first row is issued,
+  // and every later row of the block must follow it.
+  logic   [4:0] path_row_q;
+  shape_t       issued_shape_q;
+  shape_t       block_shape_q;
+  shape_t       block_shape;
+  beat_t        expected;
+  logic         grid_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_in_q    <= '0;
-      queue_out_q   <= '0;
-      queue_path_q  <= '0;
-      queue_count_q <= '0;
-    end else begin
-      if (enc_blk_start) begin
-        queue_in_q <= queue_in_q + 1'b1;
-      end
-      if (first_out) begin
-        queue_out_q <= queue_out_q + 1'b1;
-      end
-      if (path_valid && path_sob) begin
-        queue_path_q <= queue_path_q + 1'b1;
-      end
-      queue_count_q <= queue_count_q + 4'(enc_blk_start) - 4'(first_out);
+      path_row_q <= '0;
+    end else if (path_valid) begin
+      path_row_q <= path_row_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (enc_blk_start) begin
-      queue_row_q[queue_in_q] <= enc_row;
-      queue_col_q[queue_in_q] <= enc_col;
-    end
+    issued_shape_q <= shape;
+    block_shape_q  <= block_shape;
   end
 
-  // ===========================================================================
-  // Checker
-  // ===========================================================================
+  assign block_shape = path_valid && path_sob ? issued_shape_q : block_shape_q;
 
-  pz_enc_syndrome_chk #(
-      .N_MAX(N_MAX)
-  ) u_check (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .tvalid (m_axis_code_tvalid),
-      .tready (m_axis_code_tready),
-      .tdata  (m_axis_code_tdata),
-      .tuser  (m_axis_code_tuser),
-      .tlast  (m_axis_code_tlast),
-      .row_cfg(queue_row_q[queue_out_q]),
-      .col_cfg(queue_col_q[queue_out_q])
-  );
-
-  // The same check on the grid stream ahead of the output queue, where every
-  // beat is compared in the cycle it is made.
-  pz_enc_syndrome_chk #(
-      .N_MAX(N_MAX)
-  ) u_path_check (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .tvalid (path_valid),
-      .tready (1'b1),
-      .tdata  (path_data),
-      .tuser  (path_sob),
-      .tlast  (path_eob),
-      .row_cfg(queue_row_q[queue_path_q]),
-      .col_cfg(queue_col_q[queue_path_q])
-  );
+  // The lane range counts only in information rows.
+  assign expected  = grid_row(block_shape, path_row_q);
+  assign grid_beat = path_kind == expected.kind && path_sob == expected.sob
+                     && path_eob == expected.block_last && path_col_first == expected.col_first
+                     && path_row_first && path_row_last && !path_beat
+                     && path_row_code == 2'd0 && path_col_code == 2'd0
+                     && (path_kind != KIND_INFO
+                         || (path_lo == expected.lo && path_hi == expected.hi
+                             && int'(path_offset) < LANES));
 
   // ===========================================================================
   // Environment
   // ===========================================================================
 
-  logic init = 1'b1;
-  logic [4:0] word_q;
-  logic [4:0] pick_word_q;
-  logic [4:0] pick_bit_q;
-  logic [4:0] word_index;
-  logic held_q;
+  logic             init = 1'b1;
+  logic             held_q;
   logic [LANES-1:0] held_data_q;
-  logic held_user_q;
+  logic             held_user_q;
 
   always_ff @(posedge clk) begin
     init        <= 1'b0;
     held_q      <= rst_n && s_axis_info_tvalid && !s_axis_info_tready;
     held_data_q <= s_axis_info_tdata;
     held_user_q <= s_axis_info_tuser;
-    pick_word_q <= pick_word;
-    pick_bit_q  <= pick_bit;
   end
-
-  // information words of the block so far
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      word_q <= '0;
-    end else if (s_axis_info_tvalid && s_axis_info_tready) begin
-      word_q <= word_index + 1'b1;
-    end
-  end
-
-  assign word_index = s_axis_info_tuser ? '0 : word_q;
 
   always_comb begin
     if (init) begin
       assume (!rst_n);
-    end else if (STEADY) begin
+    end else begin
       assume (rst_n);
-      assume (m_axis_code_tready);
     end
-    assume (int'(enc_row.code) < $clog2(b_max(N_MAX)) + 1);
-    assume (int'(enc_col.code) < $clog2(b_max(N_MAX)) + 1);
-    assume (int'(enc_row.short_len) < code_k(enc_row.code));
-    assume (int'(enc_col.short_len) < code_k(enc_col.code));
-    if (SINGLE_BIT) begin
-      if (!init) begin
-        assume (pick_word == pick_word_q && pick_bit == pick_bit_q);
-      end
-      assume (s_axis_info_tdata == (word_index == pick_word ? LANES'(1) << pick_bit : '0));
-    end
+    assume (enc_row.code == CODE_32 && enc_col.code == CODE_32);
+    assume (int'(enc_row.short_len) < K);
+    assume (int'(enc_col.short_len) < K);
     if (held_q && rst_n) begin
       assume (s_axis_info_tvalid);
       assume (s_axis_info_tdata == held_data_q);
@@ -218,21 +250,46 @@ module fv_enc
     end
   end
 
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  f_grid_beat :
+  assert property (@(posedge clk) !rst_n || !path_valid || grid_beat);
+
+  // invariants of the sequencer that make the proof inductive
+  // The shapes of marked words held in the buffer, and of the block being
+  // walked, come from a setting. Other entries are left unreset.
+  logic shapes_valid;
+
   always_comb begin
-    if (HINT && placed_valid) begin
-      for (int i = 0; i < LANES; i++) begin
-        for (int j = i + 1; j < LANES; j++) begin
-          assume (!(placed[i] && placed[j]));
-        end
+    shapes_valid = !active || this_beat.block_last || shape_valid(shape);
+    for (int i = 0; i < 3; i++) begin
+      if ((i - int'(head) + 3) % 3 < int'(count) && word_sob[i] && !shape_valid(word_shape[i])) begin
+        shapes_valid = 1'b0;
       end
     end
   end
 
-  f_placed_single :
-  assert property (@(posedge clk)
-      !rst_n || !SINGLE_BIT || !placed_valid || (placed & (placed - 1'b1)) == '0);
+  f_shapes_valid :
+  assert property (@(posedge clk) !rst_n || shapes_valid);
 
-  f_queue_in_range :
-  assert property (@(posedge clk) !rst_n || queue_count_q < 4'(QUEUE));
+  f_ring :
+  assert property (@(posedge clk)
+      !rst_n || (int'(head) < 3 && int'(count) <= 3 && int'(tail) == (int'(head) + int'(count)) % 3));
+
+  f_next_row :
+  assert property (@(posedge clk) !rst_n || !active || row == path_row_q + 5'(path_valid));
+
+  f_idle_between_blocks :
+  assert property (@(posedge clk) !rst_n || active || path_row_q + 5'(path_valid) == '0);
+
+  f_beat_ahead :
+  assert property (@(posedge clk)
+      !rst_n || !active || (!beat && this_beat == grid_row(row == '0 ? shape : block_shape, row)));
+
+  f_shape_held :
+  assert property (@(posedge clk)
+      !rst_n || !active || row == '0 || this_beat.block_last || shape == block_shape);
 
 endmodule
