@@ -753,6 +753,40 @@ not used, because drain already orders the frames. The iteration field is
 checked at COMMIT (1 to 8). A COMMIT write waits until the latency check has
 settled on the shadow (interface, section 4.6).
 
+9.6 Proof
+---------
+
+The register block of the link build is proved to move its active copy only
+at a block start. The proof is unbounded (k-induction) and leaves the APB
+port, the latency controller's inputs and every event input free, with
+``rst_n`` low in the first cycle only. Its properties are listed below. The
+same four properties run as concurrent assertions of ``pz_regs`` in every
+test that holds the register block (``regs``, ``regs_term`` and the link top
+tests).
+
+=====================  ==========================================================
+Property               Statement
+=====================  ==========================================================
+decoder fields         the active copy's decoder fields change only in the cycle
+                       after ``blk_start``
+encoder fields         the active copy's encoder fields (``enc_row``,
+                       ``enc_col``) change only in the cycle after
+                       ``enc_blk_start``
+decoder start          after ``blk_start`` the decoder fields equal those of
+                       ``cfg_blk`` in the cycle of the start
+encoder start          after ``enc_blk_start`` the encoder fields equal those of
+                       ``enc_cfg_blk`` in the cycle of the start
+=====================  ==========================================================
+
+The run is given in the table below, with the time that ``make formal``
+reports. Its elapsed time on a loaded machine was 10 s.
+
+=======  ==============  =====  =====  ========
+Run      Engine          Mode   Depth  Time
+=======  ==============  =====  =====  ========
+regs     smtbmc (yices)  prove  8      5 s
+=======  ==============  =====  =====  ========
+
 10 Constant-delay mode
 ======================
 
@@ -1067,11 +1101,17 @@ grid has zero syndrome and even parity.
 14.3 Pipeline
 -------------
 
-Accepted words enter a buffer of three 32-bit words. A grid sequencer walks
-the block's grid beats and issues one per cycle when the beat's information
-bits are in the buffer and the output has room. An information beat takes
-its bits from a 64-bit window over the two oldest words. The stages after
-the sequencer are listed below.
+Accepted words enter a buffer of three 32-bit words, kept as a ring so that
+a pop moves only its head. A grid sequencer walks the block's grid beats and
+issues one per cycle when the beat's information bits are in the buffer and
+the output has room. The description of the next beat (kind, lane range, bit
+span, row end, information end and block end) is loaded into registers one
+beat ahead, so the issue decision needs only the offset plus the bit span
+and the word count. An information beat takes its bits from a 64-bit window
+over the two oldest words. The product (k1 - s1)*(k2 - s2) that closes a
+block's input is formed in the cycle after its start-of-block beat, and only
+whether the block outlasts its first word is decided in that cycle. The
+stages after the sequencer are listed below.
 
 ======  ======================================================================
 Stage   Work
@@ -1137,41 +1177,67 @@ are emptied. Ready rises at the first rising edge of ``clk`` at which
 14.5 Proof
 ----------
 
-The proof property is that every block leaving the encoder has zero
-syndrome and even parity in every row and every column. The same property,
-with the grid framing (start-of-block on beat 0, ``tlast`` on beat T-1) and
-the shortened positions at 0, is checked in simulation on every block by a
-checker of the code stream (``pz_enc_syndrome_chk``). The proof runs at
-N_MAX = 32, so every block is a 32 by 32 grid of code 0 with free shortening.
+The proof property is that every block leaving the encoder's parity datapath
+has zero syndrome and even parity in every row and every column, with the
+shortened positions at 0 and the grid framing (start-of-block on beat 0,
+``tlast`` on beat T-1). The same properties are checked in simulation on
+every block of the code stream by ``pz_enc_syndrome_chk``, which the encoder
+and link encoder testbenches instantiate. The checker sums each column
+syndrome by Horner's rule, one row at a time. The proofs run at N_MAX = 32,
+so every block is a 32 by 32 grid of code 0 with free shortening, one beat
+per row.
 
-The encoder is linear in its information bits, and no information bit
-reaches its control, so zero syndromes for every input with a single bit set
-give zero syndromes for every input. The harnesses therefore set one
-information bit per block, at a word (or row) and lane held for the run,
-which narrows the datapath to one set lane. Shortenings, input gaps and start
-markers stay free. The runs are listed below, all of them bounded model
-checks.
+The proof is split at the input of the parity datapath (stage 2). The
+whole-encoder run shows that every row entering the datapath is the next row
+of its block's grid. In simulation the same rule runs as an assertion of
+``pz_enc`` (``a_grid_order``) at every code size. The datapath run shows that
+such rows give zero syndromes. Both are unbounded (k-induction). The depth
+is the induction length, which spans the four datapath stages and the issue
+register. The runs are given in the table below, with the time that
+``make formal`` reports. Their elapsed times, one core each on a loaded
+machine, were 4 s and 70 s.
 
-==========  ====================================  =====  ==============================
-Run         Harness                               Depth  Checked
-==========  ====================================  =====  ==============================
-syndrome    whole encoder, placed beat taken as   20     first eleven rows of a block
-            one-hot
-placement   whole encoder                         20     placed beat holds at most one
-                                                         set lane
-path rows   parity datapath fed with grid beats   33     every information row and the
-                                                         first column parity row
-path block  parity datapath fed with grid beats   37     a whole block, every row and
-                                                         every column
-==========  ====================================  =====  ==============================
+==========  =====================================  ==============  =====  =====  ========
+Run         Checked                                Engine          Mode   Depth  Time
+==========  =====================================  ==============  =====  =====  ========
+enc         rows issued to the datapath follow     smtbmc (yices)  prove  6      2 s
+            the grid of their block's shape, in
+            order, with nothing skipped
+enc_path    every row and column of every block,   smtbmc (yices)  prove  6      31 s
+            shortened positions and framing at
+            the datapath output
+==========  =====================================  ==============  =====  =====  ========
 
-The whole-encoder runs hold ``rst_n`` high after the first cycle and the
-sink ready. The path runs feed the rows in the order and kinds of the grid
-sequencer, with gaps. The shortened-position check is left to simulation,
-because in the solver it alone took ten times as long as the syndromes.
-The syndrome and path rows runs pass. The placement run was stopped after
-depth 16 and the path block run after depth 32, each with no counterexample,
-so the column property is not yet proved within its bound.
+In the whole-encoder run the settings, shortenings, input gaps, start
+markers, discards, information bits and sink stalls are free, and ``rst_n``
+is low in the first cycle only. Each block's shape is taken from the
+sequencer when the block's first row is issued. The harness states as
+properties of its own that the buffer ring indices agree with the word
+count, that every marked word in the buffer and the shape being walked come
+from a valid setting, and that the registered next beat and row count agree
+with the rows issued so far.
+
+The datapath is linear in its information bits, and no information bit
+reaches its control, so zero syndromes for every block with a single set
+information bit give zero syndromes for every block. The datapath harness
+therefore sets one information bit per block, at a row and lane held for the
+run, and gives the rows of back-to-back blocks in grid order with free input
+gaps. The row and column shortenings are free but held for the run. The
+harness states as properties that the checker's column sum after each row
+equals the datapath's column state times a^-m, that the columns set by the
+picked row's codeword hold equal states and every other column is clear, and
+that the column parity rows clear the state from its low end.
+
+The following are not covered by the proofs and are checked in simulation
+only, where every grid beat is compared with the reference model:
+
+* that a block's shape is the one of the setting offered at its start;
+* the placement of each information bit in its grid position;
+* the output queue and the framing at ``m_axis_code``;
+* back-to-back blocks of different shortenings in the datapath, which holds
+  no state across blocks but the column state, cleared at a block's first
+  information row, and the row state, cleared at each row's first beat;
+* codes 1 and 2 and more than one beat per row.
 
 15 Unit interfaces
 ==================
