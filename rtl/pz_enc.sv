@@ -176,9 +176,15 @@ module pz_enc
     end
   end
 
-  assign open_next = enc_blk_start ? !fits_one_word(
-      info_len(cfg_blk.enc_row), info_len(cfg_blk.enc_col)
-  ) : left_next > INFO_W'(LANES);
+  // Both compares are made ahead of the push, which arrives late from tuser.
+  logic first_open;
+  logic open_kept;
+  logic open_pushed;
+
+  assign first_open  = !fits_one_word(info_len(cfg_blk.enc_row), info_len(cfg_blk.enc_col));
+  assign open_kept   = left_now > INFO_W'(LANES);
+  assign open_pushed = left_now > INFO_W'(2 * LANES);
+  assign open_next   = enc_blk_start ? first_open : push ? open_pushed : open_kept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,6 +219,7 @@ module pz_enc
   logic   [  PTR_W-1:0]            head_next;
   logic   [COUNT_W-1:0]            pop_count;
   logic                            head_sob;
+  logic                            second_sob;
   shape_t                          head_shape;
   logic   [2*LANES-1:0]            window;
 
@@ -222,9 +229,22 @@ module pz_enc
     return PTR_W'(sum >= WORDS ? sum - WORDS : sum);
   endfunction
 
-  assign head_sob   = word_sob_q[head_q];
-  assign head_shape = word_shape_q[head_q];
-  assign window     = {word_q[ring_step(head_q, 1)], word_q[head_q]};
+  // The ring has three entries, so the head is selected by compare and
+  // never reads past the end of the arrays.
+  always_comb begin
+    head_sob   = 1'b0;
+    second_sob = 1'b0;
+    head_shape = '0;
+    window     = '0;
+    for (int i = 0; i < WORDS; i++) begin
+      if (head_q == PTR_W'(i)) begin
+        head_sob   = word_sob_q[i];
+        second_sob = word_sob_q[(i+1)%WORDS];
+        head_shape = word_shape_q[i];
+        window     = {word_q[(i+1)%WORDS], word_q[i]};
+      end
+    end
+  end
 
   always_comb begin
     head_next = head_q;
@@ -525,9 +545,7 @@ module pz_enc
   a_window_own_block :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue && this_q.kind == KIND_INFO && bit_end > (LANE_W + 1)'(LANES)
-      |-> !word_sob_q[ring_step(
-      head_q, 1
-  )]);
+      |-> !second_sob);
 
   a_fill_only_open :
   assert property (@(posedge clk) disable iff (!rst_n) fill_q |-> open_q);
@@ -599,6 +617,39 @@ module pz_enc
   a_tlast_on_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_pop |-> m_axis_code_tlast == (out_beat_q == out_expected - 1'b1));
+
+  // Grid order at the datapath: every issued beat is the next beat of its
+  // block, walked with the shape that the block's first beat was issued with.
+  logic   [ ROW_W-1:0] grid_row_q;
+  logic   [BIDX_W-1:0] grid_beat_q;
+  shape_t              grid_shape_q;
+  shape_t              issued_shape_q;
+  shape_t              grid_shape;
+
+  assign grid_shape = grid_row_q == '0 && grid_beat_q == '0 ? issued_shape_q : grid_shape_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_row_q  <= '0;
+      grid_beat_q <= '0;
+    end else if (issue_valid_q) begin
+      grid_beat_q <= issue_beat_q.row_last ? '0 : grid_beat_q + 1'b1;
+      grid_row_q  <= issue_beat_q.block_last ? '0
+                   : issue_beat_q.row_last ? grid_row_q + 1'b1 : grid_row_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issued_shape_q <= shape_q;
+    if (issue_valid_q) begin
+      grid_shape_q <= grid_shape;
+    end
+  end
+
+  a_grid_order :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid_q |-> issue_beat_q == beat_at(
+      grid_shape, grid_row_q, grid_beat_q
+  ) && issue_index_q == grid_beat_q);
 `endif
 `endif
 
