@@ -779,12 +779,13 @@ encoder start          after ``enc_blk_start`` the encoder fields equal those of
 =====================  ==========================================================
 
 The run is given in the table below, with the time that ``make formal``
-reports. Its elapsed time on a loaded machine was 10 s.
+reports. Its elapsed time, on a machine loaded about eight times over, was
+13 s.
 
 =======  ==============  =====  =====  ========
 Run      Engine          Mode   Depth  Time
 =======  ==============  =====  =====  ========
-regs     smtbmc (yices)  prove  8      5 s
+regs     smtbmc (yices)  prove  8      3 s
 =======  ==============  =====  =====  ========
 
 10 Constant-delay mode
@@ -1194,16 +1195,16 @@ of its block's grid. In simulation the same rule runs as an assertion of
 such rows give zero syndromes. Both are unbounded (k-induction). The depth
 is the induction length, which spans the four datapath stages and the issue
 register. The runs are given in the table below, with the time that
-``make formal`` reports. Their elapsed times, one core each on a loaded
-machine, were 4 s and 70 s.
+``make formal`` reports. Their elapsed times, one core each on a machine
+loaded about eight times over, were 19 s and 172 s.
 
 ==========  =====================================  ==============  =====  =====  ========
 Run         Checked                                Engine          Mode   Depth  Time
 ==========  =====================================  ==============  =====  =====  ========
-enc         rows issued to the datapath follow     smtbmc (yices)  prove  6      2 s
+enc         rows issued to the datapath follow     smtbmc (yices)  prove  6      3 s
             the grid of their block's shape, in
             order, with nothing skipped
-enc_path    every row and column of every block,   smtbmc (yices)  prove  6      31 s
+enc_path    every row and column of every block,   smtbmc (yices)  prove  6      37 s
             shortened positions and framing at
             the datapath output
 ==========  =====================================  ==============  =====  =====  ========
