@@ -761,8 +761,8 @@ at a block start. The proof is unbounded (k-induction) and leaves the APB
 port, the latency controller's inputs and every event input free, with
 ``rst_n`` low in the first cycle only. Its properties are listed below. The
 same four properties run as concurrent assertions of ``pz_regs`` in every
-test that holds the register block (``regs``, ``regs_term`` and the link top
-tests).
+test that holds the register block (``regs``, ``regs_term`` and the link and
+terminal top tests).
 
 =====================  ==========================================================
 Property               Statement
