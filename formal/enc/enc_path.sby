@@ -2,11 +2,11 @@
 # enc_path.sby : parity datapath gives zero-syndrome blocks, 32 by 32 codes
 # =============================================================================
 
-# Back-to-back blocks with input gaps, one information bit per block at a row
-# and lane held for the run (the datapath is linear), and row and column
-# shortenings free but held for the run. The harness states, as properties
-# of its own, how the checker's column syndromes follow the datapath's column
-# state, so the proof is unbounded.
+# Back-to-back blocks with input gaps and free row and column shortenings per
+# block, and one information bit per block at a row and lane held for the run
+# (the datapath is linear). The harness states, as properties of its own, how
+# the checker's column syndromes follow the datapath's column state, so the
+# proof is unbounded.
 
 [options]
 mode prove

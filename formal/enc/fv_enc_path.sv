@@ -34,24 +34,31 @@ module fv_enc_path
   localparam logic [1:0] KIND_COVR = 2'd3;
 
   logic [4:0]         row_q;
+  code_cfg_t          row_cfg_q;
+  code_cfg_t          col_cfg_q;
   code_cfg_t          row_cfg;
   code_cfg_t          col_cfg;
   logic [1:0]         kind;
   logic [LANES-1:0]   info;
 
-  assign row_cfg = '{code: CODE_32, short_len: row_short};
-  assign col_cfg = '{code: CODE_32, short_len: col_short};
+  // a block's shortenings are taken with its first row
+  assign row_cfg = row_q == '0 ? '{code: CODE_32, short_len: row_short} : row_cfg_q;
+  assign col_cfg = row_q == '0 ? '{code: CODE_32, short_len: col_short} : col_cfg_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_q <= '0;
+      row_q     <= '0;
+      row_cfg_q <= '0;
+      col_cfg_q <= '0;
     end else if (beat_valid) begin
-      row_q <= row_q + 1'b1;
+      row_q     <= row_q + 1'b1;
+      row_cfg_q <= row_cfg;
+      col_cfg_q <= col_cfg;
     end
   end
 
   always_comb begin
-    if (int'(row_q) < int'(col_short)) begin
+    if (int'(row_q) < int'(col_cfg.short_len)) begin
       kind = KIND_ZERO;
     end else if (int'(row_q) < PAR_ROW) begin
       kind = KIND_INFO;
@@ -81,17 +88,17 @@ module fv_enc_path
       .rst_n       (rst_n),
       .in_valid    (beat_valid),
       .in_kind     (kind),
-      .in_lo       (row_short[LANE_W-1:0]),
+      .in_lo       (row_cfg.short_len[LANE_W-1:0]),
       .in_hi       ((LANE_W + 1)'(K)),
       .in_row_first(1'b1),
       .in_row_last (1'b1),
-      .in_col_first(int'(row_q) == int'(col_short)),
+      .in_col_first(int'(row_q) == int'(col_cfg.short_len)),
       .in_beat     (1'b0),
       .in_sob      (row_q == '0),
       .in_eob      (int'(row_q) == LAST_ROW),
       .in_row_code (CODE_32),
       .in_col_code (CODE_32),
-      .in_offset   (6'(row_short[LANE_W-1:0])),
+      .in_offset   (6'(row_cfg.short_len[LANE_W-1:0])),
       .in_window   ({{LANES{1'b0}}, info}),
 `ifdef FORMAL
       // exposed by the proof script
@@ -107,6 +114,30 @@ module fv_enc_path
   // ===========================================================================
   // Checker
   // ===========================================================================
+
+  // Beats in the datapath, which delays every beat by exactly four cycles,
+  // with their rows and settings
+  localparam int PATH_LAT = 4;
+
+  logic      [PATH_LAT-1:0] flight_q;
+  logic      [         2:0] in_flight;
+  logic      [PATH_LAT-1:0][4:0] row_delay_q;
+  code_cfg_t [PATH_LAT-1:0] row_cfg_delay_q;
+  code_cfg_t [PATH_LAT-1:0] col_cfg_delay_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= {flight_q[PATH_LAT-2:0], beat_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_delay_q     <= {row_delay_q[PATH_LAT-2:0], row_q};
+    row_cfg_delay_q <= {row_cfg_delay_q[PATH_LAT-2:0], row_cfg};
+    col_cfg_delay_q <= {col_cfg_delay_q[PATH_LAT-2:0], col_cfg};
+  end
 
   logic [LANES-1:0][M-1:0] check_syndrome_q;
   logic [LANES-1:0]        check_parity_q;
@@ -134,8 +165,8 @@ module fv_enc_path
       .tdata      (out_data),
       .tuser      (out_sob),
       .tlast      (out_eob),
-      .row_cfg    (row_cfg),
-      .col_cfg    (col_cfg)
+      .row_cfg    (row_cfg_delay_q[PATH_LAT-1]),
+      .col_cfg    (col_cfg_delay_q[PATH_LAT-1])
   );
 
   // ===========================================================================
@@ -145,15 +176,11 @@ module fv_enc_path
   logic              init = 1'b1;
   logic [4:0]        pick_row_q;
   logic [LANE_W-1:0] pick_lane_q;
-  logic [SHORT_W-1:0] row_short_q;
-  logic [SHORT_W-1:0] col_short_q;
 
   always_ff @(posedge clk) begin
     init        <= 1'b0;
     pick_row_q  <= pick_row;
     pick_lane_q <= pick_lane;
-    row_short_q <= row_short;
-    col_short_q <= col_short;
   end
 
   always_comb begin
@@ -162,7 +189,6 @@ module fv_enc_path
     end else begin
       assume (rst_n);
       assume (pick_row == pick_row_q && pick_lane == pick_lane_q);
-      assume (row_short == row_short_q && col_short == col_short_q);
     end
     assume (int'(row_short) < K);
     assume (int'(col_short) < K);
@@ -171,20 +197,6 @@ module fv_enc_path
   // ===========================================================================
   // Invariants
   // ===========================================================================
-
-  // Beats in the datapath, which delays every beat by exactly four cycles
-  localparam int PATH_LAT = 4;
-
-  logic [PATH_LAT-1:0] flight_q;
-  logic [         2:0] in_flight;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flight_q <= '0;
-    end else begin
-      flight_q <= {flight_q[PATH_LAT-2:0], beat_valid};
-    end
-  end
 
   assign in_flight = 3'(flight_q[0]) + 3'(flight_q[1]) + 3'(flight_q[2]) + 3'(flight_q[3]);
 
@@ -228,6 +240,15 @@ module fv_enc_path
   // checker sums with the beat of this cycle
   logic [LANES-1:0][M-1:0] check_syndrome;
   logic [LANES-1:0]        check_parity;
+
+  // settings of the block at the checker
+  logic [SHORT_W-1:0] block_row_short;
+  logic [SHORT_W-1:0] block_col_short;
+
+  assign block_row_short = out_valid && out_sob ? row_cfg_delay_q[PATH_LAT-1].short_len
+                         : check_row_cfg.short_len;
+  assign block_col_short = out_valid && out_sob ? col_cfg_delay_q[PATH_LAT-1].short_len
+                         : check_col_cfg.short_len;
 
   assign check_open = out_valid || check_in_block;
   assign check_last = !out_valid ? check_row - 1'b1 : out_sob ? '0 : check_row;
@@ -288,7 +309,7 @@ module fv_enc_path
 
   logic [LANES-1:0] picked_word;
 
-  assign picked_word = int'(pick_lane) >= int'(row_short) && int'(pick_lane) < K
+  assign picked_word = int'(pick_lane) >= int'(block_row_short) && int'(pick_lane) < K
                        ? UNIT_CODEWORDS[pick_lane] : '0;
 
   always_comb begin
@@ -309,20 +330,56 @@ module fv_enc_path
   f_check_framing :
   assert property (@(posedge clk) !rst_n || check_in_block == (check_row != '0));
 
+  // Every beat in the datapath is the row after the one ahead of it, and
+  // carries the settings of that row's block unless it starts a block.
+  logic      beats_chained;
+  logic [4:0] chain_row;
+  code_cfg_t chain_row_cfg;
+  code_cfg_t chain_col_cfg;
+
+  always_comb begin
+    beats_chained = 1'b1;
+    chain_row     = check_row;
+    chain_row_cfg = check_row_cfg;
+    chain_col_cfg = check_col_cfg;
+    for (int j = PATH_LAT - 1; j >= 0; j--) begin
+      if (flight_q[j]) begin
+        if (row_delay_q[j] != chain_row
+            || (row_delay_q[j] != '0
+                && (row_cfg_delay_q[j] != chain_row_cfg || col_cfg_delay_q[j] != chain_col_cfg))
+            || row_cfg_delay_q[j].code != CODE_32 || int'(row_cfg_delay_q[j].short_len) >= K
+            || col_cfg_delay_q[j].code != CODE_32 || int'(col_cfg_delay_q[j].short_len) >= K) begin
+          beats_chained = 1'b0;
+        end
+        chain_row     = row_delay_q[j] + 1'b1;
+        chain_row_cfg = row_cfg_delay_q[j];
+        chain_col_cfg = col_cfg_delay_q[j];
+      end
+    end
+    if (row_q != chain_row
+        || (row_q != '0 && (row_cfg_q != chain_row_cfg || col_cfg_q != chain_col_cfg))) begin
+      beats_chained = 1'b0;
+    end
+  end
+
   f_check_setting :
   assert property (@(posedge clk)
-      !rst_n || !check_in_block || (check_row_cfg == row_cfg && check_col_cfg == col_cfg));
+      !rst_n || !check_in_block || (check_row_cfg.code == CODE_32 && check_col_cfg.code == CODE_32
+      && int'(check_row_cfg.short_len) < K && int'(check_col_cfg.short_len) < K));
+
+  f_beats_chained :
+  assert property (@(posedge clk) !rst_n || beats_chained);
 
   f_check_row :
   assert property (@(posedge clk) !rst_n || check_row == row_q - 5'(in_flight));
 
   f_column_state :
   assert property (@(posedge clk)
-      !rst_n || !check_open || int'(check_last) < int'(col_short)
+      !rst_n || !check_open || int'(check_last) < int'(block_col_short)
       || (syndrome_tracks && parity_tracks && shifted_clear && state_rows_coded));
 
   f_shortened_rows :
   assert property (@(posedge clk)
-      !rst_n || !check_open || int'(check_last) >= int'(col_short) || shortened_zero);
+      !rst_n || !check_open || int'(check_last) >= int'(block_col_short) || shortened_zero);
 
 endmodule
