@@ -779,13 +779,13 @@ encoder start          after ``enc_blk_start`` the encoder fields equal those of
 =====================  ==========================================================
 
 The run is given in the table below, with the time that ``make formal``
-reports. Its elapsed time, on a machine loaded about eight times over, was
-13 s.
+reports. Its elapsed time, on a shared machine with a load average of about
+50 on eight cores, was 8 s.
 
 =======  ==============  =====  =====  ========
 Run      Engine          Mode   Depth  Time
 =======  ==============  =====  =====  ========
-regs     smtbmc (yices)  prove  8      3 s
+regs     smtbmc (yices)  prove  8      5 s
 =======  ==============  =====  =====  ========
 
 10 Constant-delay mode
@@ -1195,8 +1195,8 @@ of its block's grid. In simulation the same rule runs as an assertion of
 such rows give zero syndromes. Both are unbounded (k-induction). The depth
 is the induction length, which spans the four datapath stages and the issue
 register. The runs are given in the table below, with the time that
-``make formal`` reports. Their elapsed times, one core each on a machine
-loaded about eight times over, were 19 s and 172 s.
+``make formal`` reports. Their elapsed times, one core each on a shared
+machine with a load average of about 50 on eight cores, were 4 s and 44 s.
 
 ==========  =====================================  ==============  =====  =====  ========
 Run         Checked                                Engine          Mode   Depth  Time
@@ -1204,7 +1204,7 @@ Run         Checked                                Engine          Mode   Depth 
 enc         rows issued to the datapath follow     smtbmc (yices)  prove  6      3 s
             the grid of their block's shape, in
             order, with nothing skipped
-enc_path    every row and column of every block,   smtbmc (yices)  prove  6      37 s
+enc_path    every row and column of every block,   smtbmc (yices)  prove  6      30 s
             shortened positions and framing at
             the datapath output
 ==========  =====================================  ==============  =====  =====  ========
@@ -1223,11 +1223,12 @@ reaches its control, so zero syndromes for every block with a single set
 information bit give zero syndromes for every block. The datapath harness
 therefore sets one information bit per block, at a row and lane held for the
 run, and gives the rows of back-to-back blocks in grid order with free input
-gaps. The row and column shortenings are free but held for the run. The
-harness states as properties that the checker's column sum after each row
-equals the datapath's column state times a^-m, that the columns set by the
-picked row's codeword hold equal states and every other column is clear, and
-that the column parity rows clear the state from its low end.
+gaps and free row and column shortenings for each block. The harness states
+as properties that the rows and settings of the beats in the datapath follow
+one another, that the checker's column sum after each row equals the
+datapath's column state times a^-m, that the columns set by the picked row's
+codeword hold equal states and every other column is clear, and that the
+column parity rows clear the state from its low end.
 
 The following are not covered by the proofs and are checked in simulation
 only, where every grid beat is compared with the reference model:
@@ -1235,9 +1236,6 @@ only, where every grid beat is compared with the reference model:
 * that a block's shape is the one of the setting offered at its start;
 * the placement of each information bit in its grid position;
 * the output queue and the framing at ``m_axis_code``;
-* back-to-back blocks of different shortenings in the datapath, which holds
-  no state across blocks but the column state, cleared at a block's first
-  information row, and the row state, cleared at each row's first beat;
 * codes 1 and 2 and more than one beat per row.
 
 15 Unit interfaces
