@@ -6,7 +6,8 @@
 # bits and sink stalls are free, with rst_n low in the first cycle only. The
 # grid sequencer takes its control from the block shape and the word count
 # only, so the rows issued to the parity datapath are checked with the
-# datapath left free. The harness states the sequencer's own invariants,
+# datapath left free. Each block's shape is checked against the setting
+# offered at its start. The harness states the sequencer's own invariants,
 # which makes the proof unbounded.
 
 [options]
@@ -34,7 +35,7 @@ rename u_path.in_row_code u_path_in_row_code
 rename u_path.in_col_code u_path_in_col_code
 rename u_path.in_offset u_path_in_offset
 cd ..
-expose pz_enc/w:u_path_in_* pz_enc/w:active_q pz_enc/w:row_q pz_enc/w:beat_q pz_enc/w:this_q pz_enc/w:shape_q pz_enc/w:word_shape_q pz_enc/w:word_sob_q pz_enc/w:head_q pz_enc/w:count_q pz_enc/w:tail_q
+expose pz_enc/w:u_path_in_* pz_enc/w:active_q pz_enc/w:row_q pz_enc/w:beat_q pz_enc/w:this_q pz_enc/w:shape_q pz_enc/w:word_shape_q pz_enc/w:word_sob_q pz_enc/w:head_q pz_enc/w:count_q pz_enc/w:tail_q pz_enc/w:load
 read_slang -DFORMAL pz_pkg.sv fv_enc.sv --top fv_enc
 prep -top fv_enc
 flatten

@@ -135,6 +135,7 @@ module fv_enc
   logic   [        1:0] head;
   logic   [        2:0] count;
   logic   [        1:0] tail;
+  logic                 load;
 
   pz_enc u_dut (
       .clk               (clk),
@@ -163,6 +164,7 @@ module fv_enc
       .head_q             (head),
       .count_q            (count),
       .tail_q             (tail),
+      .load               (load),
 `endif
       .s_axis_info_tvalid(s_axis_info_tvalid),
       .s_axis_info_tready(s_axis_info_tready),
@@ -219,6 +221,50 @@ module fv_enc
                              && int'(path_offset) < LANES));
 
   // ===========================================================================
+  // Settings of the blocks
+  // ===========================================================================
+
+  // The setting offered at each start is kept beside the buffer entry that
+  // holds the block's marked word, and beside the block being walked, so
+  // that its shape can be checked against it.
+  code_cfg_t [2:0] entry_row_q;
+  code_cfg_t [2:0] entry_col_q;
+  code_cfg_t       walk_row_q;
+  code_cfg_t       walk_col_q;
+  code_cfg_t       head_row;
+  code_cfg_t       head_col;
+
+  always_comb begin
+    head_row = entry_row_q[0];
+    head_col = entry_col_q[0];
+    for (int i = 1; i < 3; i++) begin
+      if (int'(head) == i) begin
+        head_row = entry_row_q[i];
+        head_col = entry_col_q[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 3; i++) begin
+      if (enc_blk_start && int'(tail) == i) begin
+        entry_row_q[i] <= enc_row;
+        entry_col_q[i] <= enc_col;
+      end
+    end
+    if (load) begin
+      walk_row_q <= head_row;
+      walk_col_q <= head_col;
+    end
+  end
+
+  // shape fields that the shortenings set at N_MAX = 32
+  function automatic logic shape_of(shape_t shape, code_cfg_t row_cfg, code_cfg_t col_cfg);
+    return shape.lo_first == row_cfg.short_len[LANE_W-1:0]
+           && shape.info_row == col_cfg.short_len[LANE_W-1:0];
+  endfunction
+
+  // ===========================================================================
   // Environment
   // ===========================================================================
 
@@ -263,9 +309,12 @@ module fv_enc
   logic shapes_valid;
 
   always_comb begin
-    shapes_valid = !active || this_beat.block_last || shape_valid(shape);
+    shapes_valid = !active || this_beat.block_last
+                   || (shape_valid(shape) && shape_of(shape, walk_row_q, walk_col_q));
     for (int i = 0; i < 3; i++) begin
-      if ((i - int'(head) + 3) % 3 < int'(count) && word_sob[i] && !shape_valid(word_shape[i])) begin
+      if ((i - int'(head) + 3) % 3 < int'(count) && word_sob[i]
+          && !(shape_valid(word_shape[i]) && shape_of(word_shape[i], entry_row_q[i], entry_col_q[i])))
+      begin
         shapes_valid = 1'b0;
       end
     end
