@@ -1202,8 +1202,9 @@ machine with a load average of about 50 on eight cores, were 4 s and 44 s.
 Run         Checked                                Engine          Mode   Depth  Time
 ==========  =====================================  ==============  =====  =====  ========
 enc         rows issued to the datapath follow     smtbmc (yices)  prove  6      3 s
-            the grid of their block's shape, in
-            order, with nothing skipped
+            the grid of the setting offered at
+            their block's start, in order, with
+            nothing skipped
 enc_path    every row and column of every block,   smtbmc (yices)  prove  6      30 s
             shortened positions and framing at
             the datapath output
@@ -1212,11 +1213,13 @@ enc_path    every row and column of every block,   smtbmc (yices)  prove  6     
 In the whole-encoder run the settings, shortenings, input gaps, start
 markers, discards, information bits and sink stalls are free, and ``rst_n``
 is low in the first cycle only. Each block's shape is taken from the
-sequencer when the block's first row is issued. The harness states as
-properties of its own that the buffer ring indices agree with the word
-count, that every marked word in the buffer and the shape being walked come
-from a valid setting, and that the registered next beat and row count agree
-with the rows issued so far.
+sequencer when the block's first row is issued. The harness keeps the setting
+offered at each start beside the buffer entry of the block's marked word and
+then beside the block being walked. It states as properties of its own that
+the buffer ring indices agree with the word count, that the shape of every
+marked word in the buffer and the shape being walked are those of the kept
+setting, and that the registered next beat and row count agree with the rows
+issued so far.
 
 The datapath is linear in its information bits, and no information bit
 reaches its control, so zero syndromes for every block with a single set
@@ -1233,7 +1236,6 @@ column parity rows clear the state from its low end.
 The following are not covered by the proofs and are checked in simulation
 only, where every grid beat is compared with the reference model:
 
-* that a block's shape is the one of the setting offered at its start;
 * the placement of each information bit in its grid position;
 * the output queue and the framing at ``m_axis_code``;
 * codes 1 and 2 and more than one beat per row.
