@@ -780,7 +780,7 @@ encoder start          after ``enc_blk_start`` the encoder fields equal those of
 
 The run is given in the table below, with the time that ``make formal``
 reports. Its elapsed time, on a shared machine with a load average of about
-50 on eight cores, was 8 s.
+50 on eight cores, was 12 s.
 
 =======  ==============  =====  =====  ========
 Run      Engine          Mode   Depth  Time
@@ -1196,7 +1196,7 @@ such rows give zero syndromes. Both are unbounded (k-induction). The depth
 is the induction length, which spans the four datapath stages and the issue
 register. The runs are given in the table below, with the time that
 ``make formal`` reports. Their elapsed times, one core each on a shared
-machine with a load average of about 50 on eight cores, were 4 s and 44 s.
+machine with a load average of about 50 on eight cores, were 7 s and 65 s.
 
 ==========  =====================================  ==============  =====  =====  ========
 Run         Checked                                Engine          Mode   Depth  Time
