@@ -1,0 +1,102 @@
+// =============================================================================
+// fv_lat_engine.sv : engine output framing at exactly L_ENG
+// =============================================================================
+
+module fv_lat_engine
+  import pz_pkg::*;
+#(
+    parameter int N_MAX = 64
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             in_valid,
+    input eng_req_t         in_req,
+    input logic             abort_valid,
+    input logic [SEQ_W-1:0] abort_seq
+);
+
+  localparam int L_ENG = eng_lat(N_MAX);
+
+  // ===========================================================================
+  // Unit under proof
+  // ===========================================================================
+
+  logic     out_valid;
+  eng_rsp_t out_rsp;
+
+  // elaborated at N_MAX by the proof script
+  pz_hi_engine u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid),
+      .in_req     (in_req),
+      .abort_valid(abort_valid),
+      .abort_seq  (abort_seq),
+      .out_valid  (out_valid),
+      .out_rsp    (out_rsp)
+  );
+
+  // ===========================================================================
+  // Expected framing
+  // ===========================================================================
+
+  // A line of a 32-by-32 code is a single beat, so every accepted beat
+  // closes its own line. An abort drops the beats of its block at ages 0 to L_ENG - 1.
+  typedef struct packed {
+    logic             valid;
+    logic [SEQ_W-1:0] seq;
+  } shadow_t;
+
+  shadow_t shadow[1:L_ENG];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int age = 1; age <= L_ENG; age++) begin
+        shadow[age] <= '0;
+      end
+    end else begin
+      shadow[1].valid <= in_valid && !(abort_valid && in_req.ctx.seq == abort_seq);
+      shadow[1].seq   <= in_req.ctx.seq;
+      for (int age = 2; age <= L_ENG; age++) begin
+        shadow[age].valid <= shadow[age-1].valid && !(abort_valid && shadow[age-1].seq == abort_seq);
+        shadow[age].seq   <= shadow[age-1].seq;
+      end
+    end
+  end
+
+  logic framing_ok;
+
+  assign framing_ok = out_rsp.sol && out_rsp.eol && out_rsp.beat == '0
+      && out_rsp.seq == shadow[L_ENG].seq;
+
+  // Lines of 32-by-32 codes as the sequencer frames them
+  logic line_ok;
+
+  assign line_ok = in_req.sol && in_req.eol && in_req.beat == '0 && in_req.ctx.beats_m1 == '0
+      && in_req.ctx.code == CODE_32 && in_req.ctx.short_len <= SHORT_W'(code_k(CODE_32) - 1)
+      && in_req.ctx.patterns != pat_t'(2'd3);
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  logic init = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_n == !init);
+    if (in_valid) begin
+      assume (line_ok);
+    end
+  end
+
+  f_engine_exact :
+  assert property (@(posedge clk) !rst_n || out_valid == shadow[L_ENG].valid);
+
+  f_engine_framing :
+  assert property (@(posedge clk) !rst_n || !out_valid || framing_ok);
+
+endmodule
