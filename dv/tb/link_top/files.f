@@ -1,4 +1,9 @@
 -f rtl/sim_models.f
 -f rtl/link.f
 dv/checkers/pz_enc_syndrome_chk.sv
+dv/checkers/pz_lat_top_chk.sv
+dv/checkers/pz_lat_seq_chk.sv
+dv/checkers/pz_lat_release_chk.sv
+dv/checkers/pz_lat_bind.sv
+dv/checkers/pz_lat_link_bind.sv
 dv/tb/link_top/tb_link_top.sv

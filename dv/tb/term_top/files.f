@@ -1,3 +1,7 @@
 -f rtl/sim_models.f
 -f rtl/term.f
+dv/checkers/pz_lat_top_chk.sv
+dv/checkers/pz_lat_release_chk.sv
+dv/checkers/pz_lat_bind.sv
+dv/checkers/pz_lat_term_bind.sv
 dv/tb/term_top/tb_term_top.sv

@@ -1,0 +1,21 @@
+// =============================================================================
+// pz_lat_term_bind.sv : latency checker of the terminal top
+// =============================================================================
+
+bind pz_term_top pz_lat_top_chk #(
+    .BUILD    (2),
+    .N_MAX    (TERM_N_MAX),
+    .OUT_LAT_T(TERM_OUT_LAT)
+) u_lat_top_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .now      (now),
+    .blk_start(blk_start),
+    .cfg      (cfg_blk),
+    .blk_done (blk_done),
+    .blk_abort(blk_abort),
+    .rel_start(u_out_stage.u_release.start),
+    .rel_push (u_out_stage.u_release.out_push),
+    .rel_first(u_out_stage.u_release.out_first),
+    .rel_cut  (u_out_stage.u_release.cut)
+);
