@@ -376,6 +376,90 @@ ceil((L_LINK + P_MAX)/32) + 1 = 176 descriptors or more. Every later stage
 reads the descriptor at its own start and runs the block with that
 snapshot, so back-to-back blocks can differ in any field.
 
+6.4 Latency proof
+-----------------
+
+The property is that the first beat of every complete block is released
+into the output FIFO in cycle due - 1, and beat j of its frame in cycle
+due + j - 1, unless the frame has been cut (section 8.6). Here
+due = t0 + L, with L = L_LINK, or L_TOTAL in constant-delay mode. With the
+FIFO empty, the first beat is therefore valid on ``m_axis`` exactly at due.
+
+The link top is too large for one proof, so the property is proved in
+parts and composed from the named constants of section 6.2. For a block
+that starts at t0:
+
+1. The latency controller gives the block due = t0 + L in its start cycle.
+2. The holder of stage k fires for the block it holds in cycle s_k - 1,
+   so Ek takes the block's first beat at s_k. The read of T(k-1) starts
+   LINK_TP_RD_LAT cycles before that beat, for the block whose first write
+   was L_ENG cycles after its first beat at stage k - 1. The output stage
+   gets the descriptor and due at s_8 + L_ENG.
+3. An engine gives every beat it keeps exactly L_ENG cycles after it
+   entered, whatever its data, and drops the beats of an aborted block.
+4. A transpose gives read beat q exactly RD_LAT + q cycles after its read
+   start (section 15.5), with RD_LAT = LINK_TP_RD_LAT in the link build.
+   The transpose memory's own bounded proof checks this at 32-by-32 codes.
+5. The reader starts L_TP cycles after the block's first E8 beat, and the
+   packer delivers beat j by due + j - 2, because L_OUT exceeds the largest
+   packing lead (section 8.5).
+6. The release buffer starts each queued block in cycle due - 1 and then
+   moves one beat per cycle, pushing each beat unless the frame is cut,
+   whatever the sink does.
+
+Parts 1, 2, 3 and 6 are proved by k-induction, so each holds for any number
+of blocks and every configuration at 32-by-32 codes. The runs are listed
+below. Each is in ``formal/latency`` and runs in ``make formal``.
+
+===========  ================================  ===============  =====  ================================
+Run          Unit and size                     Engine           Depth  Held fixed or narrowed
+===========  ================================  ===============  =====  ================================
+lat_engine   ``pz_hi_engine``, N_MAX = 64,     smtbmc, yices    28     reset after the first cycle
+             lines of 32-by-32 codes
+lat_seq      ``pz_iter_seq`` with              smtbmc,          4      tag and fields the schedule does
+             ``pz_lat_ctrl``, N_MAX = 32       bitwuzla                not read, store of 8 entries
+lat_release  ``pz_out_release``, 8 beats and   smtbmc, yices    8      packer contract at the buffer
+             2 blocks in flops
+===========  ================================  ===============  =====  ================================
+
+The engine does not elaborate at N_MAX = 32, because its alignment stage
+and pattern decoder select fields of width B_MAX - 1 = 0. It is proved at
+N_MAX = 64 on lines of one beat, which are the lines of every 32-by-32 code
+(L_ENG = 26 at that size). Its R, W, shortening, pattern count, rule and
+half-iteration parameters are free. In the release run, frames hold up to
+22 beats, the longest at 32-by-32 codes, their due cycles are at least 32
+cycles apart and the blocks are queued 8 to 2,048 cycles ahead. The sink's
+full and pop are free in every cycle, so every stall and every cut is
+covered. Reset is held high after the first cycle in every run.
+
+The following parts are not proved and are checked in simulation only:
+
+* That every complete block reaches every stage holder before its time,
+  in order, through the descriptor store, and carries its due cycle there.
+* The packing lead of part 5, which is computed for every code pair and
+  shortening in section 8.5.
+* The release buffer and block queue in RAM, which the builds use at their
+  full depths.
+* The terminal build's pass schedule (section 13.2).
+
+Each property also runs as concurrent assertions in the top-level tests of
+both builds, in the checkers below, which are bound into the units. The
+engine's copy sits in its own assertion section.
+
+======================  =======================  =====================================
+Checker                 Bound into               Property
+======================  =======================  =====================================
+``pz_lat_top_chk``      both tops                release of every complete block at
+                                                 t0 + L - 1 with L from the formulas of
+                                                 sections 6.2 and 13.3, or L_TOTAL
+``pz_lat_seq_chk``      ``pz_iter_seq``          every stage takes each complete block's
+                                                 beats from s_k, the descriptor and due
+                                                 leave at s_8 + L_ENG
+``pz_lat_release_chk``  ``pz_out_release``       start at due - 1, one beat per cycle,
+                                                 pushed unless cut
+``pz_hi_engine``        its assertion section    every beat leaves at exactly L_ENG
+======================  =======================  =====================================
+
 7 Transpose memory
 ==================
 
