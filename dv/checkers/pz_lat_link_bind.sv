@@ -13,6 +13,8 @@ bind pz_link_top pz_lat_top_chk #(
     .cfg      (cfg_blk),
     .blk_done (blk_done),
     .blk_abort(blk_abort),
+    .due_valid(blk_due_valid),
+    .due      (blk_due),
     .rel_start(u_out_stage.u_release.start),
     .rel_push (u_out_stage.u_release.out_push),
     .rel_first(u_out_stage.u_release.out_first),

@@ -15,11 +15,13 @@ module pz_lat_top_chk
     // verilator lint_on SYNCASYNCNET
     input logic [TIME_W-1:0] now,
 
-    // input formatter
-    input logic    blk_start,
-    input pz_cfg_t cfg,
-    input logic    blk_done,
-    input logic    blk_abort,
+    // input formatter and latency controller
+    input logic              blk_start,
+    input pz_cfg_t           cfg,
+    input logic              blk_done,
+    input logic              blk_abort,
+    input logic              due_valid,
+    input logic [TIME_W-1:0] due,
 
     // release buffer of the output stage
     input logic rel_start,
@@ -29,6 +31,7 @@ module pz_lat_top_chk
 );
 
   localparam int BUILD_LINK = 1;
+  localparam int DUE_LAT = BUILD == BUILD_LINK ? 0 : 7;
 
   // ===========================================================================
   // Latency formulas
@@ -49,6 +52,50 @@ module pz_lat_top_chk
     return FMT_LAT + (2 * int'(block_cfg.iterations) - 1) * interleave * block_time
         + eng_lat(N_MAX) + tp_lat(N_MAX) + OUT_LAT_T;
   endfunction
+
+  function automatic logic [TIME_W-1:0] block_due(logic [TIME_W-1:0] start, pz_cfg_t block_cfg);
+    return start + TIME_W'(block_cfg.const_delay ? int'(block_cfg.total)
+                                                 : natural_latency(block_cfg));
+  endfunction
+
+  // ===========================================================================
+  // Due cycle from the latency controller
+  // ===========================================================================
+
+  typedef struct {
+    logic [TIME_W-1:0] ready;
+    logic [TIME_W-1:0] due;
+  } due_t;
+
+  logic due_expected;
+  logic due_right;
+
+  if (DUE_LAT == 0) begin : g_due_now
+    assign due_expected = blk_start;
+    assign due_right    = due == block_due(now, cfg);
+  end else begin : g_due_later
+    // A block aborted early can be followed by a start two cycles later, so
+    // the due cycles of several starts can be on their way at once.
+    due_t due_pipe[$];
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        due_pipe.delete();
+      end else begin
+        if (due_pipe.size() != 0 && due_pipe[0].ready == now) begin
+          void'(due_pipe.pop_front());
+        end
+        if (blk_start) begin
+          due_pipe.push_back('{ready: now + TIME_W'(DUE_LAT), due: block_due(now, cfg)});
+        end
+      end
+    end
+
+    always_comb begin
+      due_expected = due_pipe.size() != 0 && due_pipe[0].ready == now;
+      due_right    = due_pipe.size() != 0 && due == due_pipe[0].due;
+    end
+  end
 
   // ===========================================================================
   // Due cycles of completed blocks
@@ -72,7 +119,7 @@ module pz_lat_top_chk
       end
       if (blk_start) begin
         open_valid <= 1'b1;
-        open_due   <= now + TIME_W'(cfg.const_delay ? int'(cfg.total) : natural_latency(cfg));
+        open_due   <= block_due(now, cfg);
       end else if (blk_done || blk_abort) begin
         open_valid <= 1'b0;
       end
@@ -90,6 +137,10 @@ module pz_lat_top_chk
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  a_top_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      due_valid == due_expected && (!due_valid || due_right));
 
   a_top_release_at_latency :
   assert property (@(posedge clk) disable iff (!rst_n) rel_start == due_next);
