@@ -420,17 +420,27 @@ lat_seq      ``pz_iter_seq`` with              smtbmc,          4      tag and f
              ``pz_lat_ctrl``, N_MAX = 32       bitwuzla                not read, store of 8 entries
 lat_release  ``pz_out_release``, 8 beats and   smtbmc, yices    8      packer contract at the buffer
              2 blocks in flops
+lat_due      ``pz_lat_ctrl``, terminal build   smtbmc,          10     none
+                                               bitwuzla
 ===========  ================================  ===============  =====  ================================
 
-The engine does not elaborate at N_MAX = 32, because its alignment stage
-and pattern decoder select fields of width B_MAX - 1 = 0. It is proved at
-N_MAX = 64 on lines of one beat, which are the lines of every 32-by-32 code
-(L_ENG = 26 at that size). Its R, W, shortening, pattern count, rule and
-half-iteration parameters are free. In the release run, frames hold up to
-22 beats, the longest at 32-by-32 codes, their due cycles are at least 32
-cycles apart and the blocks are queued 8 to 2,048 cycles ahead. The sink's
-full and pop are free in every cycle, so every stall and every cut is
-covered. Reset is held high after the first cycle in every run.
+The engine does not elaborate at N_MAX = 32, because its pattern decoder,
+alignment stage and line delay hold fields of zero width when B_MAX = 1.
+It is proved at N_MAX = 64 on lines of one beat, which are the lines of
+every 32-by-32 code (L_ENG = 26 at that size). Its R, W, shortening,
+pattern count, rule and half-iteration parameters are free. In the release
+run, frames hold up to 22 beats, the longest at 32-by-32 codes, their due
+cycles are at least 32 cycles apart and the blocks are queued 8 to 2,048
+cycles ahead. The sink's full and pop are free in every cycle, so every
+stall and every cut is covered. Reset is held high after the first cycle in
+every run.
+
+In the terminal build the due cycle is computed by a pipeline (section
+15.3). The lat_due run proves that it equals t0 + L_TERM of section 13.3,
+or t0 + L_TOTAL, exactly seven cycles after the start, for every code,
+shortening, iteration count and total that a commit accepts. The engine
+and the release buffer are the same units in the terminal build, proved at
+the sizes above.
 
 The following parts are not proved and are checked in simulation only:
 
@@ -449,9 +459,10 @@ engine's copy sits in its own assertion section.
 ======================  =======================  =====================================
 Checker                 Bound into               Property
 ======================  =======================  =====================================
-``pz_lat_top_chk``      both tops                release of every complete block at
-                                                 t0 + L - 1 with L from the formulas of
-                                                 sections 6.2 and 13.3, or L_TOTAL
+``pz_lat_top_chk``      both tops                due cycle of every start, and release
+                                                 of every complete block at t0 + L - 1,
+                                                 with L from the formulas of sections 6.2
+                                                 and 13.3, or L_TOTAL
 ``pz_lat_seq_chk``      ``pz_iter_seq``          every stage takes each complete block's
                                                  beats from s_k, the descriptor and due
                                                  leave at s_8 + L_ENG
