@@ -1,4 +1,5 @@
 rtl/pz_pkg.sv
 rtl/pz_lrp_sel.sv
+dv/checkers/pz_lrp_sel_chk.sv
 dv/tb/lrp_sel/lrp_sel_bench.sv
 dv/tb/lrp_sel/tb_lrp_sel.sv
