@@ -6,5 +6,5 @@ rtl/pz_tmem_rdgen.sv
 rtl/pz_tmem_reorder.sv
 rtl/pz_tmem.sv
 dv/checkers/pz_tmem_chk.sv
-formal/tmem/fv_tmem_flow.sv
+dv/tb/tmem/tmem_flow_bench.sv
 dv/tb/tmem/tb_tmem_flow_sva.sv

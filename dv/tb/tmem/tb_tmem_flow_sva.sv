@@ -32,7 +32,7 @@ module tb_tmem_flow_sva;
     logic [       6:0] delay;
     logic              check;
 
-    fv_tmem_flow #(
+    tmem_flow_bench #(
         .DEPTH    (DEPTH_OF[size]),
         .RD_LAT   (RD_LAT),
         .DELAY_MIN(DELAY_MIN),

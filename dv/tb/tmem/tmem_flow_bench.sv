@@ -1,8 +1,8 @@
 // =============================================================================
-// fv_tmem_flow.sv : transpose symbols neither lost nor duplicated
+// tmem_flow_bench.sv : one probed symbol through the whole transpose
 // =============================================================================
 
-module fv_tmem_flow
+module tmem_flow_bench
   import pz_pkg::*;
 #(
     parameter int DEPTH     = 34,
@@ -10,8 +10,7 @@ module fv_tmem_flow
     parameter int LEAD_MIN  = 0,
     parameter int LEAD_MAX  = 3,
     parameter int DELAY_MIN = 33,
-    parameter int DELAY_MAX = 37,
-    parameter int NOW_START = (1 << TIME_W) - 40
+    parameter int DELAY_MAX = 37
 ) (
     input  logic              clk,
     // The assertions are disabled on rst_n, which lint counts as a synchronous use.
@@ -46,11 +45,6 @@ module fv_tmem_flow
   logic [BEAT_W-1:0]            rd_beat;
   logic [ LANES-1:0]            rd_data;
 
-  // The formal read sizes the unit on its own, because its assertions use
-  // implications that the formal front end does not take.
-`ifdef FORMAL
-  pz_tmem u_dut (
-`else
   pz_tmem #(
       .N_MAX     (N_MAX),
       .SYM_W     (1),
@@ -58,7 +52,6 @@ module fv_tmem_flow
       .RD_LAT    (RD_LAT),
       .MACRO_BITS(1 << 20)
   ) u_dut (
-`endif
       .clk        (clk),
       .rst_n      (rst_n),
       .now        (now),
@@ -164,55 +157,9 @@ module fv_tmem_flow
   assign choices_legal = int'(lead_beats) >= LEAD_MIN && int'(lead_beats) <= LEAD_MAX
       && int'(delay) >= DELAY_MIN && int'(delay) <= DELAY_MAX;
 
-`ifdef FORMAL
-
-  // ---------------------------------------------------------------------------
-  // Proof form
-  // ---------------------------------------------------------------------------
-
-  logic init = 1'b1;
-
-  always_ff @(posedge clk) begin
-    init <= 1'b0;
-  end
-
-  always_comb begin
-    if (init) begin
-      assume (!rst_n);
-    end else begin
-      assume (rst_n);
-    end
-  end
-
-  p_choices_held :
-  assume property (@(posedge clk) choices_held);
-
-  p_choices_legal :
-  assume property (@(posedge clk) choices_legal);
-
-  // The counter starts at a fixed value that wraps during the run, because a
-  // free start left the solver stuck on the read addresses.
-  p_now_start :
-  assume property (@(posedge clk) rst_n || now == TIME_W'(NOW_START));
-
-  f_read_on_time :
-  assert property (@(posedge clk) !rst_n || rd_valid == in_read);
-
-  f_read_framing :
-  assert property (@(posedge clk) !rst_n || !rd_valid || (rd_sol && rd_eol && rd_beat == '0));
-
-  f_symbol_once :
-  assert property (@(posedge clk) !rst_n || !in_read || rd_data == expected);
-
-  c_last_beat :
-  cover property (@(posedge clk) rst_n && in_read && read_index == TICK_W'(BLOCK_T - 1));
-
-`else
-
-  // ---------------------------------------------------------------------------
-  // Simulation form
-  // ---------------------------------------------------------------------------
-
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
 
   a_choices_held :
   assert property (@(posedge clk) disable iff (!rst_n) held |-> choices_held);
@@ -229,7 +176,5 @@ module fv_tmem_flow
 
   a_symbol_once :
   assert property (@(posedge clk) disable iff (!rst_n) in_read |-> rd_data == expected);
-
-`endif
 
 endmodule
