@@ -1,23 +1,31 @@
 # =============================================================================
-# tmem_write.sby : transpose write bank map
+# tmem_write.sby : transpose write staging, bank map and slot times, unbounded
 # =============================================================================
 
-# Symbols are one bit wide, zero except at a free probe, and aborts are held
-# off. Depth 40 reaches the write of pair-beat 15 of a block that starts
-# right after reset, which covers every pair p mod 16 at Bw = 1, p up to 7 at
-# Bw = 2, p up to 4 at Bw = 3 and p up to 3 at Bw = 4, at every beat.
+# Every write shape Bw, Br' up to B_MAX, blocks cut by a gap or a
+# start-of-block at any beat. Symbols are one bit.
+
+[tasks]
+n32
+n128
+n256
 
 [options]
-mode bmc
-depth 40
-timeout 300
+mode prove
+depth 3
+timeout 1800
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions pz_pkg.sv pz_tmem_wstage.sv --top pz_tmem_wstage -G B_MAX=4 -G SYM_W=1
-read_slang -DFORMAL pz_pkg.sv fv_tmem_write.sv --top fv_tmem_write
+n32: read_slang --ignore-assertions pz_pkg.sv pz_tmem_wstage.sv --top pz_tmem_wstage -G B_MAX=1 -G SYM_W=1
+n128: read_slang --ignore-assertions pz_pkg.sv pz_tmem_wstage.sv --top pz_tmem_wstage -G B_MAX=4 -G SYM_W=1
+n256: read_slang --ignore-assertions pz_pkg.sv pz_tmem_wstage.sv --top pz_tmem_wstage -G B_MAX=8 -G SYM_W=1
+expose pz_tmem_wstage/w:count pz_tmem_wstage/w:head pz_tmem_wstage/w:tail pz_tmem_wstage/w:entry pz_tmem_wstage/w:active pz_tmem_wstage/w:bw_m1 pz_tmem_wstage/w:rb_m1 pz_tmem_wstage/w:beat pz_tmem_wstage/w:line pz_tmem_wstage/w:target pz_tmem_wstage/w:even_line
+n32: read_slang -DFORMAL pz_pkg.sv fv_tmem_write.sv --top fv_tmem_write -G B_MAX=1
+n128: read_slang -DFORMAL pz_pkg.sv fv_tmem_write.sv --top fv_tmem_write -G B_MAX=4
+n256: read_slang -DFORMAL pz_pkg.sv fv_tmem_write.sv --top fv_tmem_write -G B_MAX=8
 prep -top fv_tmem_write
 
 [files]
