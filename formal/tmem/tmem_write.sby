@@ -12,7 +12,7 @@ n256
 
 [options]
 mode prove
-depth 3
+depth 2
 timeout 1800
 
 [engines]
