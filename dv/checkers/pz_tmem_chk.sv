@@ -175,7 +175,7 @@ module pz_tmem_chk
       longint pair;
       longint slot_cycle;
       longint behind;
-      pair         = 16 * read_beat + (longint'(h) - read_x / 2 + 64) % 16;
+      pair         = 16 * read_beat + ((longint'(h) - read_x / 2) % 16 + 16) % 16;
       slot_cycle   = read_w0 + 2 * (pair * read_bw + read_x / WIDE_LANES) + LEAD
                    + (read_w0_odd != LEAD[0] ? 1 : 0);
       behind       = (cycle - slot_cycle) / 2;

@@ -1,6 +1,7 @@
 rtl/pz_pkg.sv
 rtl/pz_eng_pkg.sv
 rtl/pz_lrp_sel.sv
+dv/checkers/pz_lrp_sel_chk.sv
 rtl/pz_tpd_hcol_rom.sv
 rtl/pz_tpd_locate_rom.sv
 rtl/pz_tp_dec.sv

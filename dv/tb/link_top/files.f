@@ -1,4 +1,6 @@
 -f rtl/sim_models.f
 -f rtl/link.f
+dv/checkers/pz_lrp_sel_chk.sv
+dv/checkers/pz_tmem_chk.sv
 dv/checkers/pz_enc_syndrome_chk.sv
 dv/tb/link_top/tb_link_top.sv

@@ -1,3 +1,5 @@
 -f rtl/sim_models.f
 -f rtl/term.f
+dv/checkers/pz_lrp_sel_chk.sv
+dv/checkers/pz_tmem_chk.sv
 dv/tb/term_top/tb_term_top.sv

@@ -5,4 +5,5 @@ rtl/pz_tmem_wstage.sv
 rtl/pz_tmem_rdgen.sv
 rtl/pz_tmem_reorder.sv
 rtl/pz_tmem.sv
+dv/checkers/pz_tmem_chk.sv
 dv/tb/tmem/tb_tmem_term.sv
