@@ -317,6 +317,60 @@ A sol that arrives while a line is still open at the engine input ends that
 line, which is dropped like an aborted one. Beats that follow no sol are
 dropped too.
 
+5.5 Selector proof
+------------------
+
+The selector is proved stage by stage at N_MAX = 256, so that keys carry
+every beat index of either build. All 32 lanes, their magnitudes at the full
+6 bits and their exclusion flags are free. A key is the triple (excluded,
+mag, position), and the four smallest keys are the result, which puts
+excluded positions last and sends a tie to the lower position.
+
+Each stage is checked against a reference of its own. A probe, free in every
+cycle, picks one input key of the stage, and the reference counts the input
+keys below it. A probe of rank r below 4 must appear as entry r of the
+stage's list one cycle later. Positions are distinct, so the ranks are a
+permutation and the four entries are fixed by the four probes of rank 0
+to 3. The proofs are listed below.
+
+============  ===================================  ======  =====  ========  ========
+Task          Stage and input                      Mode    Depth  Wall      CPU
+============  ===================================  ======  =====  ========  ========
+group         group sort, from the unit's input    bmc     2      21 s      8 s
+merge         both merges, from free group lists   bmc     3      120 s     50 s
+accumulate    line accumulator, from free beat     prove   3      43 s      14 s
+              lists
+framing       line framing and result timing       prove   6      21 s      10 s
+============  ===================================  ======  =====  ========  ========
+
+Every task uses the smtbmc engine with the Yices solver.
+
+The group and merge registers load from the stage before in every cycle and
+feed nothing back. The lists checked in a cycle therefore depend only on the
+inputs of the one or two cycles before it, and every such input sequence is
+reached from reset within the depth, so these bounded runs cover every
+cycle. The accumulator holds state across the beats of a line and is proved
+by k-induction.
+
+The stage contracts are as follows. A group list is ascending and holds
+keys of its own group and beat. A merged list is ascending and holds keys of
+its own half or beat. The accumulator's list is ascending while a line is
+open and holds only the beats that the line has already delivered.
+
+The stages compose by the rule that the four smallest keys of a union of
+disjoint sets are the four smallest of the union of each set's four
+smallest. The group proof gives the four smallest of each group of eight.
+The two merges give those of each half and of the beat, because groups and
+halves hold distinct positions. The accumulator gives those of the beats
+delivered so far, because beats hold distinct positions, and takes a sol
+beat's list alone. The framing proof shows that the result leaves exactly
+LRP_LAT cycles after the eol beat, with the stage 3 framing that the
+accumulator proof assumes. Together they give the four smallest keys of the
+whole line, with ties to the lowest index.
+
+The times were measured by running the .sby as ``make formal`` does, under
+the conditions that section 7.4 gives.
+
 6 Link build
 ============
 
@@ -495,6 +549,101 @@ block's pass may then run in them. That pass writes at its own cycles, which
 follow every write of the aborted block, so it owns its addresses alone.
 Discarding the staging entries of an aborted block would change nothing at
 the ports in either build, so the memory does not do it.
+
+7.4 Proof
+---------
+
+The transpose memory is proved in two parts whose results compose through
+the slot counter and the banks. Each part tracks one symbol, chosen freely,
+and is proved by k-induction with invariants that tie the unit's state to
+the harness. Symbols are one bit wide. The sizes are those of section 7.1
+(DEPTH 576 and 3,072 with RD_LAT 8 and 12 at N_MAX = 128 and 256), and
+DEPTH 34 with RD_LAT 5 at N_MAX = 32.
+
+The write proof (``tmem_write``) takes the write staging alone, for every
+shape Bw and Br' from 1 to B_MAX. Blocks arrive with their beats back to
+back, and a gap or a start-of-block may cut a block at any beat. Every
+symbol is zero except the tracked one. The tracked symbol, at line L, beat b
+and lane j of its block, belongs to pair p = floor(L/2) and position
+x = 32b + j. It must be written in the write slot of pair-beat k = p*Bw + b
+(section 7.1), in bank (x + 2p) mod 32 and in the half of line L, and no
+slot may carry it at any other time or place. A symbol of an even line whose
+block is cut before the odd line's beat b arrives must never be written.
+
+The read proof (``tmem_read``) takes the read address generator, for every
+shape and every read delay in the window of section 7.1. Access (x, b') must
+come in an even cycle and address bank pair h with the word (p, x) for
+p = 16b' + ((h - x/2) mod 16). That word was written by the slot of
+pair-beat p*Bw + x/32, and the access must find it written and not yet
+overwritten. The access's due offsets must put beat b' of lines x and x+1
+at RD_LAT + q' cycles after the start. A free probe picks the bank pair
+checked in each cycle. The data task adds the reorder buffer at
+N_MAX = 32, with read starts at least one block time apart. One lane i of
+the even or odd line of a free access is tracked. Half (i mod 2) of bank
+(x + odd + 2*floor(i/2)) mod 32, as the banks return it two cycles later,
+must leave as lane i of read beat q' exactly RD_LAT + q' cycles after the
+start, with its beat index and framing. A read beat must be valid in
+exactly the cycles that some block's window gives.
+
+The parts compose as follows. The write proof places every symbol of a
+paired block in its bank at the slot of its pair-beat. The slot counter
+steps once per write slot, so a word is overwritten exactly 2*DEPTH cycles
+after it is written, and a bank returns what the last write to an address
+left there. The read proof reads each word at the address of its slot
+within that time and hands its halves to the mapped lanes of the mapped
+beats. Read beat q' lane i therefore carries the symbol of write line
+32b' + i at position x, with x = floor(q'/Br') and b' = q' mod Br'. This
+map is a bijection of the block's grid, so no symbol is lost or duplicated.
+The two bank maps, (x + 2p) mod 32 over the 32 positions of a pair-beat and
+banks 2h and 2h+1 over the 16 pairs of an access, are proved for every
+shape at N_MAX = 128 and 256, so no access meets two words in one bank.
+
+Three parts of the memory are in neither proof. They are the slot counter
+and the bank port registers of ``pz_tmem``, the RAM wrapper, and the reorder
+buffer at N_MAX = 128 and 256. The checker of section 7.5 covers them in
+simulation, with the whole memory.
+
+The runs are listed below, with the time of each task as measured by
+running the .sby as ``make formal`` does. Every task uses the smtbmc engine
+with the Bitwuzla solver.
+
+==============  ======  ======  =====  ===============  ========  ========
+Task            N_MAX   Mode    Depth  Engine           Wall      CPU
+==============  ======  ======  =====  ===============  ========  ========
+tmem_write      32      prove   2      smtbmc bitwuzla  24 s      8 s
+tmem_write      128     prove   2      smtbmc bitwuzla  129 s     35 s
+tmem_write      256     prove   2      smtbmc bitwuzla  479 s     191 s
+tmem_read addr  32      prove   3      smtbmc bitwuzla  80 s      22 s
+tmem_read addr  128     prove   3      smtbmc bitwuzla  286 s     126 s
+tmem_read addr  256     prove   3      smtbmc bitwuzla  365 s     237 s
+tmem_read data  32      prove   8      smtbmc bitwuzla  258 s     70 s
+==============  ======  ======  =====  ===============  ========  ========
+
+The depths are those of the induction. The write and address tasks reach
+their invariants in two and three steps. The data task has no invariant on
+the reorder buffer, and its depth of 8 reaches past the longest stay of a
+beat in the buffer (RD_LAT + B_MAX cycles).
+
+All times, here and in section 5.5, were measured on a machine of 8 cores
+shared with other work at a load average of about 50, with one .sby at a
+time and its tasks in parallel as sby starts them. The wall times are
+therefore several times those of an idle machine. The CPU column is the
+process time that sby reports for the solvers. The three .sby files took
+16 minutes of wall time and 771 s of CPU in all.
+
+7.5 Checker
+-----------
+
+Every property of the two proofs is also a concurrent assertion of the
+checker ``pz_tmem_chk``, which is bound to every ``pz_tmem`` instance. It
+runs in the transpose unit tests, the transpose flow test and the top-level
+tests of both builds, in both simulators. The checker keeps every write beat
+by its arrival cycle. It checks each read beat against the symbol that its
+mapped place received, each write slot against the pair-beat due in it, and
+each access against the bank map and the capacity. The selector's stage
+properties and its whole-line result are likewise assertions of
+``pz_lrp_sel_chk``, bound to every ``pz_lrp_sel`` in the selector, engine
+and top-level tests.
 
 8 Output stage
 ==============
