@@ -1,5 +1,7 @@
 -f rtl/sim_models.f
 -f rtl/link.f
+dv/checkers/pz_lrp_sel_chk.sv
+dv/checkers/pz_tmem_chk.sv
 dv/checkers/pz_enc_syndrome_chk.sv
 dv/checkers/pz_lat_top_chk.sv
 dv/checkers/pz_lat_seq_chk.sv

@@ -4,4 +4,6 @@ dv/checkers/pz_lat_top_chk.sv
 dv/checkers/pz_lat_release_chk.sv
 dv/checkers/pz_lat_bind.sv
 dv/checkers/pz_lat_term_bind.sv
+dv/checkers/pz_lrp_sel_chk.sv
+dv/checkers/pz_tmem_chk.sv
 dv/tb/term_top/tb_term_top.sv
