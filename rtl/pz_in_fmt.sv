@@ -155,8 +155,11 @@ module pz_in_fmt
     end
   end
 
+  // A block holds at least 32 rows, so a start beat never ends one. The end
+  // compare reads only the held frame, which keeps the input ports off the
+  // event counters.
   assign row_end   = beat == shape.beats_m1;
-  assign block_end = row_end && row == shape.rows_m1;
+  assign block_end = !start_marker && beat_q == shape_q.beats_m1 && row_q == shape_q.rows_m1;
   assign blk_done  = in_block_beat && block_end;
   assign done_seq  = seq;
 
@@ -309,6 +312,10 @@ module pz_in_fmt
   ) && int'(cfg_blk.col.short_len) < code_k(
       cfg_blk.col.code
   ));
+
+  a_block_end_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_block_beat |-> block_end == (row_end && row == shape.rows_m1));
 
   a_frame_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
