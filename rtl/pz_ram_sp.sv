@@ -24,9 +24,9 @@ module pz_ram_sp #(
   // Macro tiling
   // ===========================================================================
 
-  // Shallow queues take 64-word macros, deep arrays 2048-word ones and wide arrays 256-bit ones.
+  // 64-word macros (21 or 256 bits) for shallow arrays, 2048-word for deep, 256-bit for wide
   localparam int TILE_DEPTH = DEPTH <= 64 ? 64 : DEPTH > 2048 ? 2048 : 256;
-  localparam int TILE_WIDTH = DEPTH <= 64 ? 256 : DEPTH > 2048 ? 39 :
+  localparam int TILE_WIDTH = DEPTH <= 64 ? (WIDTH < 64 ? 21 : 256) : DEPTH > 2048 ? 39 :
       WIDTH > 128 && DEPTH > 256 ? 256 : 32;
   localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
   localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
@@ -44,12 +44,12 @@ module pz_ram_sp #(
   logic [      ROW_W-1:0]            row;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign wdata_pad = PAD_W'(wdata);
-
-  // a depth under one tile leaves the address narrower than the macro's
+  // an array smaller than its tiles leaves address and data narrower
   always_comb begin
     addr_pad             = '0;
     addr_pad[ADDR_W-1:0] = addr;
+    wdata_pad            = '0;
+    wdata_pad[WIDTH-1:0] = wdata;
   end
 
   assign row = ROW_W'({1'b0, addr_pad} >> TILE_ADDR_W);
@@ -69,7 +69,7 @@ module pz_ram_sp #(
     end
   end
 
-  if (USE_MACRO && TILE_DEPTH == 64) begin : g_64x256
+  if (USE_MACRO && TILE_DEPTH == 64 && TILE_WIDTH == 256) begin : g_64x256
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         fakeram7_64x256 u_macro (
@@ -103,6 +103,21 @@ module pz_ram_sp #(
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         fakeram7_256x256 u_macro (
+            .clk    (clk),
+            .ce_in  (en && row == ROW_W'(r)),
+            .we_in  (we),
+            .addr_in(addr_pad[TILE_ADDR_W-1:0]),
+            .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end
+    end
+  end
+
+  if (USE_MACRO && TILE_DEPTH == 64 && TILE_WIDTH == 21) begin : g_64x21
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        fakeram7_64x21 u_macro (
             .clk    (clk),
             .ce_in  (en && row == ROW_W'(r)),
             .we_in  (we),
