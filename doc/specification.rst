@@ -526,30 +526,71 @@ beat.
 8.3 Output transpose
 --------------------
 
-The output transpose turns E8's column beats back into rows. It is 32
-single-port banks of WORDS words behind the RAM wrapper. WORDS is
-(L_TP + T_MAX)/2 + 32 rounded up to a multiple of 32, which is 576 in the
-link build and 2,112 in the terminal build. Word (p, g), which holds the
-decisions at columns 2p and 2p+1 of grid row g, lives in bank (g + 2p) mod 32
-at address
-(base + p*Bc + floor(g/32)) mod WORDS, where base is the address of the
-block's first word. Banks are written in even cycles and read in odd cycles.
-A write of one column pair over one beat and a read of two rows over 32
-columns each touch every bank once.
+The output transpose turns E8's column beats back into rows. It is 16
+single-port banks of DEPTH words of 32 bits behind the RAM wrapper. A word
+holds 16 grid rows at two adjacent columns, so every bit of a macro word is
+written in the same cycle and no write mask is needed.
+
+Word (p, g, h) holds the decisions at columns 2p and 2p+1 of grid rows
+32g + 16h to 32g + 16h + 15, with bit 2i + e taken from row 32g + 16h + i at
+column 2p + e. It lives in bank (p + 8h) mod 16 at address
+
+  (base + floor(p/8)*Bc + g) mod DEPTH,
+
+where base is the block's first address. The 16 words of pairs 8i to 8i+7
+at one row group share an address, each in a bank of its own, so a block
+uses 2*Br*Bc addresses of every bank, and the next block's base is the
+address that follows them. Banks are written in even cycles and read in odd cycles. A
+write of one column pair over one beat touches two banks, one for each half,
+and a read of two rows over 32 columns touches every bank once.
 
 The words of a column pair are formed as the beats of the odd column
 arrive, one per cycle, and wait in a write queue for their bank cycle. At
-most floor(Bc/2) + 1 words wait at once, and that many do when the first
+most floor(Bc/2) + 1 pairs wait at once, and that many do when the first
 beat of an odd column falls in an even cycle. The queue holds B_MAX/2 + 1
-words rounded up to a power of two, which is 4 in the link build and 8 in
+pairs rounded up to a power of two, which is 4 in the link build and 8 in
 the terminal build.
 
 The reader reads rows in pairs and issues each read a cycle before its bank
-cycle. The products p*Bc are formed once per block from the queue head, so
-a read only adds: the word of the first column pair of the current beat
-group, advanced by 16*Bc per group, plus a per-bank offset
-((h - g/2) mod 16)*Bc for banks 2h and 2h+1, which rotates by one bank pair
-for every row pair.
+cycle. For beat b of a row pair in row group g, pairs 16b to 16b+7 sit at
+base + 2b*Bc + g and pairs 16b+8 to 16b+15 at Bc above it. The reader
+therefore hands over two addresses. Bank k takes the upper one when bit 3 of
+k differs from h, and its word gives pair (k - 8h) mod 16 of the beat. The
+address of beat 0 steps by one when the row pairs enter the next row group,
+and each further beat adds 2*Bc. Both are prepared a cycle ahead, so a read
+adds only Bc.
+
+DEPTH is the smallest power of two with
+
+  16*DEPTH > L_TP + T_MAX - 4*B_MAX + 3,
+
+so addresses wrap without a compare. Blocks use at most one address of every
+bank per 16 cycles, because a block takes T/16 addresses and at least T
+cycles. The first write of address i*Bc + g of a block
+comes with column 16i + 1, beat g, no earlier than 16*(i*Bc + g) - 14*Bc + 15
+cycles after the block's first beat. A word at address offset d of a block
+that starts in cycle t0 is therefore not overwritten before
+t0 + 16*(DEPTH + d) - 14*B_MAX + 15, where d >= 2b*Bc + g for a word of
+beat b. With Bi row beats holding information, its last read comes at most
+L_TP + T - 2*Bi + 2 + 2b cycles after t0 in the last row group
+(g = Bc - 1), and 32*Bi cycles earlier for each row group above it. With
+T <= T_MAX and Bc, Bi <= B_MAX the bound above keeps every read ahead of the
+overwrite. The figures of each build are listed below.
+
+========  =====  ============================  =====  =========  ==================
+Build     B_MAX  L_TP + T_MAX - 4*B_MAX + 3    DEPTH  Bank bits  Macros
+========  =====  ============================  =====  =========  ==================
+link      4      1,019                         64     2,048      32 of 64x21
+terminal  8      4,075                         256    8,192      16 of 256x32
+========  =====  ============================  =====  =========  ==================
+
+A link bank holds 2,048 bits, which is below the wrapper's 4,096-bit
+threshold. In flops the 16 banks would take 32,768 registers, about
+9,600 square micrometres before their read multiplexers, while two 64x21
+macros per bank take 1,975 square micrometres in all. The output stage
+therefore hands the transpose a quarter of its macro threshold (1,024 bits),
+so the banks sit on macros in both builds. The terminal banks fill every
+bit of their 16 macros.
 
 8.4 Reader, release buffer and FIFO
 -----------------------------------
@@ -649,13 +690,14 @@ header queue      64                                                  64      64
 output FIFO       64                                                  64      64
 ================  ==================================================  ======  ========
 
-A store larger than 4,096 bits sits on macros behind the RAM wrapper. A
-queue in RAM moves pairs of entries through the single port, with eight
-entries in flops at each end. The wrapper takes 64-word macros (64x256) for
-arrays of up to 64 words, 2,048-word macros (2048x39) for arrays of more
-than 2,048 words, 256x256 macros for arrays of more than 128 bits and 256
-words, and 256x32 macros otherwise. The macros of the output stage are
-listed below.
+A store larger than 4,096 bits sits on macros behind the RAM wrapper, and
+the output transpose takes macros above 1,024 bits (section 8.3). A queue in
+RAM moves pairs of entries through the single port, with eight entries in
+flops at each end. The wrapper takes 64-word macros for arrays of up to 64
+words (64x21 for words narrower than 64 bits, 64x256 otherwise), 2,048-word
+macros (2048x39) for arrays of more than 2,048 words, 256x256 macros for
+arrays of more than 128 bits and 256 words, and 256x32 macros otherwise.
+The macros of the output stage are listed below.
 
 ==================  =====================  ======================  ======================
 Store               Array                  Link                    Terminal
@@ -664,7 +706,7 @@ release buffer      pairs of 34-bit beats  9 of 256x32             20 of 2048x39
 block queue         pairs of 120 bits      1 of 64x256             3 of 256x256
 header queue        pairs of 96 bits       1 of 64x256             1 of 64x256
 reader queue        pairs of 70/72 bits    flops                   1 of 64x256
-output transpose    32 banks of 2 bits     flops                   64 of 2048x39
+output transpose    16 banks of 32 bits    32 of 64x21             16 of 256x32
 ==================  =====================  ======================  ======================
 
 8.8 Drain
@@ -996,7 +1038,8 @@ start-of-block to the descriptor hand-over of the last pass. The sequencer
 holds four descriptors. Blocks between the descriptor hand-over and the end
 of their frame number at most (L_TP + L_OUT_T + P_MAX + T_MAX)/64 + 4, about
 1,100, which sizes the output stage's queues. Its release buffer holds
-38,121 beats of 32 bits (section 8.7).
+38,121 beats of 32 bits (section 8.7), and its output transpose 16 banks of
+256 words of 32 bits on 256x32 macros (section 8.3).
 
 14 Encoder
 ==========

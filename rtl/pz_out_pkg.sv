@@ -43,9 +43,11 @@ package pz_out_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // words per bank of the output transpose
-  function automatic int tp_words(int n_max);
-    return LANES * (((tp_lat(n_max) + t_max(n_max)) / 2 + 2 * LANES - 1) / LANES);
+  // Words per bank of the output transpose. A bank address is used up every
+  // 16 write cycles, and a word is read at most L_TP + T_MAX - 4*B_MAX + 3
+  // cycles after the block's first write.
+  function automatic int tp_depth(int n_max);
+    return 1 << $clog2((tp_lat(n_max) + t_max(n_max) - 4 * b_max(n_max) + 3) / 16 + 1);
   endfunction
 
   // Per-beat arrays get a power-of-two count of entries, so that no index

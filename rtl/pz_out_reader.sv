@@ -6,11 +6,11 @@ module pz_out_reader
   import pz_pkg::*;
   import pz_out_pkg::*;
 #(
-    parameter  int N_MAX  = LINK_N_MAX,
-    localparam int B_MAX  = b_max(N_MAX),
-    localparam int WORDS  = tp_words(N_MAX),
-    localparam int ADDR_W = $clog2(WORDS),
-    localparam int HALVES = LANES / 2
+    parameter int N_MAX = LINK_N_MAX,
+    localparam int B_MAX = b_max(N_MAX),
+    localparam int DEPTH = tp_depth(N_MAX),
+    localparam int ADDR_W = $clog2(DEPTH),
+    localparam int BEAT_HALVES = 2
 ) (
     input logic clk,
     // Assertions are disabled on rst_n, which lint counts as a synchronous use.
@@ -25,14 +25,14 @@ module pz_out_reader
     input logic       [ADDR_W-1:0] blk_base,
     input out_shape_t              blk_shape,
 
-    // transpose reads, one address per pair of banks
-    input  logic                          read_slot,
-    output logic                          rd_issue,
-    output logic [LANE_W-1:0]             rd_rotation,
-    output logic [HALVES-1:0][ADDR_W-1:0] rd_addr,
-    input  logic                          rd_valid,
-    input  logic [ LANES-1:0]             rd_even,
-    input  logic [ LANES-1:0]             rd_odd,
+    // transpose reads, one address per half beat
+    input  logic                               read_slot,
+    output logic                               rd_issue,
+    output logic [     LANE_W-1:0]             rd_row,
+    output logic [BEAT_HALVES-1:0][ADDR_W-1:0] rd_addr,
+    input  logic                               rd_valid,
+    input  logic [      LANES-1:0]             rd_even,
+    input  logic [      LANES-1:0]             rd_odd,
 
     // row words in row-major order
     output logic              word_valid,
@@ -60,17 +60,6 @@ module pz_out_reader
     logic [ADDR_W-1:0] base;
     out_shape_t        shape;
   } read_blk_t;
-
-  typedef logic [HALVES-1:0][ADDR_W-1:0] offsets_t;
-
-  function automatic logic [ADDR_W-1:0] wrap_add(logic [ADDR_W-1:0] addr, logic [ADDR_W-1:0] delta);
-    logic [ADDR_W:0] sum;
-    sum = {1'b0, addr} + {1'b0, delta};
-    if (sum >= (ADDR_W + 1)'(WORDS)) begin
-      sum = sum - (ADDR_W + 1)'(WORDS);
-    end
-    return sum[ADDR_W-1:0];
-  endfunction
 
   typedef struct packed {
     logic               valid;
@@ -139,14 +128,15 @@ module pz_out_reader
   // reader is still busy after a pop and a pushed block starts L_TP later.
   // The head is copied in the same cycle, so a start loads from flops. The
   // queue head and now + 2 come from flops, the latter loaded with now + 3
-  // because now advances every cycle.
+  // because now advances every cycle. The slot phase is folded in as well,
+  // since the phase flop drives every bank and is too loaded for the start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_ahead     <= '0;
       start_ready_q <= 1'b0;
     end else begin
-      now_ahead     <= now + TIME_W'(3);
-      start_ready_q <= head_valid && !head_pop && $signed(now_ahead - head.start) >= 0;
+      now_ahead <= now + TIME_W'(3);
+      start_ready_q <= head_valid && !head_pop && read_slot && $signed(now_ahead - head.start) >= 0;
     end
   end
 
@@ -156,7 +146,7 @@ module pz_out_reader
   end
 
   // reads begin in the first read slot at or after the start cycle
-  assign start_due = head_valid && !active && !read_slot && start_ready_q;
+  assign start_due = head_valid && !active && start_ready_q;
   assign head_pop = start_due;
   assign info_beats_m1 = BEAT_W'(shape.info_col_hi >> LANE_W);
   assign cycle_last = {info_beats_m1, 1'b1};
@@ -203,74 +193,57 @@ module pz_out_reader
   // Read addresses
   // ===========================================================================
 
-  // Word (p, g) of a block sits at base + p*Bc + g/32, and the read of row
-  // pair g finds it in banks 2h and 2h+1 with h = (p + g/2) mod 16. The
-  // products come from the queue head once per block, so a read only adds:
-  // group_addr is the word of pair 16*group in the current row pair, and
-  // offset[h] = ((h - g/2) mod 16)*Bc rotates by one bank pair per row pair.
+  // Pairs 16b to 16b+7 of row group g sit at base + 2b*Bc + g and pairs
+  // 16b+8 to 16b+15 at Bc above. The depth is a power of two, so the
+  // addresses wrap by themselves. The address of beat 0 steps by one at each
+  // row group, and a read of beat b adds 2*Bc per beat.
 
-  logic     [ADDR_W-1:0] head_stride;
-  offsets_t              head_offset;
-  logic     [ADDR_W-1:0] row_addr;
-  logic     [ADDR_W-1:0] row_addr_d;
-  logic     [ADDR_W-1:0] row_next;
-  logic     [ADDR_W-1:0] group_addr;
-  logic     [ADDR_W-1:0] group_addr_d;
-  logic     [ADDR_W-1:0] group_next;
-  logic     [ADDR_W-1:0] stride;
-  logic     [ADDR_W-1:0] stride_d;
-  offsets_t              offset;
-  offsets_t              offset_d;
+  logic [ADDR_W-1:0] head_beats;
+  logic [ADDR_W-1:0] row_addr;
+  logic [ADDR_W-1:0] row_addr_d;
+  logic [ADDR_W-1:0] row_next;
+  logic [ADDR_W-1:0] group_addr;
+  logic [ADDR_W-1:0] group_next;
+  logic [ADDR_W-1:0] group_addr_d;
+  logic [ADDR_W-1:0] col_beats;
+  logic [ADDR_W-1:0] col_beats_d;
 
   always_ff @(posedge clk) begin
-    head_stride <= ADDR_W'(HALVES * (int'(head.shape.col_beats_m1) + 1));
-    for (int h = 0; h < HALVES; h++) begin
-      logic [LANE_W-2:0] half;
-      half = (LANE_W - 1)'(h) - head.shape.top_skip[LANE_W-1:1];
-      head_offset[h] <= ADDR_W'(half) * ADDR_W'({1'b0, head.shape.col_beats_m1} + 1'b1);
-    end
+    head_beats <= ADDR_W'({1'b0, head.shape.col_beats_m1} + 1'b1);
   end
 
   always_comb begin
     row_addr_d   = row_addr;
     group_addr_d = group_addr;
-    stride_d     = stride;
-    offset_d     = offset;
+    col_beats_d  = col_beats;
     if (start_due) begin
       row_addr_d   = head_base;
       group_addr_d = head_base;
-      stride_d     = head_stride;
-      offset_d     = head_offset;
+      col_beats_d  = head_beats;
     end else if (row_step) begin
       row_addr_d   = row_next;
       group_addr_d = row_next;
-      offset_d     = {offset[HALVES-2:0], offset[HALVES-1]};
     end else if (group_step) begin
       group_addr_d = group_next;
     end
   end
 
-  // The addresses of the next row pair and group are prepared a cycle ahead,
-  // so a read adds only its offset.
+  // The addresses of the next row pair and beat are prepared a cycle ahead,
+  // so a read adds only the half-beat offset.
   always_ff @(posedge clk) begin
     row_addr   <= row_addr_d;
     group_addr <= group_addr_d;
-    stride     <= stride_d;
-    offset     <= offset_d;
-    row_next   <= wrap_add(row_addr_d, ADDR_W'(row_d[LANE_W-1:1] == '1));
-    group_next <= wrap_add(group_addr_d, stride_d);
+    col_beats  <= col_beats_d;
+    row_next   <= row_addr_d + ADDR_W'(row_d[LANE_W-1:1] == '1);
+    group_next <= group_addr_d + {col_beats_d[ADDR_W-2:0], 1'b0};
   end
 
   // Each read is handed to the transpose a cycle before its slot, from the
   // next state, so that the bank addresses leave flops.
-  assign rd_issue    = active_d && !cycle_d[0];
-  assign rd_rotation = row_d[LANE_W-1:0];
-
-  always_comb begin
-    for (int h = 0; h < HALVES; h++) begin
-      rd_addr[h] = wrap_add(group_addr_d, offset_d[h]);
-    end
-  end
+  assign rd_issue   = active_d && !cycle_d[0];
+  assign rd_row     = row_d[LANE_W-1:0];
+  assign rd_addr[0] = group_addr_d;
+  assign rd_addr[1] = group_addr_d + col_beats_d;
 
   // ===========================================================================
   // Reorder buffer
@@ -359,7 +332,7 @@ module pz_out_reader
 
   a_start_ready_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid && !active |-> start_ready_q == ($signed(
+      head_valid && !active |-> start_ready_q == (!read_slot && $signed(
       now + 1'b1 - head.start
   ) >= 0));
 

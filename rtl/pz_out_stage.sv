@@ -54,8 +54,8 @@ module pz_out_stage
   // ===========================================================================
 
   localparam int HEADER_W = $bits(status_t) + TAG_W;
-  localparam int TP_ADDR_W = $clog2(tp_words(N_MAX));
-  localparam int HALVES = LANES / 2;
+  localparam int TP_ADDR_W = $clog2(tp_depth(N_MAX));
+  localparam int BEAT_HALVES = 2;
 
   typedef struct packed {
     logic [TIME_W-1:0]      due;
@@ -108,34 +108,36 @@ module pz_out_stage
   // Output transpose
   // ===========================================================================
 
-  logic [TP_ADDR_W-1:0]                wr_base;
-  logic                                read_slot;
-  logic                                rd_issue;
-  logic [   LANE_W-1:0]                rd_rotation;
-  logic [   HALVES-1:0][TP_ADDR_W-1:0] rd_addr;
-  logic                                rd_valid;
-  logic [    LANES-1:0]                rd_even;
-  logic [    LANES-1:0]                rd_odd;
+  logic [  TP_ADDR_W-1:0]                wr_base;
+  logic                                  read_slot;
+  logic                                  rd_issue;
+  logic [     LANE_W-1:0]                rd_row;
+  logic [BEAT_HALVES-1:0][TP_ADDR_W-1:0] rd_addr;
+  logic                                  rd_valid;
+  logic [      LANES-1:0]                rd_even;
+  logic [      LANES-1:0]                rd_odd;
 
+  // The transpose is handed a quarter of the threshold, so that a link build
+  // bank of 2,048 bits sits on two 64x21 macros, which are smaller than its flops.
   pz_out_tp #(
       .N_MAX     (N_MAX),
-      .MACRO_BITS(MACRO_BITS)
+      .MACRO_BITS(MACRO_BITS / 4)
   ) u_tp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wr_valid   (in_valid),
-      .wr_first   (desc_valid),
-      .wr_eol     (in_rsp.eol),
-      .wr_beat    (in_rsp.beat),
-      .wr_data    (in_rsp.d),
-      .wr_base    (wr_base),
-      .read_slot  (read_slot),
-      .rd_issue   (rd_issue),
-      .rd_rotation(rd_rotation),
-      .rd_addr    (rd_addr),
-      .rd_valid   (rd_valid),
-      .rd_even    (rd_even),
-      .rd_odd     (rd_odd)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .wr_valid (in_valid),
+      .wr_first (desc_valid),
+      .wr_eol   (in_rsp.eol),
+      .wr_beat  (in_rsp.beat),
+      .wr_data  (in_rsp.d),
+      .wr_base  (wr_base),
+      .read_slot(read_slot),
+      .rd_issue (rd_issue),
+      .rd_row   (rd_row),
+      .rd_addr  (rd_addr),
+      .rd_valid (rd_valid),
+      .rd_even  (rd_even),
+      .rd_odd   (rd_odd)
   );
 
   // ===========================================================================
@@ -156,25 +158,25 @@ module pz_out_stage
   pz_out_reader #(
       .N_MAX(N_MAX)
   ) u_reader (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .now        (now),
-      .blk_valid  (desc_valid),
-      .blk_base   (wr_base),
-      .blk_shape  (shape),
-      .read_slot  (read_slot),
-      .rd_issue   (rd_issue),
-      .rd_rotation(rd_rotation),
-      .rd_addr    (rd_addr),
-      .rd_valid   (rd_valid),
-      .rd_even    (rd_even),
-      .rd_odd     (rd_odd),
-      .word_valid (word_valid),
-      .word       (word),
-      .word_lo    (word_lo),
-      .word_hi    (word_hi),
-      .word_first (word_first),
-      .word_last  (word_last)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .now       (now),
+      .blk_valid (desc_valid),
+      .blk_base  (wr_base),
+      .blk_shape (shape),
+      .read_slot (read_slot),
+      .rd_issue  (rd_issue),
+      .rd_row    (rd_row),
+      .rd_addr   (rd_addr),
+      .rd_valid  (rd_valid),
+      .rd_even   (rd_even),
+      .rd_odd    (rd_odd),
+      .word_valid(word_valid),
+      .word      (word),
+      .word_lo   (word_lo),
+      .word_hi   (word_hi),
+      .word_first(word_first),
+      .word_last (word_last)
   );
 
   pz_out_pack u_pack (

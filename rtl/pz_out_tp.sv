@@ -6,12 +6,12 @@ module pz_out_tp
   import pz_pkg::*;
   import pz_out_pkg::*;
 #(
-    parameter  int N_MAX      = LINK_N_MAX,
-    parameter  int MACRO_BITS = 4096,
-    localparam int B_MAX      = b_max(N_MAX),
-    localparam int WORDS      = tp_words(N_MAX),
-    localparam int ADDR_W     = $clog2(WORDS),
-    localparam int HALVES     = LANES / 2
+    parameter  int N_MAX       = LINK_N_MAX,
+    parameter  int MACRO_BITS  = 4096,
+    localparam int B_MAX       = b_max(N_MAX),
+    localparam int DEPTH       = tp_depth(N_MAX),
+    localparam int ADDR_W      = $clog2(DEPTH),
+    localparam int BEAT_HALVES = 2
 ) (
     input logic clk,
     // Assertions are disabled on rst_n, which lint counts as a synchronous use.
@@ -27,14 +27,14 @@ module pz_out_tp
     input  logic [ LANES-1:0] wr_data,
     output logic [ADDR_W-1:0] wr_base,
 
-    // row-pair reads, one address per pair of banks
-    output logic                          read_slot,
-    input  logic                          rd_issue,
-    input  logic [LANE_W-1:0]             rd_rotation,
-    input  logic [HALVES-1:0][ADDR_W-1:0] rd_addr,
-    output logic                          rd_valid,
-    output logic [ LANES-1:0]             rd_even,
-    output logic [ LANES-1:0]             rd_odd
+    // row-pair reads, one address per half beat
+    output logic                               read_slot,
+    input  logic                               rd_issue,
+    input  logic [     LANE_W-1:0]             rd_row,
+    input  logic [BEAT_HALVES-1:0][ADDR_W-1:0] rd_addr,
+    output logic                               rd_valid,
+    output logic [      LANES-1:0]             rd_even,
+    output logic [      LANES-1:0]             rd_odd
 );
 
   // ===========================================================================
@@ -42,19 +42,25 @@ module pz_out_tp
   // ===========================================================================
 
   localparam int PAIR_W = 2;
-  // An odd column pushes a word every beat and the banks take one every
-  // second cycle, so up to B_MAX/2 + 1 words wait. The depth is rounded up to
+  localparam int BANKS = LANES / 2;
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int HALF_BANKS = BANKS / 2;
+  localparam int HALF_ROWS = LANES / 2;
+  localparam int WORD_W = HALF_ROWS * PAIR_W;
+  // An odd column pushes a pair every beat and the banks take one every
+  // second cycle, so up to B_MAX/2 + 1 pairs wait. The depth is rounded up to
   // a power of two for the pointer wrap.
   localparam int QUEUE = 1 << $clog2(B_MAX / 2 + 1);
   localparam int QUEUE_W = $clog2(QUEUE);
   localparam int SLOT_W = beat_index_w(B_MAX);
   localparam int SLOTS = 1 << SLOT_W;
 
-  typedef logic [LANES-1:0][PAIR_W-1:0] bank_word_t;
+  typedef logic [HALF_ROWS-1:0][PAIR_W-1:0] bank_word_t;
 
   typedef struct packed {
-    logic [ADDR_W-1:0] addr;
-    bank_word_t        data;
+    logic [ADDR_W-1:0]            addr;
+    logic [BANK_W-1:0]            pair;
+    bank_word_t [BEAT_HALVES-1:0] data;
   } pair_write_t;
 
   // ===========================================================================
@@ -83,24 +89,30 @@ module pz_out_tp
   logic        [LINE_W-1:0]            column_q;
   logic        [LINE_W-1:0]            column;
   logic        [ SLOTS-1:0][LANES-1:0] even_column;
-  logic        [ADDR_W-1:0]            wr_next;
+  logic        [ADDR_W-1:0]            group_addr;
   logic                                pair_push;
+  logic                                group_end;
   pair_write_t                         pair;
 
   assign column    = wr_first ? '0 : column_q;
   assign pair_push = wr_valid && column[0];
-  assign wr_base   = wr_next;
+  assign group_end = pair_push && wr_eol && column[BANK_W-1:0] == '1;
+  assign wr_base   = group_addr;
 
+  // The words of eight column pairs share a bank address, one word per bank,
+  // and the next eight pairs take the next Bc addresses. A block therefore
+  // uses 2*Br*Bc addresses of every bank, and the next block starts where it
+  // ends.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      column_q <= '0;
-      wr_next  <= '0;
+      column_q   <= '0;
+      group_addr <= '0;
     end else begin
       if (wr_valid) begin
         column_q <= wr_eol ? column + 1'b1 : column;
       end
-      if (pair_push) begin
-        wr_next <= wr_next == ADDR_W'(WORDS - 1) ? '0 : wr_next + 1'b1;
+      if (group_end) begin
+        group_addr <= group_addr + ADDR_W'(wr_beat) + 1'b1;
       end
     end
   end
@@ -111,15 +123,16 @@ module pz_out_tp
     end
   end
 
-  // Word (p, g) holds columns 2p and 2p+1 of grid row g and lives in bank
-  // (g + 2p) mod 32, so a write of 32 rows and a read of two rows over 32
-  // columns each touch every bank once.
+  // Half h of pair p holds rows 16h to 16h+15 of one grid row group and
+  // lives in bank (p + 8h) mod 16, so a write of one pair uses two banks and
+  // a read of two rows over 32 columns uses all sixteen.
   always_comb begin
-    pair.addr = wr_next;
-    for (int k = 0; k < LANES; k++) begin
-      logic [LANE_W-1:0] lane;
-      lane = LANE_W'(k) - {column[LANE_W-1:1], 1'b0};
-      pair.data[k] = {wr_data[lane], even_column[wr_beat[SLOT_W-1:0]][lane]};
+    pair.addr = group_addr + ADDR_W'(wr_beat);
+    pair.pair = column[BANK_W:1];
+    for (int h = 0; h < BEAT_HALVES; h++) begin
+      for (int i = 0; i < HALF_ROWS; i++) begin
+        pair.data[h][i] = {wr_data[h*HALF_ROWS+i], even_column[wr_beat[SLOT_W-1:0]][h*HALF_ROWS+i]};
+      end
     end
   end
 
@@ -132,8 +145,10 @@ module pz_out_tp
   logic        [QUEUE_W-1:0] queue_tail;
   logic        [  QUEUE_W:0] queue_count;
   logic                      queue_pop;
+  pair_write_t               head;
 
   assign queue_pop = !phase && queue_count != '0;
+  assign head      = queue[queue_head];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,7 +176,7 @@ module pz_out_tp
   // Read addresses
   // ===========================================================================
 
-  logic [LANES-1:0][ADDR_W-1:0] read_addr_q;
+  logic [BANKS-1:0][ADDR_W-1:0] read_addr_q;
   logic                         read_issue_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -172,10 +187,12 @@ module pz_out_tp
     end
   end
 
+  // Bank k holds pair (k - 8h) mod 16 of the beat, which is in the upper
+  // half beat when bit 3 of k differs from h.
   always_ff @(posedge clk) begin
     if (rd_issue) begin
-      for (int k = 0; k < LANES; k++) begin
-        read_addr_q[k] <= rd_addr[k/2];
+      for (int k = 0; k < BANKS; k++) begin
+        read_addr_q[k] <= rd_addr[1'(k/HALF_BANKS)^rd_row[LANE_W-1]];
       end
     end
   end
@@ -184,22 +201,30 @@ module pz_out_tp
   // Banks
   // ===========================================================================
 
-  bank_word_t bank_rdata;
+  bank_word_t [BANKS-1:0] bank_rdata;
 
-  for (genvar k = 0; k < LANES; k++) begin : g_bank
+  for (genvar k = 0; k < BANKS; k++) begin : g_bank
+
+    logic       write;
+    bank_word_t write_data;
+
+    assign write      = queue_pop && head.pair[BANK_W-2:0] == (BANK_W - 1)'(k % HALF_BANKS);
+    assign write_data = head.data[1'(k/HALF_BANKS)^head.pair[BANK_W-1]];
+
     pz_ram_sp #(
-        .WIDTH     (PAIR_W),
-        .DEPTH     (WORDS),
+        .WIDTH     (WORD_W),
+        .DEPTH     (DEPTH),
         .MACRO_BITS(MACRO_BITS)
     ) u_bank (
         .clk  (clk),
-        .rst_n (rst_n),
-        .en   (queue_pop || read_issue_q),
+        .rst_n(rst_n),
+        .en   (write || read_issue_q),
         .we   (!phase),
-        .addr (phase ? read_addr_q[k] : queue[queue_head].addr),
-        .wdata(queue[queue_head].data[k]),
+        .addr (phase ? read_addr_q[k] : head.addr),
+        .wdata(write_data),
         .rdata(bank_rdata[k])
     );
+
   end
 
   // ===========================================================================
@@ -207,7 +232,7 @@ module pz_out_tp
   // ===========================================================================
 
   logic              read_pending;
-  logic [LANE_W-1:0] read_rotation;
+  logic [LANE_W-1:0] read_row;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,13 +246,17 @@ module pz_out_tp
 
   always_ff @(posedge clk) begin
     if (rd_issue) begin
-      read_rotation <= rd_rotation;
+      read_row <= rd_row;
     end
     if (read_pending) begin
-      for (int j = 0; j < LANES / 2; j++) begin
+      for (int k = 0; k < BANKS; k++) begin
+        logic [BANK_W-1:0] pair_index;
+        logic [BANK_W-1:0] row_index;
+        pair_index = BANK_W'(k) - {read_row[LANE_W-1], (BANK_W - 1)'(0)};
+        row_index  = read_row[BANK_W-1:0];
         for (int e = 0; e < PAIR_W; e++) begin
-          rd_even[2*j+e] <= bank_rdata[read_rotation+LANE_W'(2*j)][e];
-          rd_odd[2*j+e]  <= bank_rdata[read_rotation+LANE_W'(2*j+1)][e];
+          rd_even[2*pair_index+e] <= bank_rdata[k][row_index][e];
+          rd_odd[2*pair_index+e]  <= bank_rdata[k][row_index+1'b1][e];
         end
       end
     end
@@ -244,7 +273,7 @@ module pz_out_tp
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> 32'(wr_beat) < B_MAX);
 
   a_read_row_even :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_rotation[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_row[0]);
 
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -252,5 +281,8 @@ module pz_out_tp
 
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) <= B_MAX / 2 + 1);
+
+  a_group_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_first |-> column_q[BANK_W-1:0] == '0);
 
 endmodule
