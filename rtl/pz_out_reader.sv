@@ -65,6 +65,7 @@ module pz_out_reader
     logic               valid;
     logic [CYCLE_W-1:0] cycle;
     logic [LINE_W-1:0]  row;
+    logic [BEAT_W:0]    lag;
   } read_step_t;
 
   // ===========================================================================
@@ -268,10 +269,16 @@ module pz_out_reader
   // The even row's beat b leaves (info beats + 2) cycles after the pair's
   // first read, and the odd row's beats follow it. That is the earliest lag
   // at which the last beat has arrived, and the next pair overwrites each
-  // entry only after it has left.
+  // entry only after it has left. Each step keeps the lag of its own block,
+  // so that a block with more information beats does not pick up the last
+  // steps of the block before it again.
 
   read_step_t [ DELAY_N:1] steps;
+  logic       [ DELAY_N:1] steps_due;
+  // The lag of the picked step is not needed again.
+  // verilator lint_off UNUSEDSIGNAL
   read_step_t              step;
+  // verilator lint_on UNUSEDSIGNAL
   logic       [  BEAT_W:0] lag;
   logic       [BEAT_W-1:0] beat;
   logic                    odd_row;
@@ -282,16 +289,24 @@ module pz_out_reader
     if (!rst_n) begin
       steps <= '0;
     end else begin
-      steps <= {steps[DELAY_N-1:1], read_step_t'{valid: active, cycle: cycle, row: row}};
+      steps <= {
+        steps[DELAY_N-1:1], read_step_t'{valid: active, cycle: cycle, row: row, lag: lag}
+      };
     end
   end
 
   assign lag = (BEAT_W + 1)'(info_beats_m1) + (BEAT_W + 1)'(RD_LAT + 1);
 
   always_comb begin
+    for (int d = 1; d <= DELAY_N; d++) begin
+      steps_due[d] = steps[d].valid && steps[d].lag == (BEAT_W + 1)'(d);
+    end
+  end
+
+  always_comb begin
     step = '0;
     for (int d = 1; d <= DELAY_N; d++) begin
-      if (lag == (BEAT_W + 1)'(d)) begin
+      if (steps_due[d]) begin
         step = steps[d];
       end
     end
@@ -343,5 +358,8 @@ module pz_out_reader
 
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> !queue_full);
+
+  a_one_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(steps_due));
 
 endmodule

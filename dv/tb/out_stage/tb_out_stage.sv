@@ -266,6 +266,20 @@ module tb_out_stage
     blocks.push_back(blk);
   endfunction
 
+  function automatic int max_short(int code);
+    return (32 << code) - (5 + code) - 2;
+  endfunction
+
+  // every code at its largest shortening, alone and against an unshortened
+  // code, back to back
+  function automatic void add_max_short();
+    for (int code = 0; code < CODES; code++) begin
+      add_block(code, max_short(code), code, max_short(code), code % 3, 0, 0);
+      add_block(code, max_short(code), CODES - 1, 0, 0, 0, 0);
+      add_block(CODES - 1, 0, code, max_short(code), 1, 0, 0);
+    end
+  endfunction
+
   function automatic int random_short(int code);
     int k = (32 << code) - (5 + code) - 1;
     case (draw(
@@ -497,6 +511,7 @@ module tb_out_stage
     add_block(2, 0, 1, 7, 3, 0, 0);
     add_block(0, 3, 0, 0, 3, 0, 0);
     add_block(1, 40, 2, 100, 3, 0, 0);
+    add_max_short();
 
     // a 64-cycle stall inside a long frame, absorbed by the FIFO
     add_block(2, 0, 2, 0, 0, 0, 0);
@@ -553,6 +568,10 @@ module tb_out_stage
     add_block(2, 1, 3, 200, 1, 0, 0);
     add_block(3, 33, 1, 7, 3, 0, 0);
     add_block(3, 1, 3, 31, 2, 0, 0);
+    add_max_short();
+
+    // the largest blocks back to back, so that every bank address is in use
+    for (int content = 0; content < 4; content++) add_block(3, 0, 3, 0, content, 0, 0);
 
     // a 64-cycle stall inside a long frame, absorbed by the FIFO
     add_block(3, 0, 3, 0, 0, 0, 0);
