@@ -549,7 +549,10 @@ arrive, one per cycle, and wait in a write queue for their bank cycle. At
 most floor(Bc/2) + 1 pairs wait at once, and that many do when the first
 beat of an odd column falls in an even cycle. The queue holds B_MAX/2 + 1
 pairs rounded up to a power of two, which is 4 in the link build and 8 in
-the terminal build.
+the terminal build. Every bank input is driven from a flop, because the
+macro pins are heavy loads. A write is therefore set up in the read cycle
+before its bank cycle, from the queue head, or from the pair pushed in that
+cycle when the queue is empty.
 
 The reader reads rows in pairs and issues each read a cycle before its bank
 cycle. For beat b of a row pair in row group g, pairs 16b to 16b+7 sit at

@@ -173,26 +173,50 @@ module pz_out_tp
   end
 
   // ===========================================================================
-  // Read addresses
+  // Bank inputs
   // ===========================================================================
 
-  logic [BANKS-1:0][ADDR_W-1:0] read_addr_q;
-  logic                         read_issue_q;
+  // Every bank input leaves a flop, because the macro pins are heavy loads. A
+  // write slot is prepared in the read slot before it, from the queue head or,
+  // when the queue is empty, from the pair pushed in that cycle. The queue
+  // pops only in write slots, so that is the entry the write slot pops.
 
+  pair_write_t                         next_write;
+  logic                                next_write_valid;
+  logic        [BANKS-1:0]             bank_en;
+  logic        [BANKS-1:0]             bank_we;
+  logic        [BANKS-1:0][ADDR_W-1:0] bank_addr;
+  bank_word_t  [BANKS-1:0]             bank_wdata;
+  bank_word_t  [BANKS-1:0]             bank_rdata;
+  logic                                read_issue_q;
+
+  assign next_write       = queue_count != '0 ? head : pair;
+  assign next_write_valid = queue_count != '0 || pair_push;
+
+  // Bank k holds pair (k - 8h) mod 16 of a read beat, which is in the upper
+  // half beat when bit 3 of k differs from h.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bank_en      <= '0;
+      bank_we      <= '0;
       read_issue_q <= 1'b0;
     end else begin
       read_issue_q <= rd_issue;
+      for (int k = 0; k < BANKS; k++) begin
+        bank_en[k] <= phase ? next_write_valid
+            && next_write.pair[BANK_W-2:0] == (BANK_W - 1)'(k % HALF_BANKS) : rd_issue;
+        bank_we[k] <= phase;
+      end
     end
   end
 
-  // Bank k holds pair (k - 8h) mod 16 of the beat, which is in the upper
-  // half beat when bit 3 of k differs from h.
   always_ff @(posedge clk) begin
-    if (rd_issue) begin
-      for (int k = 0; k < BANKS; k++) begin
-        read_addr_q[k] <= rd_addr[1'(k/HALF_BANKS)^rd_row[LANE_W-1]];
+    for (int k = 0; k < BANKS; k++) begin
+      if (phase) begin
+        bank_addr[k]  <= next_write.addr;
+        bank_wdata[k] <= next_write.data[1'(k/HALF_BANKS)^next_write.pair[BANK_W-1]];
+      end else if (rd_issue) begin
+        bank_addr[k] <= rd_addr[1'(k/HALF_BANKS)^rd_row[LANE_W-1]];
       end
     end
   end
@@ -201,16 +225,7 @@ module pz_out_tp
   // Banks
   // ===========================================================================
 
-  bank_word_t [BANKS-1:0] bank_rdata;
-
   for (genvar k = 0; k < BANKS; k++) begin : g_bank
-
-    logic       write;
-    bank_word_t write_data;
-
-    assign write      = queue_pop && head.pair[BANK_W-2:0] == (BANK_W - 1)'(k % HALF_BANKS);
-    assign write_data = head.data[1'(k/HALF_BANKS)^head.pair[BANK_W-1]];
-
     pz_ram_sp #(
         .WIDTH     (WORD_W),
         .DEPTH     (DEPTH),
@@ -218,13 +233,12 @@ module pz_out_tp
     ) u_bank (
         .clk  (clk),
         .rst_n(rst_n),
-        .en   (write || read_issue_q),
-        .we   (!phase),
-        .addr (phase ? read_addr_q[k] : head.addr),
-        .wdata(write_data),
+        .en   (bank_en[k]),
+        .we   (bank_we[k]),
+        .addr (bank_addr[k]),
+        .wdata(bank_wdata[k]),
         .rdata(bank_rdata[k])
     );
-
   end
 
   // ===========================================================================
@@ -281,6 +295,11 @@ module pz_out_tp
 
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) <= B_MAX / 2 + 1);
+
+  a_write_prepared :
+  assert property (@(posedge clk) disable iff (!rst_n) phase |=> queue_pop == $past(
+      next_write_valid
+  ));
 
   a_group_whole :
   assert property (@(posedge clk) disable iff (!rst_n) wr_first |-> column_q[BANK_W-1:0] == '0);
