@@ -540,9 +540,9 @@ column 2p + e. It lives in bank (p + 8h) mod 16 at address
 where base is the block's first address. The 16 words of pairs 8i to 8i+7
 at one row group share an address, each in a bank of its own, so a block
 uses 2*Br*Bc addresses of every bank, and the next block's base is the
-address that follows them. Banks are written in even cycles and read in odd cycles. A
-write of one column pair over one beat touches two banks, one for each half,
-and a read of two rows over 32 columns touches every bank once.
+address that follows them. Banks are written in even cycles and read in odd
+cycles. A write of one column pair over one beat touches two banks, one for
+each half, and a read of two rows over 32 columns touches every bank once.
 
 The words of a column pair are formed as the beats of the odd column
 arrive, one per cycle, and wait in a write queue for their bank cycle. At
@@ -569,11 +569,11 @@ DEPTH is the smallest power of two with
 
 so addresses wrap without a compare. Blocks use at most one address of every
 bank per 16 cycles, because a block takes T/16 addresses and at least T
-cycles. The first write of address i*Bc + g of a block
-comes with column 16i + 1, beat g, no earlier than 16*(i*Bc + g) - 14*Bc + 15
-cycles after the block's first beat. A word at address offset d of a block
-that starts in cycle t0 is therefore not overwritten before
-t0 + 16*(DEPTH + d) - 14*B_MAX + 15, where d >= 2b*Bc + g for a word of
+cycles. The first write of address i*Bc + g of a block comes with column
+16i + 1, beat g, no earlier than 16*(i*Bc + g) - 14*Bc + 15 cycles after the
+block's first beat. A word at address offset a of a block that starts in
+cycle t0 is therefore not overwritten before
+t0 + 16*(DEPTH + a) - 14*B_MAX + 15, where a >= 2b*Bc + g for a word of
 beat b. With Bi row beats holding information, its last read comes at most
 L_TP + T - 2*Bi + 2 + 2b cycles after t0 in the last row group
 (g = Bc - 1), and 32*Bi cycles earlier for each row group above it. With
@@ -589,7 +589,7 @@ terminal  8      4,075                         256    8,192      16 of 256x32
 
 A link bank holds 2,048 bits, which is below the wrapper's 4,096-bit
 threshold. In flops the 16 banks would take 32,768 registers, about
-9,600 square micrometres before their read multiplexers, while two 64x21
+9,600 square micrometres of registers alone, while two 64x21
 macros per bank take 1,975 square micrometres in all. The output stage
 therefore hands the transpose a quarter of its macro threshold (1,024 bits),
 so the banks sit on macros in both builds. The terminal banks fill every
