@@ -293,6 +293,10 @@ module pz_out_tp
   assert property (@(posedge clk) disable iff (!rst_n)
       pair_push |-> queue_count < (QUEUE_W + 1)'(QUEUE) || queue_pop);
 
+  a_queue_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_tail - queue_head == queue_count[QUEUE_W-1:0]);
+
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) <= B_MAX / 2 + 1);
 
