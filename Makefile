@@ -96,8 +96,11 @@ test: vectors
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
 
+# MUTANT_UNITS names units without rows that a draw takes again
+MUTANT_UNITS ?=
+
 mutants-draw:
-	$(PYTHON) dv/mutants/draw.py
+	$(PYTHON) dv/mutants/draw.py $(MUTANT_UNITS)
 
 # Coverage of the last make test, outside CI for now. COVERAGE_STRICT=1 fails
 # the target below the goal.

@@ -11,12 +11,14 @@ block or names a state, valid, ready, count, last, start, abort, busy, done or
 enable signal; every other line is data logic.
 
 The first draw takes 30 lines, half of them control. A later draw adds rows
-only for units that no earlier draw saw (drawn_units.list), as many as their share of 30 by
-candidate lines. Lines are drawn with shuf from the committed random source,
-and each line takes operator (line number mod the number that apply) from the
-fixed list below.
+only for units that no earlier draw saw (drawn_units.list), as many as their
+share of 30 by candidate lines. Units named on the command line that hold no
+row take part again, even when an earlier draw saw them. Lines are drawn with
+shuf from the committed random source, and each line takes operator (line
+number mod the number that apply) from the fixed list below.
 """
 
+import argparse
 import csv
 import math
 import re
@@ -144,6 +146,10 @@ def write(rows):
 
 
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("units", nargs="*", help="units without a row to draw again")
+    args = parser.parse_args()
+
     rows = list(csv.DictReader(TABLE.open())) if TABLE.exists() else []
     done = {words[0] for words, _ in run_tests.read_list(DRAWN)}
     units = {path.stem: path for path in sorted(Path("rtl").glob("pz_*.sv"))
@@ -157,7 +163,11 @@ def main():
     for row in rows:
         if not row["test"] and row["unit"] in units:
             row["test"] = test_for(row["unit"], units[row["unit"]], tests)
-    new = [unit for unit in units if unit not in done]
+    held = {row["unit"] for row in rows}
+    for unit in args.units:
+        if unit not in units or unit in held:
+            sys.exit(f"mutants-draw: {unit} is not a unit without rows")
+    new = [unit for unit in units if unit not in done or unit in args.units]
     if not new:
         write(rows)
         print("mutants-draw: no unit is new since the last draw, nothing drawn")
@@ -186,7 +196,7 @@ def main():
 
     write(rows)
     with DRAWN.open("a") as out:
-        out.write("".join(f"{unit}\n" for unit in new))
+        out.write("".join(f"{unit}\n" for unit in new if unit not in done))
     print(f"mutants-draw: {len(drawn)} rows added for {', '.join(new)}")
     return 0
 
