@@ -93,8 +93,11 @@ vectors:
 test: vectors
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/tests $(TESTS)
 
-mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
+# MUTANT_ROWS runs only the rows named, whether or not their unit joined CI
+MUTANT_ROWS ?=
+
+mutants: vectors
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants $(MUTANT_ROWS)
 
 # MUTANT_UNITS names units without rows that a draw takes again
 MUTANT_UNITS ?=

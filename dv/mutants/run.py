@@ -49,6 +49,16 @@ def run_mutant(row, tests, build, timeout):
     if test is None:
         return "no test"
 
+    # The test reads its case files relative to the copy, so they are linked
+    # in, and a missing one fails the row instead of failing the testbench.
+    (root / "build").mkdir()
+    (root / "build" / "vectors").symlink_to(Path("build/vectors").resolve())
+    for arg in test["plusargs"]:
+        if arg.startswith("+vectors="):
+            case = root / arg.partition("=")[2]
+            if not case.exists() and not any(case.parent.glob(case.name + ".*")):
+                return "no vectors"
+
     # The simulator reports a compile error like a failed run, so the mutant
     # must first build on its own: a build error is never a kill.
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -69,13 +79,21 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("MUTANT_TIMEOUT", 120)))
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("ids", nargs="*", help="rows to run, whether or not their unit joined CI")
     args = parser.parse_args()
 
     units = {words[0] for words, _ in run_tests.read_list(UNITS)}
-    if not units:
+    if not units and not args.ids:
         print("mutants: no unit has joined CI yet, so no mutant was run")
         return 0
     rows = [row for row in csv.DictReader(TABLE.open())] if TABLE.exists() else []
+    if args.ids:
+        unknown = set(args.ids) - {row["id"] for row in rows}
+        if unknown:
+            print(f"mutants: FAIL, no table rows {', '.join(sorted(unknown))}")
+            return 1
+        units = {row["unit"] for row in rows if row["id"] in args.ids}
+        rows = [row for row in rows if row["id"] in args.ids]
     # A row whose line is gone has left the table, as its status says.
     rows = [row for row in rows if row["unit"] in units and not row["status"].startswith("gone:")]
     missing = units - {row["unit"] for row in rows}
