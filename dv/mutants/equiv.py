@@ -5,7 +5,12 @@
 """Runs the equivalence passes of Yosys (equiv_make, equiv_simple,
 equiv_induct) between a unit and its mutant, at the parameters given.
 
-    equiv.py ROW TOP [NAME=VALUE ...]
+    equiv.py ROW TOP [--seq=N] [NAME=VALUE ...] [-SLANG_OPTION ...]
+
+--seq sets the depth of the sequential passes (5 by default). Other options
+that start with a dash go to the reader of both designs, for example
+-Wno-index-oob to elaborate a constant index past the end of an array, which
+the language drops on a write.
 
 Exit 0 only when every $equiv cell is proven.
 """
@@ -20,8 +25,8 @@ TABLE = Path("dv/mutants/table.csv")
 SOURCES = ["rtl/pz_pkg.sv", "rtl/pz_out_pkg.sv", "rtl/macros/fakeram7_256x32.sv", "rtl/pz_ram_sp.sv"]
 
 
-def read(label, files, top, params):
-    sets = " ".join(f"-G {param}" for param in params)
+def read(label, files, top, params, options):
+    sets = " ".join([f"-G {param}" for param in params] + options)
     return (f"read_slang --ignore-assertions --unroll-limit=100000 {sets} --top {top} {' '.join(files)}\n"
             f"hierarchy -top {top}\n"
             "proc; flatten; async2sync; opt -full; memory; memory_map; opt -full\n"
@@ -30,7 +35,11 @@ def read(label, files, top, params):
 
 
 def main():
-    row_id, top, *params = sys.argv[1:]
+    row_id, top, *rest = sys.argv[1:]
+    depths = [int(word.split("=", 1)[1]) for word in rest if word.startswith("--seq=")]
+    params = [word for word in rest if not word.startswith("-")]
+    options = [word for word in rest if word.startswith("-") and not word.startswith("--seq=")]
+    depth = depths[-1] if depths else 5
     row = next(row for row in csv.DictReader(TABLE.open()) if row["id"] == row_id)
     lines = Path(row["file"]).read_text().splitlines(True)
     matches = [index for index, text in enumerate(lines) if text.rstrip("\n") == row["old"]]
@@ -44,12 +53,13 @@ def main():
         lines[number] = row["new"] + "\n"
         gate.write_text("".join(lines))
         base = [source for source in SOURCES if source != row["file"]]
-        script = (read("gold", base + [row["file"]], top, params)
-                  + read("gate", base + [str(gate)], top, params)
+        script = (read("gold", base + [row["file"]], top, params, options)
+                  + read("gate", base + [str(gate)], top, params, options)
                   + "design -copy-from gold -as gold gold\n"
                   + "design -copy-from gate -as gate gate\n"
                   + "equiv_make gold gate equiv\nhierarchy -top equiv\n"
-                  + "equiv_simple -seq 5\nequiv_induct -seq 5\nequiv_status -assert\n")
+                  + f"equiv_simple -seq {depth}\nequiv_induct -seq {depth}\n"
+                  + "equiv_status -assert\n")
         log = Path(folder) / "equiv.log"
         code = subprocess.run(["yosys", "-q", "-l", str(log), "-p", script],
                               capture_output=True).returncode
