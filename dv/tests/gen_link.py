@@ -249,12 +249,13 @@ class Trace:
 
     # Encoder stream
     def enc_block(self, not_before, setting, accept=None, window=64, loop=False, sent=None,
-                  steady=False, joined=False):
+                  steady=False, joined=False, kept=None):
         """One encoder block from ``not_before``.
 
         ``accept`` plans the cycle in which its start is accepted. Without it
         the start falls somewhere in the ``window`` cycles from ``not_before``,
-        where no encoder commit may land.
+        where no encoder commit may land. ``kept`` is the number of grid beats
+        that leave before a reset cuts the block.
         """
         info = self.rng.integers(0, 2, setting.info_bits, dtype=np.uint8)
         words = encoder.pack_words(info)
@@ -266,7 +267,7 @@ class Trace:
             self.enc_items.append(dict(not_before=not_before, sob=index == 0, data=words[index],
                                        accept=accept if index == 0 else None, window=window))
         self.enc_plan.append(dict(setting=setting, loop=loop, steady=steady, joined=joined,
-                                  info=info, truncated=sent < len(words)))
+                                  info=info, truncated=sent < len(words), kept=kept))
         self.grow(not_before)
         return len(self.enc_plan) - 1
 
@@ -400,8 +401,6 @@ def solve(trace):
             enc_at.setdefault(item["not_before"], []).append(index)
         else:
             enc_at.setdefault(item["accept"], []).append(index)
-    if trace.enc_items and trace.reset_at[1:]:
-        raise SystemExit("encoder traffic and a reset in one case are not modelled here")
     enc_settings = {}
     configs = {}
     remaining = 0
@@ -455,33 +454,34 @@ def solve(trace):
             raise SystemExit("framing does not follow the intended block starts")
         segment_blocks.append((first, end, framing))
 
-    # blocks cut by a reset are lost, so only the last segment leaves frames
-    for first, end, framing in segment_blocks[:-1]:
-        if any(block.due < end for block in framing.complete):
-            raise SystemExit("a reset falls after an output became due")
-    _, _, framing = segment_blocks[-1]
+    # A reset empties the output, so the frames of a segment end at its reset.
     decoded = {}
-    for block in framing.complete:
-        _, r, _ = trace.starts[block.start]
-        decoded[block.start] = decoder.decode_block(r, block.cfg, block.tag)
-    output = timing.release(framing.complete, ready)
+    ends = [end for _, end, _ in segment_blocks[:-1]] + [float("inf")]
+    for (first, _, framing), end in zip(segment_blocks, ends):
+        for block in framing.complete:
+            if block.due < end:
+                _, r, _ = trace.starts[block.start]
+                decoded[block.start] = decoder.decode_block(r, block.cfg, block.tag)
+        output = timing.release([block for block in framing.complete if block.due < end],
+                                ready)
+        for cycle, index, beat, last, truncated in output.transfers:
+            if cycle >= end:
+                continue
+            frame = output.frames[index]
+            word = decoded[frame.block.start].beats[beat]
+            user = word.user | int(truncated) << decoder.TRUNCATED_BIT
+            result.transfers.append((cycle, word.data, int(last), user))
     fails = 0
     for frame in output.frames:
         result_block = decoded[frame.block.start]
         if not result_block.passed and frame.kept > 0:
             fails += 1
-    for cycle, index, beat, last, truncated in output.transfers:
-        frame = output.frames[index]
-        word = decoded[frame.block.start].beats[beat]
-        user = word.user | int(truncated) << decoder.TRUNCATED_BIT
-        result.transfers.append((cycle, word.data, int(last), user))
 
     aborted = [block for block in framing.blocks if not block.complete]
     model = result.enc_model
     result.counters = {BLOCKS: len(framing.complete), ABORTS: framing.aborts,
                        OVERRUNS: output.overruns, DISCARDS: framing.discards, FAILS: fails,
-                       ENC_BLOCKS: sum(block.closed for block in model.blocks),
-                       ENC_DISCARDS: model.discards}
+                       ENC_BLOCKS: result.enc_done, ENC_DISCARDS: result.enc_discards}
     result.abort_tag = aborted[-1].tag if aborted else None
     result.irq_status = ((IRQ_ABORT if framing.aborts else 0)
                          | (IRQ_OVERRUN if output.overruns else 0)
@@ -490,10 +490,10 @@ def solve(trace):
                          | (IRQ_FAIL if fails else 0)
                          | (IRQ_APPLIED if registers.applied else 0)
                          | (IRQ_ENC_DONE if result.counters[ENC_BLOCKS] else 0)
-                         | (IRQ_ENC_ERROR if model.errors else 0)
-                         | (IRQ_ENC_DISCARD if model.discards else 0))
+                         | (IRQ_ENC_ERROR if result.enc_errors else 0)
+                         | (IRQ_ENC_DISCARD if result.enc_discards else 0))
     result.index = registers.index
-    result.status = registers.status() | (STATUS_ENC_ERROR if model.errors else 0)
+    result.status = registers.status() | (STATUS_ENC_ERROR if result.enc_errors else 0)
     result.active_total = registers.active_total()
     last_reset = max(trace.reset_at, default=0)
     enables = [value for cycle, addr, value in sorted(trace.writes)
@@ -507,17 +507,31 @@ def solve(trace):
 def solve_encoder(trace, settings, result):
     """Encoder beats, and the R grids of the loopback blocks built from them."""
     model = encoder.Encoder()
+    resets = sorted(cycle for cycle in trace.reset_at if cycle > 0)
+    errors = discards = 0
     for index, item in enumerate(trace.enc_items):
+        while resets and item["not_before"] >= resets[0]:
+            model.reset()
+            errors, discards = model.errors, model.discards
+            resets.pop(0)
         model.beat(item["data"], item["sob"], settings.get(index))
     if len(model.blocks) != len(trace.enc_plan):
         raise SystemExit("encoder blocks do not follow the plan")
+
+    # Only the events after the last reset reach the counters, and a block
+    # cut by a reset leaves only the beats before it.
+    result.enc_errors = model.errors - errors
+    result.enc_discards = model.discards - discards
+    result.enc_done = 0
     result.enc_beats = []
     for block, plan in zip(model.blocks, trace.enc_plan):
         if encoder.setting_word(block.cfg) != encoder.setting_word(plan["setting"]):
             raise SystemExit(f"encoder block would run with {block.cfg}, plan {plan['setting']}")
         if block.truncated != plan["truncated"] or not block.closed:
             raise SystemExit("encoder block framing does not follow the plan")
-        for index, beat in enumerate(block.beats):
+        beats = block.beats if plan["kept"] is None else block.beats[:plan["kept"]]
+        result.enc_done += block.epoch == model.epoch and plan["kept"] is None
+        for index, beat in enumerate(beats):
             follow = plan["steady"] and index > 0 or plan["joined"] and index == 0
             result.enc_beats.append((beat.data, int(beat.first), int(beat.last), int(plan["loop"]),
                                      int(follow), encoder.setting_word(block.cfg)))
@@ -560,6 +574,7 @@ def closing_reads(trace, result, cycle):
 
 START = 6          # first cycle after the opening reset in which a beat is accepted
 ENC_SETTLE = 150   # cycles after an encoder block's last grid beat is due that it has left
+L_ENC = 8          # start accepted by an idle encoder to its first grid beat
 
 OPEN_RESET = 5
 SMALL = BlockConfig()
@@ -748,6 +763,74 @@ def case_reset(trace, spec, rng):
     for _ in range(spec["blocks_after"]):
         cycle = trace.block(cycle, SMALL, spec["ebn0_db"])
     return cycle
+
+
+def case_reset_traffic(trace, spec, rng):
+    """Reset under decoder, output and encoder traffic, then every port at once."""
+    cycle = opening(trace)
+    first = cycle + 60
+    ebn0 = spec["ebn0_db"]
+    cfg = SMALL.with_(patterns=4, rule=1, hi=random_hi(rng))
+    setting = enc_setting(spec["enc_setting"])
+    if not prompt_start(setting):
+        raise SystemExit("the encoder setting must let an idle encoder start at once")
+    trace.writes_from(first - 50, trace.config_writes(cfg) + [
+        (CTRL, COMMIT), (ENC_CODE, encoder.setting_word(setting)), (CTRL, ENC_COMMIT)])
+
+    # early blocks, whose frames leave as the reset falls
+    for index in range(spec["early_blocks"]):
+        trace.block(first + 32 * index, cfg, ebn0)
+    at = first + 32 * spec["cut_frame"] + L_LINK + spec["cut_frame_beats"]
+
+    # late blocks back to back up to the reset, the last one cut by it
+    late = at - spec["cut_block_beats"] - 32 * (spec["late_blocks"] - 1)
+    for index in range(spec["late_blocks"] - 1):
+        trace.block(late + 32 * index, cfg, ebn0)
+    trace.block(at - spec["cut_block_beats"], cfg, ebn0, sent=spec["cut_block_beats"])
+
+    # encoder: one whole block, then one whose grid and input the reset cuts
+    trace.enc_block(first + 100, setting, accept=first + 100, steady=True)
+    start = at - L_ENC - spec["cut_grid_beats"]
+    if start - first - 100 < setting.block_time + ENC_SETTLE:
+        raise SystemExit("the cut encoder block does not find the encoder idle")
+    trace.enc_block(start, setting, accept=start, steady=True, kept=spec["cut_grid_beats"])
+
+    # the rows issued and three buffered words must not hold all of its input
+    rows = spec["cut_grid_beats"] // setting.br + 1 + grid.row_offset(setting) - setting.s1
+    if rows * (setting.k2 - setting.s2) + 3 * grid.LANES >= setting.info_bits:
+        raise SystemExit("the reset must fall inside the encoder block's input")
+    trace.reset(at, spec["reset_cycles"])
+
+    # first cycle after reset: an access, a decoder block and an encoder block
+    after = at + spec["reset_cycles"] + 1
+    reset_setting = encoder.setting(0, 0, 0, 0)
+    trace.apb_write(after, IRQ_ENABLE, IRQ_ALL)
+    trace.apb_read(after + 2, STATUS, 0, 0xFF0F)
+    trace.apb_read(after + 4, ENC_CODE, 0)
+    trace.apb_read(after + 6, CODE, 0)
+    trace.apb_read(after + 8, HI, hi_word(*SMALL.hi[0]))
+    trace.enc_block(after, reset_setting, accept=after, steady=True)
+    trace.enc_block(after, reset_setting, window=2 * reset_setting.block_time + ENC_SETTLE,
+                    steady=True, joined=True)
+    cycle = after
+    for _ in range(spec["blocks_after"]):
+        cycle = trace.block(cycle, SMALL, ebn0)
+    trace.reset_plan = dict(at=at, after=after, early=spec["early_blocks"])
+    return max(cycle, after + 2 * reset_setting.block_time + ENC_SETTLE)
+
+
+def check_reset_traffic(trace, result):
+    at, after = trace.reset_plan["at"], trace.reset_plan["after"]
+    before = [t for t in result.transfers if t[0] < at]
+    if not before or before[-1][0] != at - 1 or before[-1][2]:
+        raise SystemExit("the reset does not fall inside a frame that is leaving")
+    if any(at <= t[0] < after + L_LINK for t in result.transfers):
+        raise SystemExit("a frame leaves between the reset and the first block after it")
+    kept = [plan for plan in trace.enc_plan if plan["kept"] is not None]
+    if len(kept) != 1 or not 0 < kept[0]["kept"] < kept[0]["setting"].block_time:
+        raise SystemExit("the reset does not cut an encoder block inside its grid")
+    if result.counters[ENC_BLOCKS] != 2 or result.counters[BLOCKS] < 1:
+        raise SystemExit("the blocks after the reset are not all counted")
 
 
 def euler_order(nodes):
@@ -1107,10 +1190,10 @@ def check_enc_dr14(trace, result):
 CASES = {"b2b": case_b2b, "backpressure": case_backpressure, "abort": case_abort,
          "sob_storm": case_sob_storm, "commit_race": case_commit_race, "reset": case_reset,
          "mixed": case_mixed, "const_delay": case_const_delay, "enc_loop": case_enc_loop,
-         "enc_dr14": case_enc_dr14}
+         "enc_dr14": case_enc_dr14, "reset_traffic": case_reset_traffic}
 CHECKS = {"backpressure": check_backpressure, "mixed": check_mixed,
           "const_delay": check_const_delay, "enc_loop": check_enc_loop,
-          "enc_dr14": check_enc_dr14}
+          "enc_dr14": check_enc_dr14, "reset_traffic": check_reset_traffic}
 
 
 # -----------------------------------------------------------------------------

@@ -463,7 +463,19 @@ module tb_link_top;
     end
   endtask
 
+  // A reset makes the source abandon the beats that were already due.
+  task automatic drop_info();
+    if (info_taken) begin
+      void'(info_beats.pop_front());
+      info_taken = 1'b0;
+    end
+    while (info_beats.size() != 0 && info_beats[0].not_before <= cycle) begin
+      void'(info_beats.pop_front());
+    end
+  endtask
+
   task automatic drive(stim_t rec);
+    if (!rec.rst_n) drop_info();
     rst_n         <= rec.rst_n;
     s_axis_tvalid <= rec.tvalid;
     s_axis_tuser  <= rec.tuser;
