@@ -645,6 +645,38 @@ def case_commit_race(bench, spec, rng):
     return bench.cycle
 
 
+def case_drain_cut(bench, spec, rng):
+    """A cut frame in the output while a commit waits for the drain."""
+    opening(bench)
+    for entry in spec["rounds"]:
+        cut = make_config(entry["cut"], entry["cut"]["iterations"], rng)
+        after = make_config(entry["next"], entry["next"]["iterations"], rng)
+        bench.run_to(bench.commit(cut))
+        bench.open_window(cut, measure=False, latency=False)
+        group = [bench.offer(cut, spec["ebn0_db"]) for _ in range(2)]
+        bench.drain_queue()
+        target = group[1]
+        find_cut(bench, target, entry["beat"])
+
+        # the commit lands while both blocks are in flight
+        end = bench.commit(after)
+        bench.apb_read(STATUS, status_of, 0x1, end)
+        release_end = target.due + cut.frame_beats - 1
+        bench.apb_read(STATUS, status_of, 0xFF01, release_end - 3)
+        bench.close_window()
+        bench.open_window(after, measure=False)
+        block = bench.offer(after, spec["ebn0_db"])
+        bench.apb_read(STATUS, status_of, 0xFF01, block.start + 4)
+        bench.offer(after, spec["ebn0_db"])
+        bench.drain_queue()
+        bench.close_window()
+        bench.plan.append((target.start, entry["beat"]))
+        bench.drains.append((target.start, entry["beat"], release_end, block.start))
+        bench.report.append((cut, 2))
+        bench.report.append((after, 2))
+    return bench.cycle
+
+
 def case_parity(bench, spec, rng):
     """Blocks accepted on even and on odd cycles, each alone in the decoder."""
     opening(bench)
@@ -668,7 +700,7 @@ def case_parity(bench, spec, rng):
 
 CASES = {"b2b": case_b2b, "parity": case_parity, "changes": case_changes, "const_delay": case_const_delay,
          "abort": case_abort, "sob_storm": case_sob_storm, "backpressure": case_backpressure,
-         "reset": case_reset, "commit_race": case_commit_race}
+         "reset": case_reset, "commit_race": case_commit_race, "drain_cut": case_drain_cut}
 
 
 # -----------------------------------------------------------------------------
@@ -684,8 +716,32 @@ def check_frames(bench, result):
             raise SystemExit(f"block at {frame.block.start} leaves at {frame.first}")
 
 
+def check_drain_cut(bench, result):
+    """Each cut frame leaves the FIFO before its release end, which then sets the drain."""
+    frames = {frame.block.start: frame for frame in result.frames}
+    cuts = {start for start, frame in frames.items() if frame.cut}
+    if cuts != {start for start, _ in bench.plan}:
+        raise SystemExit(f"cuts {sorted(cuts)} are not the planned ones")
+    for start, beat, release_end, next_start in bench.drains:
+        frame = frames[start]
+        if frame.kept != beat:
+            raise SystemExit(f"block {start} is cut at beat {frame.kept}, planned {beat}")
+        last = max([cycle for cycle, *_ in result.output.transfers if cycle < next_start],
+                   default=-1)
+        if last >= release_end - 1:
+            raise SystemExit(f"the FIFO is not empty before the release end of block {start}")
+        if next_start != release_end + 1:
+            raise SystemExit(f"the block after the drain starts at {next_start}, "
+                             f"the release end of block {start} is {release_end}")
+        following = frames[next_start]
+        if following.cut or following.first != next_start + following.block.cfg.latency:
+            raise SystemExit(f"block {next_start} does not leave at its latency")
+
+
 def check_case(kind, bench, result):
-    if kind != "backpressure":
+    if kind == "drain_cut":
+        check_drain_cut(bench, result)
+    elif kind != "backpressure":
         check_frames(bench, result)
     if kind == "abort":
         aborted = [block for block in bench.term.blocks if block.aborted]
@@ -744,6 +800,7 @@ def build(name, spec):
     bench = Bench(rng)
     bench.report = []
     bench.plan = []
+    bench.drains = []
     CASES[spec["kind"]](bench, spec, rng)
     result = closing(bench, bench.cycle + 8)
     check_case(spec["kind"], bench, result)
