@@ -528,7 +528,9 @@ module tb_enc;
     cycle   = -1;
     running = 1'b1;
     after_reset_cycle = 0;
-    while ((!source_done || expected.size() != 0) && cycle - last_progress < STALL_LIMIT) begin
+    // stop once the report limit is reached, because a broken encoder can run on for hours
+    while ((!source_done || expected.size() != 0) && cycle - last_progress < STALL_LIMIT
+           && errors <= REPORTS) begin
       @(posedge clk);
       cycle++;
       step();
