@@ -22,7 +22,7 @@ import tempfile
 from pathlib import Path
 
 TABLE = Path("dv/mutants/table.csv")
-SOURCES = ["rtl/pz_pkg.sv", "rtl/pz_out_pkg.sv", "rtl/macros/fakeram7_256x32.sv", "rtl/pz_ram_sp.sv"]
+SOURCES = ["rtl/pz_pkg.sv", "rtl/pz_eng_pkg.sv", "rtl/pz_out_pkg.sv", "rtl/macros/fakeram7_256x32.sv", "rtl/pz_ram_sp.sv"]
 
 
 def read(label, files, top, params, options):
