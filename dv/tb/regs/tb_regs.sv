@@ -1424,6 +1424,42 @@ module tb_regs #(
     check_cfg_blk(1, "raising commit replaced a lowering one");
     start_block(1);
 
+    // a lowering commit that replaces a waiting one drops from the total in force
+    set_delay(1, L_LINK + 1000);
+    commit();
+    start_block(1);
+    set_delay(1, L_LINK + 600);
+    commit();
+    drop = 500;
+    set_delay(1, L_LINK + 1000 - drop);
+    commit();
+    read(STATUS, status_word());
+    for (int pass = 0; pass < 2; pass++) begin
+      start_block(0);
+      for (int cycle = 1; cycle <= drop - 2 + pass; cycle++) begin
+        @(negedge clk);
+        #1;
+        if (cycle % 50 == 0 || cycle >= drop - 4) begin
+          check_cfg_blk(0, "replacing lowering commit before its idle time");
+        end
+      end
+      start_block(pass == 1);
+    end
+    read(ACTIVE_TOTAL, L_LINK + 1000 - drop);
+
+    // under back-to-back traffic a commit that keeps or raises the total applies at the next start
+    for (int pass = 0; pass < 2; pass++) begin
+      set_code(1, 3 + pass, 0, 2);
+      set_delay(1, L_LINK + 1000 - drop + 200 * pass);
+      commit();
+      repeat (2) begin
+        @(negedge clk);
+        drive_side('{in_block_beat: 1, default: 0});
+      end
+      start_block(1);
+      read(STATUS, status_word());
+    end
+
     // due cycle across the wrap of the cycle counter
     @(negedge clk);
     now = TIME_W'(-3);
