@@ -1348,6 +1348,48 @@ module tb_regs #(
     check_cfg_blk(1, "newer commit pending after the race");
     start_block(1);
 
+    // a start in the cycle after a racing COMMIT keeps the older total, one cycle above
+    set_code(0, 7, 2, 5);
+    set_delay(1, L_LINK + 400);
+    commit();
+    commit();
+    set_delay(1, L_LINK + 399);
+    begin
+      pz_cfg_t older;
+      pz_cfg_t newer;
+      older = pending;
+      newer = shadow_cfg();
+      newer.enc_row = older.enc_row;
+      newer.enc_col = older.enc_col;
+      @(negedge clk);
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'b1;
+      paddr   = CTRL;
+      pwdata  = 32'd1;
+      pstrb   = 4'h1;
+      drive_side('{in_block_beat: 1, default: 0});
+      @(negedge clk);
+      penable = 1'b1;
+      drive_side('{blk_start: 1, in_block_beat: 1, default: 0});
+      #1;
+      check(pready === 1'b1, "no pready for the racing COMMIT");
+      check_cfg_blk(1, "at a start racing a COMMIT");
+      apply_pending(older);
+      pending       = newer;
+      pending_valid = 1;
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      drive_side('{blk_start: 1, in_block_beat: 1, default: 0});
+      #1;
+      check_cfg_blk(0, "at a start in the cycle after the race");
+    end
+    idle(2);
+    check_cfg_blk(1, "after one idle cycle for a drop of one");
+    start_block(1);
+    read(STATUS, status_word());
+
     // a shadow write after a COMMIT waits for the next COMMIT
     set_code(1, 2, 1, 3);
     commit();
