@@ -478,7 +478,6 @@ def solve(trace):
             fails += 1
 
     aborted = [block for block in framing.blocks if not block.complete]
-    model = result.enc_model
     result.counters = {BLOCKS: len(framing.complete), ABORTS: framing.aborts,
                        OVERRUNS: output.overruns, DISCARDS: framing.discards, FAILS: fails,
                        ENC_BLOCKS: result.enc_done, ENC_DISCARDS: result.enc_discards}
