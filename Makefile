@@ -93,11 +93,17 @@ vectors:
 test: vectors
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/tests $(TESTS)
 
-mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants
+# MUTANT_ROWS runs only the rows named, whether or not their unit joined CI
+MUTANT_ROWS ?=
+
+mutants: vectors
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants $(MUTANT_ROWS)
+
+# MUTANT_UNITS names units without rows that a draw takes again
+MUTANT_UNITS ?=
 
 mutants-draw:
-	$(PYTHON) dv/mutants/draw.py
+	$(PYTHON) dv/mutants/draw.py $(MUTANT_UNITS)
 
 # Coverage of the last make test, outside CI for now. COVERAGE_STRICT=1 fails
 # the target below the goal.

@@ -1348,6 +1348,48 @@ module tb_regs #(
     check_cfg_blk(1, "newer commit pending after the race");
     start_block(1);
 
+    // a start in the cycle after a racing COMMIT keeps the older total, one cycle above
+    set_code(0, 7, 2, 5);
+    set_delay(1, L_LINK + 400);
+    commit();
+    commit();
+    set_delay(1, L_LINK + 399);
+    begin
+      pz_cfg_t older;
+      pz_cfg_t newer;
+      older = pending;
+      newer = shadow_cfg();
+      newer.enc_row = older.enc_row;
+      newer.enc_col = older.enc_col;
+      @(negedge clk);
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'b1;
+      paddr   = CTRL;
+      pwdata  = 32'd1;
+      pstrb   = 4'h1;
+      drive_side('{in_block_beat: 1, default: 0});
+      @(negedge clk);
+      penable = 1'b1;
+      drive_side('{blk_start: 1, in_block_beat: 1, default: 0});
+      #1;
+      check(pready === 1'b1, "no pready for the racing COMMIT");
+      check_cfg_blk(1, "at a start racing a COMMIT");
+      apply_pending(older);
+      pending       = newer;
+      pending_valid = 1;
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      drive_side('{blk_start: 1, in_block_beat: 1, default: 0});
+      #1;
+      check_cfg_blk(0, "at a start in the cycle after the race");
+    end
+    idle(2);
+    check_cfg_blk(1, "after one idle cycle for a drop of one");
+    start_block(1);
+    read(STATUS, status_word());
+
     // a shadow write after a COMMIT waits for the next COMMIT
     set_code(1, 2, 1, 3);
     commit();
@@ -1423,6 +1465,42 @@ module tb_regs #(
     commit();
     check_cfg_blk(1, "raising commit replaced a lowering one");
     start_block(1);
+
+    // a lowering commit that replaces a waiting one drops from the total in force
+    set_delay(1, L_LINK + 1000);
+    commit();
+    start_block(1);
+    set_delay(1, L_LINK + 600);
+    commit();
+    drop = 500;
+    set_delay(1, L_LINK + 1000 - drop);
+    commit();
+    read(STATUS, status_word());
+    for (int pass = 0; pass < 2; pass++) begin
+      start_block(0);
+      for (int cycle = 1; cycle <= drop - 2 + pass; cycle++) begin
+        @(negedge clk);
+        #1;
+        if (cycle % 50 == 0 || cycle >= drop - 4) begin
+          check_cfg_blk(0, "replacing lowering commit before its idle time");
+        end
+      end
+      start_block(pass == 1);
+    end
+    read(ACTIVE_TOTAL, L_LINK + 1000 - drop);
+
+    // under back-to-back traffic a commit that keeps or raises the total applies at the next start
+    for (int pass = 0; pass < 2; pass++) begin
+      set_code(1, 3 + pass, 0, 2);
+      set_delay(1, L_LINK + 1000 - drop + 200 * pass);
+      commit();
+      repeat (2) begin
+        @(negedge clk);
+        drive_side('{in_block_beat: 1, default: 0});
+      end
+      start_block(1);
+      read(STATUS, status_word());
+    end
 
     // due cycle across the wrap of the cycle counter
     @(negedge clk);
