@@ -3,7 +3,10 @@
 # run_tests.py : build, run and judge the registered tests
 # =============================================================================
 """Runs pytest and every testbench of the test list in Verilator and in the
-simulator whose command line comes from the SIM_CMD environment variable."""
+simulator whose command line comes from the SIM_CMD environment variable.
+
+SIM_CMD runs through bash with FILES, TOP, SEED, PLUSARGS and DUT set, DUT
+naming the RTL modules that the testbench instantiates."""
 
 import argparse
 import concurrent.futures
@@ -144,13 +147,52 @@ def run_verilator(test, root, build, timeout, threads):
     return ("pass", None) if reason is None else ("timeout" if code is None else "fail", reason)
 
 
+def list_sources(path, root):
+    """Yields the source files of a file list, following -f lines."""
+    for raw in (Path(root) / path).read_text().splitlines():
+        words = raw.split("//")[0].split()
+        if not words or words[0].startswith("+"):
+            continue
+        if words[0] in ("-f", "-F") and len(words) > 1:
+            yield from list_sources(words[1], root)
+        elif not words[0].startswith("-"):
+            yield words[0]
+
+
+MODULE_LINE = re.compile(r"^\s*module\s+(\w+)", re.M)
+INSTANCE_LINE = re.compile(r"^\s*(\w+)\s*(?:#|\w+\s*\()", re.M)
+
+
+def design_modules(test, root):
+    """Returns the RTL modules that the testbench files instantiate."""
+    sources = list(dict.fromkeys(list_sources(test["files"], root)))
+    design = set()
+    for source in sources:
+        if source.startswith("rtl/"):
+            design.update(MODULE_LINE.findall((Path(root) / source).read_text(errors="replace")))
+    found = []
+    for source in sources:
+        if source.startswith("rtl/"):
+            continue
+        for name in INSTANCE_LINE.findall((Path(root) / source).read_text(errors="replace")):
+            if name in design and name not in found:
+                found.append(name)
+    return found
+
+
 def run_simulator(test, root, build, timeout):
     template = os.environ.get("SIM_CMD", "")
     if not template:
         return "error", "SIM_CMD is not set, so the simulator cannot run"
+    # The design under test starts from a random two-state value on every
+    # flop and memory, drawn from the test's seed.
+    modules = design_modules(test, root)
+    if not modules:
+        return "error", f"no RTL module is instantiated by the testbench files of {test['files']}"
     folder = Path(build).resolve() / test["name"]
     folder.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ, FILES=test["files"], TOP=test["top"], SEED=test["seed"],
+               DUT=" ".join(modules),
                PLUSARGS=" ".join(shlex.quote(arg) for arg in test["plusargs"]))
     code = run(["bash", "-c", template], folder / "sim.log", root, timeout, env)
     reason = judge(test, folder / "sim.log", code)
