@@ -6,8 +6,11 @@
 # Simulator
 # -----------------------------------------------------------------------------
 
-# Run by the test runner through bash, with FILES, TOP, SEED and PLUSARGS set.
-SIM_CMD = poppy sim -f "$$FILES" --top "$$TOP" --seed "$$SEED" $$PLUSARGS
+# Run by the test runner through bash, with FILES, TOP, SEED, PLUSARGS and DUT
+# set. Every instance of the DUT modules starts from random two-state values
+# drawn from the test's seed, as the Verilator runs do.
+SIM_CMD = poppy sim -f "$$FILES" --top "$$TOP" --seed "$$SEED" \
+          --two-state=random:"$$SEED" $$(printf -- '--two-state-module %s ' $$DUT) $$PLUSARGS
 
 # -----------------------------------------------------------------------------
 # Synthesis lint
