@@ -1,3 +1,11 @@
 -f rtl/sim_models.f
 -f rtl/term.f
+dv/checkers/pz_engine_cover.sv
+dv/checkers/pz_lrp_cover.sv
+dv/checkers/pz_decode_cover.sv
+dv/checkers/pz_input_cover.sv
+dv/checkers/pz_config_cover.sv
+dv/checkers/pz_output_cover.sv
+dv/checkers/pz_fifo_cover.sv
+dv/checkers/pz_cover_bind.sv
 dv/tb/term_top/tb_term_top.sv
