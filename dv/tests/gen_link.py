@@ -1104,10 +1104,23 @@ def check_enc_dr14(trace, result):
         raise SystemExit("the encoder part of the case lost an event")
 
 
+def case_saturation(trace, spec, rng):
+    """Clean (32,26)^2 blocks under the simplified rule, with parameters that
+    saturate R' and W on every position of every line in E2."""
+    cycle = opening(trace)
+    first = cycle + 60
+    cfg = SMALL.with_(rule=1, hi=tuple(tuple(hi) for hi in spec["hi"]))
+    if trace.writes_from(first - 50, trace.config_writes(cfg) + [(CTRL, COMMIT)]) > first:
+        raise SystemExit("register writes do not fit before the first block")
+    for index in range(spec["blocks"]):
+        trace.block(first + 32 * index, cfg, spec["ebn0_db"])
+    return first + 32 * spec["blocks"]
+
+
 CASES = {"b2b": case_b2b, "backpressure": case_backpressure, "abort": case_abort,
          "sob_storm": case_sob_storm, "commit_race": case_commit_race, "reset": case_reset,
          "mixed": case_mixed, "const_delay": case_const_delay, "enc_loop": case_enc_loop,
-         "enc_dr14": case_enc_dr14}
+         "enc_dr14": case_enc_dr14, "saturation": case_saturation}
 CHECKS = {"backpressure": check_backpressure, "mixed": check_mixed,
           "const_delay": check_const_delay, "enc_loop": check_enc_loop,
           "enc_dr14": check_enc_dr14}
