@@ -1,0 +1,117 @@
+===========================
+Penzance-TPC test plan
+===========================
+
+1 Verification
+==============
+
+Penzance-TPC is verified against its bit-exact reference model (dv/model). The
+model writes the stimulus and the expected output of every top-level and
+engine test from fixed seeds, and each testbench compares every output beat,
+its cycle and every register read with the model. The hardest units have
+testbenches of their own. The tests are listed in ``dv/tests.list`` and run
+with ``make test`` in Verilator and in the simulator, with assertions on.
+
+Both simulators start the design from a random state. Verilator sets every
+variable of the design to a random value drawn from the test's seed, and the
+simulator starts every flop and memory of the design under test from a
+random two-state value drawn from the same seed.
+
+2 Cover points
+==============
+
+2.1 Checkers
+------------
+
+The cover points are SVA cover properties and covergroups in checkers that
+are bound to the units of both tops in the top-level tests. A checker sees
+only the ports of its unit, as listed below.
+
+=====================  ====================  ==========================================
+Checker                Bound to              Observes
+=====================  ====================  ==========================================
+``pz_engine_cover``    ``pz_hi_engine``      line context, R and W in, W and D out
+``pz_lrp_cover``       ``pz_lrp_sel``        reliabilities of a line and its LRP set
+``pz_decode_cover``    ``pz_tp_dec``         candidates of every pattern
+``pz_input_cover``     ``pz_in_fmt``         block starts, ends, aborts and reset
+``pz_config_cover``    ``pz_regs``           configuration of every completed block,
+                                             COMMIT writes
+``pz_output_cover``    ``pz_out_stage``      descriptors, ``m_axis`` frames, overruns
+``pz_fifo_cover``      ``pz_out_fifo``       output FIFO full
+``pz_encoder_cover``   ``pz_enc``            information stream and encoder events
+=====================  ====================  ==========================================
+
+Two checkers also assert what they can see. ``pz_engine_cover`` asserts that
+every shortened position leaves an engine with W = +31 and D = 0, and
+``pz_lrp_cover`` asserts that no unselected position of a line is less
+reliable than the fourth LRP.
+
+2.2 Points
+----------
+
+Every cover point of the table below must be reached in its build by the
+test named beside it. A covergroup row is reached when every bin of its
+coverpoint or cross is hit. A block is counted by its configuration when
+its input completes. ``make coverage`` reads the cover points from this
+table and fails when one is not reached, or is not reached by its test.
+
+======================================  ========  ============================================================  ========================================================
+Cover point                             Build     Test                                                          Reached when
+======================================  ========  ============================================================  ========================================================
+pz_lrp_cover.c_tie_inside               link      link_b2b                                                      two of a line's four LRPs have equal reliability
+pz_lrp_cover.c_tie_inside               terminal  term_b2b_i1                                                   as above
+pz_lrp_cover.c_tie_boundary             link      link_b2b                                                      a position outside the LRP set ties with the fourth LRP,
+                                                                                                                so the lower index decides
+pz_lrp_cover.c_tie_boundary             terminal  term_b2b_i1                                                   as above
+pz_decode_cover.c_no_codeword           link      link_b2b                                                      no pattern of a line yields a codeword
+pz_decode_cover.c_no_codeword           terminal  term_b2b_i1                                                   as above
+pz_engine_cover.c_max_shortening        link      link_mixed                                                    a line with s = k - 1 enters an engine
+pz_engine_cover.c_max_shortening        terminal  term_b2b_i1                                                   as above
+pz_engine_cover.c_saturated_line        link      link_saturation                                               every unshortened position of a line has R + alpha*W
+                                                                                                                beyond 63 in magnitude and leaves with W at +31 or -31
+pz_input_cover.c_abort_then_good        link      link_abort                                                    the block after an abort starts in the abort cycle or
+                                                                                                                the next cycle with ready high, and completes
+pz_input_cover.c_abort_then_good        terminal  term_abort                                                    as above
+pz_input_cover.c_reset_in_block         link      link_reset                                                    reset is asserted while a block is open at the input
+pz_input_cover.c_reset_in_block         terminal  term_reset                                                    as above
+pz_config_cover.cg_block.x_codes        link      link_mixed                                                    every row and column code pair (3 by 3)
+pz_config_cover.cg_block.x_codes        terminal  term_b2b_i1,term_b2b_i2,term_b2b_i4,term_b2b_i8,term_changes  every row and column code pair (4 by 4)
+pz_config_cover.cg_block.cp_patterns    link      link_mixed                                                    4, 8 and 16 patterns
+pz_config_cover.cg_block.cp_patterns    terminal  term_changes                                                  as above
+pz_config_cover.cg_block.cp_rule        link      link_mixed                                                    the competitor and the simplified rule
+pz_config_cover.cg_block.cp_rule        terminal  term_changes                                                  as above
+pz_config_cover.cg_block.cp_iterations  terminal  term_b2b_i1,term_b2b_i2,term_b2b_i4,term_b2b_i8,term_changes  I = 1 to 8
+pz_config_cover.c_delay_code_change     link      link_const_delay                                              two blocks in a row in constant-delay mode with
+                                                                                                                different codes or shortening
+pz_config_cover.c_delay_code_change     terminal  term_const_delay                                              as above
+pz_config_cover.c_commit_at_start       link      link_commit_race                                              a COMMIT write completes in the cycle of a block start
+pz_config_cover.c_commit_at_start       terminal  term_commit_race                                              as above
+pz_config_cover.c_lowered_after_wait    link      link_const_delay                                              a commit lowering the total waits over a block start
+                                                                                                                and applies at a later one
+pz_fifo_cover.c_fifo_full               link      link_backpressure                                             the output FIFO is full and no beat leaves
+pz_fifo_cover.c_fifo_full               terminal  term_backpressure                                             as above
+pz_output_cover.c_stall_absorbed        link      link_backpressure                                             the sink stalls a frame for 63 cycles
+pz_output_cover.c_stall_absorbed        terminal  term_backpressure                                             as above
+pz_output_cover.c_cut_first             link      link_backpressure                                             an overrun drops a block at its first beat
+pz_output_cover.c_cut_first             terminal  term_backpressure                                             as above
+pz_output_cover.c_cut_middle            link      link_backpressure                                             an overrun cuts a frame after its first beat
+pz_output_cover.c_cut_middle            terminal  term_backpressure                                             as above
+pz_output_cover.c_cut_last              link      link_backpressure                                             an overrun cuts a frame at its last beat
+pz_output_cover.c_cut_last              terminal  term_backpressure                                             as above
+pz_encoder_cover.c_info_gap             link      link_enc_dr14                                                 ``s_axis_info_tvalid`` is low inside an encoder block
+pz_encoder_cover.c_info_sob_in_block    link      link_enc_dr14                                                 a start-of-block is presented inside an encoder block
+======================================  ========  ============================================================  ========================================================
+
+The terminal build has no encoder, and the rule on lowering the total
+belongs to the link build only (Penzance-TPC specification, section 9.3).
+
+3 Line and branch coverage
+==========================
+
+``make coverage`` merges Verilator's line and branch points of every test
+and fails when either falls below 90 % of the RTL or when a cover point of
+section 2.2 is not reached. It lists every point not hit. Code that is left
+out of the figures is listed in ``dv/coverage_exclusions.list``, each line
+with its reason. The checkers and testbenches are left out, and so are the
+simulation models of the macros, the assertion sections of the RTL and the
+functions that run only at elaboration.
