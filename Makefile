@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elaboration and mutant targets
+# Makefile : lint, test, coverage, elaboration and mutant targets
 # =============================================================================
 
 include tools/tools.mk
@@ -26,8 +26,9 @@ LINK_TOPS := $(strip $(if $(filter pz_link_top,$(MODULES)),pz_link_top,\
 
 .PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw coverage accuracy formal synth synth-term pnr clean
 
-# The test summary closes the run, so it is the last line CI reads.
-ci: lint test elab mutants
+# Coverage reads the data that test leaves. The test summary closes the run,
+# so it is the last line CI reads.
+ci: lint test elab mutants coverage
 	@cat $(BUILD)/tests/summary.txt
 
 # -----------------------------------------------------------------------------
@@ -99,13 +100,10 @@ mutants:
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py
 
-# Coverage of the last make test, outside CI for now. COVERAGE_STRICT=1 fails
-# the target below the goal.
-COVERAGE_STRICT ?=
-
+# Lines, branches and the test plan's cover points of the last make test. It
+# fails below 90 % or on a cover point not reached.
 coverage:
-	$(PYTHON) dv/coverage.py --build $(BUILD)/tests --out $(BUILD)/coverage \
-	  $(if $(filter 1,$(COVERAGE_STRICT)),--strict)
+	$(PYTHON) dv/coverage.py --build $(BUILD)/tests --out $(BUILD)/coverage
 
 # Model accuracy target, outside CI because it runs for minutes
 accuracy:

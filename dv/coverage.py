@@ -3,12 +3,18 @@
 # coverage.py : line and branch coverage of the last test run
 # =============================================================================
 """Merges the coverage.dat of every test with verilator_coverage and reports
-line and branch coverage of the RTL per file and in total.
+line and branch coverage of the RTL per file and in total, then the cover
+points of the test plan.
 
 Points are Verilator's own. A line point is a statement block, a case item or
 an if/else arm (type "line"), and a branch point is one arm of an if or a ?:
 (type "branch"). Points of one source location are merged over instances, so a
 point is hit when any instance hit it. The tests are never run from here.
+
+Cover points are the SVA cover properties (type "user") and covergroup bins
+(type "covergroup") of the checkers, read from each test's own data so that
+every hit is credited to its test and build. The test plan's cover point
+table names each point, its build and the test that must reach it.
 """
 
 import argparse
@@ -68,6 +74,125 @@ def merge(inputs, out):
             fail(f"{' '.join(command[:3])} exited {result.returncode}: "
                  f"{(result.stderr or result.stdout).strip()[:200]}")
     return {kind: read_points(out / f"{kind}.dat") for kind in KINDS}
+
+
+# -----------------------------------------------------------------------------
+# Cover points
+# -----------------------------------------------------------------------------
+
+PLAN_ROW = re.compile(r"^(pz_\w+)\.(c_\w+|cg_\w+\.\w+)\s+(link|terminal)\s+([\w,]+)(\s|$)")
+
+
+def read_plan(path):
+    """Returns [(module, point, build, tests)] from the test plan's cover table.
+
+    The tests are one name, or several joined by commas when the bins of a
+    covergroup row are reached by several tests together.
+    """
+    if not Path(path).exists():
+        fail(f"{path} does not exist, so the cover points are unknown")
+    rows = [match.groups()[:4] for match in map(PLAN_ROW.match, Path(path).read_text().splitlines())
+            if match]
+    if not rows:
+        fail(f"{path} holds no cover point row")
+    return rows
+
+
+def test_build(test, root="."):
+    sources = " ".join(run_tests.list_sources_f(test["files"], root))
+    return "link" if "rtl/link.f" in sources else "terminal" if "rtl/term.f" in sources else None
+
+
+def read_cover(path):
+    """Returns {(module or covergroup, name): count} of a test's cover points.
+
+    A cover property is keyed by its checker module and label, a covergroup bin
+    by the covergroup and its coverpoint or cross, with the bin as a third part.
+    """
+    points = defaultdict(int)
+    for number, raw in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        match = re.match(r"C '(.*)' (\d+)\s*$", raw)
+        if not match:
+            fail(f"{path}:{number} cannot be parsed")
+        fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if "\x02" in part)
+        kind = fields.get("t")
+        if kind == "user":
+            # Verilator appends the parameters to the name of a specialized module
+            module = fields.get("page", "").rpartition("/")[2].partition("__")[0]
+            key = (module, fields.get("h", "").rpartition(".")[2], "")
+        elif kind == "covergroup":
+            group, _, rest = fields.get("h", "").partition(".")
+            item, _, bin_name = rest.partition(".")
+            key = (group, item, bin_name)
+        else:
+            continue
+        if not all(key[:2]):
+            fail(f"{path}:{number} is a cover point without a name")
+        points[key] += int(match.group(2))
+    return points
+
+
+def check_cover(plan, inputs, tests):
+    """Prints the cover table and returns the rows that fail."""
+    data = {}
+    for path in inputs:
+        test = tests.get(path.parent.name)
+        if test is not None:
+            data[test["name"]] = (test_build(test), read_cover(path))
+    failures = []
+    seen = set()
+    print(f"{'cover point':<44} {'build':<9} {'hits':>7}  reached by")
+    for module, point, build, named in plan:
+        label = f"{module}.{point}"
+        if point.startswith("cg_"):
+            group, _, item = point.partition(".")
+            keys = {key for points_build, points in data.values() if points_build == build
+                    for key in points if key[0] == group and key[1] == item}
+        else:
+            keys = {(module, point, "")}
+        seen.update(keys)
+        hits = {key: 0 for key in keys}
+        reached = defaultdict(set)
+        present = False
+        for name, (test_build_name, points) in data.items():
+            if test_build_name != build:
+                continue
+            for key in keys:
+                if key in points:
+                    present = True
+                    hits[key] += points[key]
+                    if points[key]:
+                        reached[key].add(name)
+        reaching = sorted(set().union(*reached.values())) if reached else []
+        total = sum(hits.values())
+        if not present:
+            problem = "not in the data of any test of this build"
+        elif any(count == 0 for count in hits.values()):
+            missing = [key[2] or key[1] for key, count in sorted(hits.items()) if count == 0]
+            problem = f"unhit: {', '.join(missing)}"
+        elif not set(named.split(",")) <= set(data):
+            problem = f"the plan names {named}, which has no coverage data"
+        elif any(not reached[key] & set(named.split(",")) for key in keys):
+            problem = f"not reached by {named.replace(',', ', ')}, which the plan names"
+        else:
+            problem = None
+        shown = ", ".join(reaching[:4]) + (f" and {len(reaching) - 4} more" if len(reaching) > 4 else "")
+        print(f"{label:<44} {build:<9} {total:>7}  {shown or '-'}")
+        if point.startswith("cg_"):
+            print(f"{'':<44} {'':<9} {'':>7}  {sum(1 for c in hits.values() if c)}/{len(hits)} bins")
+        if problem:
+            print(f"{'':<44} {'':<9} {'':>7}  MISSING, {problem}")
+            failures.append(f"{label} ({build})")
+
+    # A coverpoint that only feeds a planned cross needs no row of its own
+    groups = {key[0] for key in seen if key[2]}
+    unplanned = sorted({key[:2] for _, points in data.values() for key in points
+                        if key not in seen and key[0] not in groups})
+    for key in unplanned:
+        print(f"WARNING  cover point {key[0]}.{key[1]} is not in the test plan")
+    return failures
 
 
 # -----------------------------------------------------------------------------
@@ -143,7 +268,9 @@ def main():
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.list")
     parser.add_argument("--goal", type=float, default=90.0, help="percent of lines and branches")
-    parser.add_argument("--strict", action="store_true", help="fail below the goal")
+    parser.add_argument("--plan", default="doc/test_plan.rst", help="cover point table")
+    parser.add_argument("--report-only", action="store_true",
+                        help="report without failing on a missed goal or cover point")
     args = parser.parse_args()
 
     # Inputs
@@ -232,10 +359,21 @@ def main():
     below = [kind for kind in KINDS if 100.0 * total[kind][0] / total[kind][1] < args.goal]
     summary = ", ".join(f"{label} {percent(*total[kind]).strip()} %"
                         for kind, label in zip(KINDS, ("lines", "branches")))
-    if below:
-        print(f"coverage: BELOW GOAL of {args.goal:g} % ({summary})")
-        return 1 if args.strict else 0
-    print(f"coverage: PASS, goal of {args.goal:g} % met ({summary})")
+
+    # Cover points
+    print()
+    plan = read_plan(args.plan)
+    print(f"Cover points of {args.plan} ({len(plan)}):")
+    failures = check_cover(plan, inputs, tests)
+
+    print()
+    cover = f"{len(plan) - len(failures)} of {len(plan)} cover points reached"
+    if below or failures:
+        reasons = ([f"lines and branches below the goal of {args.goal:g} %"] if below else []) \
+                  + ([f"not reached: {', '.join(failures)}"] if failures else [])
+        print(f"coverage: FAIL ({summary}, {cover}), {'; '.join(reasons)}")
+        return 0 if args.report_only else 1
+    print(f"coverage: PASS, goal of {args.goal:g} % met ({summary}), {cover}")
     return 0
 
 
