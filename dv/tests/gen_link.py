@@ -1117,10 +1117,27 @@ def case_saturation(trace, spec, rng):
     return first + 32 * spec["blocks"]
 
 
+def case_enc_gaps(trace, spec, rng):
+    """Encoder blocks of the reset setting whose information stops for some
+    cycles inside the block, then one decoder block."""
+    cycle = opening(trace) + 40
+    setting = enc_setting([0, 0, 0, 0])
+    after = spec["pause_after"]
+    for pause in spec["pauses"]:
+        first = len(trace.enc_items)
+        trace.enc_block(cycle, setting, accept=cycle)
+        for item in trace.enc_items[first + after:]:
+            item["not_before"] = cycle + after + pause
+        cycle += setting.block_time + pause + ENC_SETTLE
+    trace.block(cycle, SMALL, spec["ebn0_db"])
+    return cycle + 32
+
+
 CASES = {"b2b": case_b2b, "backpressure": case_backpressure, "abort": case_abort,
          "sob_storm": case_sob_storm, "commit_race": case_commit_race, "reset": case_reset,
          "mixed": case_mixed, "const_delay": case_const_delay, "enc_loop": case_enc_loop,
-         "enc_dr14": case_enc_dr14, "saturation": case_saturation}
+         "enc_dr14": case_enc_dr14, "saturation": case_saturation,
+         "enc_gaps": case_enc_gaps}
 CHECKS = {"backpressure": check_backpressure, "mixed": check_mixed,
           "const_delay": check_const_delay, "enc_loop": check_enc_loop,
           "enc_dr14": check_enc_dr14}
