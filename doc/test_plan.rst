@@ -51,56 +51,65 @@ reliable than the fourth LRP.
 
 Every cover point of the table below must be reached in its build by the
 test named beside it. A covergroup row is reached when every bin of its
-coverpoint or cross is hit. A block is counted by its configuration when
-its input completes. ``make coverage`` reads the cover points from this
+coverpoint or cross is hit, by the tests of its rows together. A block is
+counted by its configuration when its input completes, and a code pair is
+given as (row code, column code) with the code numbers of the
+specification, section 2.1. ``make coverage`` reads the cover points from this
 table and fails when one is not reached, or is not reached by its test.
 
-======================================  ========  ============================================================  ========================================================
-Cover point                             Build     Test                                                          Reached when
-======================================  ========  ============================================================  ========================================================
-pz_lrp_cover.c_tie_inside               link      link_b2b                                                      two of a line's four LRPs have equal reliability
-pz_lrp_cover.c_tie_inside               terminal  term_b2b_i1                                                   as above
-pz_lrp_cover.c_tie_boundary             link      link_b2b                                                      a position outside the LRP set ties with the fourth LRP,
-                                                                                                                so the lower index decides
-pz_lrp_cover.c_tie_boundary             terminal  term_b2b_i1                                                   as above
-pz_decode_cover.c_no_codeword           link      link_b2b                                                      no pattern of a line yields a codeword
-pz_decode_cover.c_no_codeword           terminal  term_b2b_i1                                                   as above
-pz_engine_cover.c_max_shortening        link      link_mixed                                                    a line with s = k - 1 enters an engine
-pz_engine_cover.c_max_shortening        terminal  term_b2b_i1                                                   as above
-pz_engine_cover.c_saturated_line        link      link_saturation                                               every unshortened position of a line has R + alpha*W
-                                                                                                                beyond 63 in magnitude and leaves with W at +31 or -31
-pz_input_cover.c_abort_then_good        link      link_abort                                                    the block after an abort starts in the abort cycle or
-                                                                                                                the next cycle with ready high, and completes
-pz_input_cover.c_abort_then_good        terminal  term_abort                                                    as above
-pz_input_cover.c_reset_in_block         link      link_reset                                                    reset is asserted while a block is open at the input
-pz_input_cover.c_reset_in_block         terminal  term_reset                                                    as above
-pz_config_cover.cg_block.x_codes        link      link_mixed                                                    every row and column code pair (3 by 3)
-pz_config_cover.cg_block.x_codes        terminal  term_b2b_i1,term_b2b_i2,term_b2b_i4,term_b2b_i8,term_changes  every row and column code pair (4 by 4)
-pz_config_cover.cg_block.cp_patterns    link      link_mixed                                                    4, 8 and 16 patterns
-pz_config_cover.cg_block.cp_patterns    terminal  term_changes                                                  as above
-pz_config_cover.cg_block.cp_rule        link      link_mixed                                                    the competitor and the simplified rule
-pz_config_cover.cg_block.cp_rule        terminal  term_changes                                                  as above
-pz_config_cover.cg_block.cp_iterations  terminal  term_b2b_i1,term_b2b_i2,term_b2b_i4,term_b2b_i8,term_changes  I = 1 to 8
-pz_config_cover.c_delay_code_change     link      link_const_delay                                              two blocks in a row in constant-delay mode with
-                                                                                                                different codes or shortening
-pz_config_cover.c_delay_code_change     terminal  term_const_delay                                              as above
-pz_config_cover.c_commit_at_start       link      link_commit_race                                              a COMMIT write completes in the cycle of a block start
-pz_config_cover.c_commit_at_start       terminal  term_commit_race                                              as above
-pz_config_cover.c_lowered_after_wait    link      link_const_delay                                              a commit lowering the total waits over a block start
-                                                                                                                and applies at a later one
-pz_fifo_cover.c_fifo_full               link      link_backpressure                                             the output FIFO is full and no beat leaves
-pz_fifo_cover.c_fifo_full               terminal  term_backpressure                                             as above
-pz_output_cover.c_stall_absorbed        link      link_backpressure                                             the sink stalls a frame for 63 cycles
-pz_output_cover.c_stall_absorbed        terminal  term_backpressure                                             as above
-pz_output_cover.c_cut_first             link      link_backpressure                                             an overrun drops a block at its first beat
-pz_output_cover.c_cut_first             terminal  term_backpressure                                             as above
-pz_output_cover.c_cut_middle            link      link_backpressure                                             an overrun cuts a frame after its first beat
-pz_output_cover.c_cut_middle            terminal  term_backpressure                                             as above
-pz_output_cover.c_cut_last              link      link_backpressure                                             an overrun cuts a frame at its last beat
-pz_output_cover.c_cut_last              terminal  term_backpressure                                             as above
-pz_encoder_cover.c_info_gap             link      link_enc_dr14                                                 ``s_axis_info_tvalid`` is low inside an encoder block
-pz_encoder_cover.c_info_sob_in_block    link      link_enc_dr14                                                 a start-of-block is presented inside an encoder block
-======================================  ========  ============================================================  ========================================================
+======================================  ========  =================  ========================================================
+Cover point                             Build     Test               Reached when
+======================================  ========  =================  ========================================================
+pz_lrp_cover.c_tie_inside               link      link_b2b           two of a line's four LRPs have equal reliability
+pz_lrp_cover.c_tie_inside               terminal  term_b2b_i1        as above
+pz_lrp_cover.c_tie_boundary             link      link_b2b           a position outside the LRP set ties with the fourth LRP,
+                                                                     so the lower index decides
+pz_lrp_cover.c_tie_boundary             terminal  term_b2b_i1        as above
+pz_decode_cover.c_no_codeword           link      link_mixed         no pattern of a line yields a codeword
+pz_decode_cover.c_no_codeword           terminal  term_codes         as above
+pz_engine_cover.c_max_shortening        link      link_mixed         a line with s = k - 1 enters an engine
+pz_engine_cover.c_max_shortening        terminal  term_b2b_i1        as above
+pz_engine_cover.c_saturated_line        link      link_saturation    every unshortened position of a line has R + alpha*W
+                                                                     beyond 63 in magnitude and leaves with W at +31 or -31
+pz_input_cover.c_abort_then_good        link      link_abort         the block after an abort starts in the abort cycle or
+                                                                     the next cycle with ready high, and completes
+pz_input_cover.c_abort_then_good        terminal  term_abort         as above
+pz_input_cover.c_reset_in_block         link      link_reset         reset is asserted while a block is open at the input
+pz_input_cover.c_reset_in_block         terminal  term_reset         as above
+pz_config_cover.cg_block.x_codes        link      link_mixed         every row and column code pair, 3 by 3
+pz_config_cover.cg_block.x_codes        terminal  term_b2b_i1        code pairs (0,0), (1,1), (2,2), (3,0) and (3,3)
+pz_config_cover.cg_block.x_codes        terminal  term_b2b_i2        code pair (1,2)
+pz_config_cover.cg_block.x_codes        terminal  term_b2b_i4        code pair (0,3)
+pz_config_cover.cg_block.x_codes        terminal  term_b2b_i8        code pair (2,0)
+pz_config_cover.cg_block.x_codes        terminal  term_changes       code pairs (0,1), (0,2) and (1,0)
+pz_config_cover.cg_block.x_codes        terminal  term_const_delay   code pair (2,1)
+pz_config_cover.cg_block.x_codes        terminal  term_parity        code pairs (2,3) and (3,2)
+pz_config_cover.cg_block.x_codes        terminal  term_codes         code pairs (1,3) and (3,1)
+pz_config_cover.cg_block.cp_patterns    link      link_mixed         4, 8 and 16 patterns
+pz_config_cover.cg_block.cp_patterns    terminal  term_changes       as above
+pz_config_cover.cg_block.cp_rule        link      link_mixed         the competitor and the simplified rule
+pz_config_cover.cg_block.cp_rule        terminal  term_changes       as above
+pz_config_cover.cg_block.cp_iterations  terminal  term_changes       I = 1 to 8
+pz_config_cover.c_delay_code_change     link      link_const_delay   two blocks in a row in constant-delay mode with
+                                                                     different codes or shortening
+pz_config_cover.c_delay_code_change     terminal  term_const_delay   as above
+pz_config_cover.c_commit_at_start       link      link_commit_race   a COMMIT write completes in the cycle of a block start
+pz_config_cover.c_commit_at_start       terminal  term_commit_race   as above
+pz_config_cover.c_lowered_after_wait    link      link_const_delay   a commit lowering the total waits over a block start
+                                                                     and applies at a later one
+pz_fifo_cover.c_fifo_full               link      link_backpressure  the output FIFO is full and no beat leaves
+pz_fifo_cover.c_fifo_full               terminal  term_backpressure  as above
+pz_output_cover.c_stall_absorbed        link      link_backpressure  the sink stalls a frame for 63 cycles
+pz_output_cover.c_stall_absorbed        terminal  term_backpressure  as above
+pz_output_cover.c_cut_first             link      link_backpressure  an overrun drops a block at its first beat
+pz_output_cover.c_cut_first             terminal  term_backpressure  as above
+pz_output_cover.c_cut_middle            link      link_backpressure  an overrun cuts a frame after its first beat
+pz_output_cover.c_cut_middle            terminal  term_backpressure  as above
+pz_output_cover.c_cut_last              link      link_backpressure  an overrun cuts a frame at its last beat
+pz_output_cover.c_cut_last              terminal  term_backpressure  as above
+pz_encoder_cover.c_info_gap             link      link_enc_gaps      ``s_axis_info_tvalid`` is low inside an encoder block
+pz_encoder_cover.c_info_sob_in_block    link      link_enc_dr14      a start-of-block is presented inside an encoder block
+======================================  ========  =================  ========================================================
 
 The terminal build has no encoder, and the rule on lowering the total
 belongs to the link build only (Penzance-TPC specification, section 9.3).

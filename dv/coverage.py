@@ -87,15 +87,19 @@ def read_plan(path):
     """Returns [(module, point, build, tests)] from the test plan's cover table.
 
     The tests are one name, or several joined by commas when the bins of a
-    covergroup row are reached by several tests together.
+    covergroup are reached by several tests together. Rows of one point and
+    build are joined in the same way.
     """
     if not Path(path).exists():
         fail(f"{path} does not exist, so the cover points are unknown")
-    rows = [match.groups()[:4] for match in map(PLAN_ROW.match, Path(path).read_text().splitlines())
-            if match]
+    rows = {}
+    for match in map(PLAN_ROW.match, Path(path).read_text().splitlines()):
+        if match:
+            module, point, build, named = match.groups()[:4]
+            rows.setdefault((module, point, build), []).extend(named.split(","))
     if not rows:
         fail(f"{path} holds no cover point row")
-    return rows
+    return [(*key, ",".join(named)) for key, named in rows.items()]
 
 
 def test_build(test, root="."):
