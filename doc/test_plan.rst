@@ -113,6 +113,9 @@ pz_encoder_cover.c_info_sob_in_block    link      link_enc_dr14      a start-of-
 
 The terminal build has no encoder, and the rule on lowering the total
 belongs to the link build only (Penzance-TPC specification, section 9.3).
+Saturation of R' and W is sought in the link build alone, because both
+builds run the same engine and only the link case sets the parameters that
+reach it.
 
 3 Line and branch coverage
 ==========================
@@ -121,6 +124,7 @@ belongs to the link build only (Penzance-TPC specification, section 9.3).
 and fails when either falls below 90 % of the RTL or when a cover point of
 section 2.2 is not reached. It lists every point not hit. Code that is left
 out of the figures is listed in ``dv/coverage_exclusions.list``, each line
-with its reason. The checkers and testbenches are left out, and so are the
-simulation models of the macros, the assertion sections of the RTL and the
-functions that run only at elaboration.
+with its reason. The testbenches, checkers and proof harnesses are left
+out, and so are Verilator's own library classes, the simulation models of
+the macros, the assertion sections of the RTL and the functions that run
+only at elaboration.
