@@ -99,7 +99,7 @@ pz_config_cover.c_lowered_after_wait    link      link_const_delay   a commit lo
                                                                      and applies at a later one
 pz_fifo_cover.c_fifo_full               link      link_backpressure  the output FIFO is full and no beat leaves
 pz_fifo_cover.c_fifo_full               terminal  term_backpressure  as above
-pz_output_cover.c_stall_absorbed        link      link_backpressure  the sink stalls a frame for 63 cycles
+pz_output_cover.c_stall_absorbed        link      link_backpressure  a beat held by the sink for 63 cycles or more is taken
 pz_output_cover.c_stall_absorbed        terminal  term_backpressure  as above
 pz_output_cover.c_cut_first             link      link_backpressure  an overrun drops a block at its first beat
 pz_output_cover.c_cut_first             terminal  term_backpressure  as above

@@ -5,8 +5,7 @@
 module pz_config_cover
   import pz_pkg::*;
 #(
-    parameter int N_MAX = LINK_N_MAX,
-    parameter int BUILD = 1
+    parameter int N_MAX = LINK_N_MAX
 ) (
     input logic           clk,
     input logic           rst_n,

@@ -42,8 +42,7 @@ bind pz_in_fmt pz_input_cover u_input_cover (
 );
 
 bind pz_regs pz_config_cover #(
-    .N_MAX(N_MAX),
-    .BUILD(BUILD)
+    .N_MAX(N_MAX)
 ) u_config_cover (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -5,10 +5,10 @@
 module pz_decode_cover
   import pz_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   out_valid,
-    input cand_t [PATTERNS-1:0]   out_cand
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 out_valid,
+    input cand_t [PATTERNS-1:0] out_cand
 );
 
   logic [PATTERNS-1:0] codewords;

@@ -10,8 +10,8 @@ module pz_lrp_cover
     input logic                        in_valid,
     input logic                        in_sol,
     input logic                        in_eol,
-    input logic     [LANES-1:0][MAG_W-1:0] in_mag,
-    input logic     [LANES-1:0]        in_excl,
+    input logic [LANES-1:0][MAG_W-1:0] in_mag,
+    input logic [LANES-1:0]            in_excl,
     input logic                        out_valid,
     input lrp_set_t                    out_lrp
 );

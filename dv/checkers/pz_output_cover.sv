@@ -45,23 +45,26 @@ module pz_output_cover
   logic   cut_first;
   logic   cut_middle;
   logic   cut_last;
+  logic   stall_absorbed;
 
   initial begin
-    beat       = 0;
-    overruns   = 0;
-    stall      = 0;
-    cut_first  = 1'b0;
-    cut_middle = 1'b0;
-    cut_last   = 1'b0;
-    current    = '{tag: '0, beats: 0};
+    beat           = 0;
+    overruns       = 0;
+    stall          = 0;
+    cut_first      = 1'b0;
+    cut_middle     = 1'b0;
+    cut_last       = 1'b0;
+    stall_absorbed = 1'b0;
+    current        = '{tag: '0, beats: 0};
   end
 
   always @(posedge clk) begin
     frame_t entry;
 
-    cut_first  = 1'b0;
-    cut_middle = 1'b0;
-    cut_last   = 1'b0;
+    cut_first      = 1'b0;
+    cut_middle     = 1'b0;
+    cut_last       = 1'b0;
+    stall_absorbed = 1'b0;
     if (!rst_n) begin
       frames.delete();
       beat     = 0;
@@ -69,6 +72,7 @@ module pz_output_cover
       stall    = 0;
     end else begin
       if (overrun) overruns++;
+      stall_absorbed = m_axis_tvalid && m_axis_tready && stall >= STALL_LIMIT;
       stall = m_axis_tvalid && !m_axis_tready ? stall + 1 : 0;
 
       if (m_axis_tvalid && m_axis_tready) begin
@@ -115,6 +119,6 @@ module pz_output_cover
   cover property (@(posedge clk) disable iff (!rst_n) cut_last);
 
   c_stall_absorbed :
-  cover property (@(posedge clk) disable iff (!rst_n) stall == STALL_LIMIT);
+  cover property (@(posedge clk) disable iff (!rst_n) stall_absorbed);
 
 endmodule
