@@ -147,16 +147,22 @@ def run_verilator(test, root, build, timeout, threads):
     return ("pass", None) if reason is None else ("timeout" if code is None else "fail", reason)
 
 
-def list_sources(path, root):
-    """Yields the source files of a file list, following -f lines."""
+def list_sources_f(path, root):
+    """Yields the file lists and source files of a file list, following -f lines."""
+    yield path
     for raw in (Path(root) / path).read_text().splitlines():
         words = raw.split("//")[0].split()
         if not words or words[0].startswith("+"):
             continue
         if words[0] in ("-f", "-F") and len(words) > 1:
-            yield from list_sources(words[1], root)
+            yield from list_sources_f(words[1], root)
         elif not words[0].startswith("-"):
             yield words[0]
+
+
+def list_sources(path, root):
+    """Yields the source files of a file list, following -f lines."""
+    return (name for name in list_sources_f(path, root) if not name.endswith(".f"))
 
 
 MODULE_LINE = re.compile(r"^\s*module\s+(\w+)", re.M)
