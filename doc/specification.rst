@@ -974,12 +974,13 @@ output transpose    16 banks of 32 bits    32 of 64x21             16 of 256x32
 ---------
 
 The output stage holds a block from the cycle after the block's first E8
-beat until its last beat has left the release buffer (released, discarded or
-dropped) and its frame has left the FIFO. Its ``idle`` output is high in
-every cycle in which it holds no block, which is when no such block remains
-and ``m_axis_tvalid`` is low. The last beat of a frame of F beats leaves
-the release buffer in cycle due + F - 2, whether it is sent or discarded, so
-``idle`` can rise from cycle due + F - 1. ``idle`` is high in the cycle of a
+beat through its release end and until its frame has left the FIFO. Its
+``idle`` output is high in every cycle in which it holds no block, which is
+when no such block remains and ``m_axis_tvalid`` is low. The last beat of a
+frame of F beats leaves the release buffer in cycle due + F - 2, whether it
+is sent or discarded, and the release end is the next cycle, due + F - 1.
+``idle`` can therefore rise from cycle due + F, for a cut frame as for a
+frame sent to a ready sink. ``idle`` is high in the cycle of a
 block's first E8 beat and falls in the next cycle. The terminal sequencer
 uses it to find the drained state of section 13.6.
 

@@ -293,18 +293,24 @@ module pz_out_stage
   // Held blocks
   // ===========================================================================
 
-  // A block is held from its first E8 beat until its last beat leaves the
-  // release buffer, and its frame is then held by the output FIFO alone.
+  // A block is held from its first E8 beat through its release end, and its
+  // frame is then held by the output FIFO alone.
   localparam int HELD_MAX = BLOCK_DEPTH + tp_lat(N_MAX) / LANES + 4;
   localparam int HELD_W = $clog2(HELD_MAX + 1);
 
   logic [HELD_W-1:0] held;
+  logic              released_q;
 
+  // The hold runs through the release end, the cycle after the last beat
+  // leaves the release buffer, so a cut frame drains in the same cycle as a
+  // frame sent to a ready sink.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held <= '0;
+      held       <= '0;
+      released_q <= 1'b0;
     end else begin
-      held <= held + HELD_W'(desc_valid) - HELD_W'(released);
+      held       <= held + HELD_W'(desc_valid) - HELD_W'(released_q);
+      released_q <= released;
     end
   end
 
@@ -346,6 +352,9 @@ module pz_out_stage
 
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n) released |-> held != '0);
+
+  a_release_end_held :
+  assert property (@(posedge clk) disable iff (!rst_n) released_q |-> held != '0);
 
   a_held_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(held) <= HELD_MAX);
