@@ -239,9 +239,13 @@ module pz_lat_ctrl
     logic [ TIME_W-1:0] start_time_q[DUE_LAT-1];
     logic [DUE_LAT-1:0] start_q;
     logic [ TIME_W-1:0] due_q;
-    logic [TOTAL_W-1:0] blk_latency;
+    logic [ TIME_W-1:0] due_natural;
+    logic [ TIME_W-1:0] due_total;
 
-    assign blk_latency = lane_const[LANE_ACT] ? lane_total[LANE_ACT] : lane_natural[LANE_ACT];
+    // Both sums are formed and the mode picks one after the adders, which
+    // keeps the mode flag's fan-out off the carry chain.
+    assign due_natural = start_time_q[DUE_LAT-2] + TIME_W'(lane_natural[LANE_ACT]);
+    assign due_total   = start_time_q[DUE_LAT-2] + TIME_W'(lane_total[LANE_ACT]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -257,7 +261,7 @@ module pz_lat_ctrl
           start_time_q[stage] <= start_time_q[stage-1];
         end
         if (start_q[DUE_LAT-2]) begin
-          due_q <= start_time_q[DUE_LAT-2] + TIME_W'(blk_latency);
+          due_q <= lane_const[LANE_ACT] ? due_total : due_natural;
         end
       end
     end
