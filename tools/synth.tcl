@@ -23,14 +23,27 @@ set_memory_limit [dict get $option -memory_bits]
 # Design and constraints
 # -----------------------------------------------------------------------------
 
-read_rtl -top [dict get $option -top] -ignore_assertions [dict get $option -files]
+# Parameter overrides of the top, as name=value words
+set parameters {}
+if {[dict exists $option -params]} {
+  foreach word [dict get $option -params] {
+    lappend parameters -parameter $word
+  }
+}
+
+read_rtl -top [dict get $option -top] -ignore_assertions {*}$parameters [dict get $option -files]
 read_sdc [dict get $option -sdc]
 
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
 
-synthesize
+# The stage files guide a later equivalence check of this netlist.
+if {[dict exists $option -stages]} {
+  synthesize -stages [dict get $option -stages]
+} else {
+  synthesize
+}
 
 write_netlist $out/[dict get $option -top].v
 

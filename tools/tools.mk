@@ -43,6 +43,8 @@ set -o pipefail; gatesyn tools/synth.tcl \
   -memory_bits $(SYNTH_MEMORY_MAX_BITS) \
   -out         $(SYNTH_DIR) \
   -threads     $(SYNTH_THREADS) \
+  $(if $(SYNTH_PARAMS),-params "$(SYNTH_PARAMS)") \
+  $(if $(SYNTH_STAGES),-stages $(SYNTH_STAGES)) \
   2>&1 | tee $(SYNTH_DIR)/synth.log
 @for report in $(SYNTH_REPORTS); do \
   test -s $(SYNTH_DIR)/$$report || { echo "synth: FAIL, $$report is missing"; exit 1; }; \
@@ -53,4 +55,49 @@ done
 @grep -h 'FLOW-040' $(SYNTH_DIR)/synth.log | sed 's/^/  /'
 @echo "synth: ten worst endpoints"
 @sed 's/^/  /' $(SYNTH_DIR)/paths.rpt
+endef
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+
+LAYOUT_EXE   := $(shell command -v laypnr)
+LAYOUT_CORES ?= 2
+
+# $(call LAYOUT_RUN,config,unit,work folder), the stock flow up to the final
+# report, with the router in place of OpenROAD
+LAYOUT_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(abspath $(1)) UNIT=$(2) WORK_HOME=$(3) \
+             OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(LAYOUT_CORES) finish
+
+# -----------------------------------------------------------------------------
+# Equivalence
+# -----------------------------------------------------------------------------
+
+EQUIV_BUDGET ?= 1800
+
+# $(call EQUIV_RUN,top,parameters,files,netlist,folder,synthesis stages)
+# The checker refuses inputs in its own folder, so they go one folder below.
+define EQUIV_RUN
+rm -rf $(5) && mkdir -p $(5)/in
+gatesyn ref --top $(1) $(foreach p,$(2),-G $(p)) --ignore-assertions \
+  --findings $(5)/ref.findings -o $(5)/in/ref.v $(3) > $(5)/ref.log 2>&1
+cp $(4) $(5)/in/net.v
+printf '%s\n' \
+  "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/net.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(1)'" \
+  "verilog_design2_top: '$(1)'" \
+  "liberty_files:" \
+  $(foreach l,$(SYNTH_LIBS),"  - '$(l)'") \
+  "mode: replace" \
+  "golden_x: free" \
+  "coarse_cells: true" \
+  "clock: ['clk']" \
+  "hints: ['$(abspath $(6))']" \
+  "budget_wall_s: $(EQUIV_BUDGET)" \
+  "report_json: 'report.json'" \
+  > $(5)/job.yaml
+cd $(5) && { eqcheck --config job.yaml > eqcheck.log 2>&1; echo $$? > exit; }
 endef
