@@ -25,6 +25,7 @@ LINK_TOPS := $(strip $(if $(filter pz_link_top,$(MODULES)),pz_link_top,\
                $(foreach m,$(MODULES),$(if $(shell grep -l -E '^\s*$(m)(\s|\#|$$)' $(LINK_FILES)),,$(m)))))
 
 .PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw coverage accuracy formal synth synth-term pnr clean
+.PHONY: $(addprefix pnr-,$(PNR_UNITS))
 
 # The test summary closes the run, so it is the last line CI reads.
 ci: lint test elab mutants
@@ -163,9 +164,43 @@ include syn/pz_term.mk
 synth-term:
 	$(SYNTH_RUN)
 
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+
+# Each unit is synthesized, laid out and checked against its RTL on its own,
+# so that make -j2 runs two at once. A unit that stops part way leaves its
+# reports missing, and the table then fails.
+PNR_CONFIG     := syn/pnr/config.mk
+PNR_TABLE_ONLY := 1
+include $(PNR_CONFIG)
+
+PNR_DIR    := $(abspath $(BUILD))/pnr
+PNR_RUN    ?= $(PNR_UNITS)
+PNR_N_MAX   = $(patsubst N_MAX=%,%,$(filter N_MAX=%,$(PARAMS_$(1))))
+
 pnr:
-	@echo "$@: not set up yet"
-	@false
+	-$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_RUN))
+	$(PYTHON) syn/pnr/report.py $(PNR_DIR) $(foreach u,$(PNR_RUN),$(u):$(call PNR_N_MAX,$(u)))
+
+pnr-%: SYNTH_TOP    = $(TOP_$*)
+pnr-%: SYNTH_PARAMS = $(PARAMS_$*)
+pnr-%: SYNTH_SDC    = syn/pnr/pz_pnr.sdc
+pnr-%: SYNTH_DIR    = $(PNR_DIR)/$*/syn
+pnr-%: SYNTH_STAGES = $(PNR_DIR)/$*/syn/stages
+pnr-%: SYNTH_THREADS = 2
+pnr-%: SYNTH_FILES  = $(if $(filter term_seq,$*),$(TERM_FILES),$(LINK_FILES))
+
+pnr-%:
+	@test -n "$(TOP_$*)" || { echo "pnr: unknown unit $*"; false; }
+	rm -rf $(PNR_DIR)/$*
+	$(SYNTH_RUN)
+	@date +%s > $(PNR_DIR)/$*/layout.start
+	$(call LAYOUT_RUN,$(PNR_CONFIG),$*,$(PNR_DIR)/$*) > $(PNR_DIR)/$*/layout.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/$*/layout.log; false; }
+	@echo $$(( $$(date +%s) - $$(cat $(PNR_DIR)/$*/layout.start) )) > $(PNR_DIR)/$*/layout.seconds
+	$(call EQUIV_RUN,$(TOP_$*),$(PARAMS_$*),$(SYNTH_FILES),$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/eq,$(SYNTH_STAGES))
+	@echo "pnr: $* equivalence exit $$(cat $(PNR_DIR)/$*/eq/exit)"
 
 clean:
 	rm -rf $(BUILD)/tests $(BUILD)/mutants $(VECTORS)
