@@ -101,3 +101,10 @@ printf '%s\n' \
   > $(5)/job.yaml
 cd $(5) && { eqcheck --config job.yaml > eqcheck.log 2>&1; echo $$? > exit; }
 endef
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation
+# -----------------------------------------------------------------------------
+
+# $(call GATE_SIM,file list,top,seed,plusargs), zero delay from an unknown start
+GATE_SIM = poppy sim -f $(1) --top $(2) --seed $(3) -nospecify $(4)
