@@ -93,7 +93,8 @@ export PLACE_DENSITY     = 0.60
 export HOLD_SLACK_MARGIN  = 20
 export SETUP_SLACK_MARGIN = 0
 
-# Per-corner slack and unrouted nets, written after the final report
+# Reset timed from the clock tree on, then per-corner slack and unrouted nets
+export PRE_CTS_TCL           = $(PNR_HOME)reset.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)corners.tcl
 
 endif
