@@ -7,41 +7,51 @@
 # -----------------------------------------------------------------------------
 
 # Top module, parameter overrides and core utilization (percent) of each unit.
-# The transpose and the sequencer stores set the RAM wrapper's threshold to
-# 2,048 bits, so that their banks of about 3,200 bits are placed as macros.
+# The engine and the output stage pass 40,000 cells at this size, so their
+# units are laid out one by one, and the output transpose at (32,26) size.
+# The transpose sets the RAM wrapper's threshold to 2,048 bits, so that its
+# banks of 3,168 bits are placed as macros.
 PNR_UNITS := in_fmt lat_ctrl regs iter_seq term_seq tmem lrp_sel rel tp_dec \
-             hi_engine enc out_stage
+             enc out_check out_tp out_reader out_pack out_release out_fifo
 
-TOP_in_fmt       := pz_in_fmt
-TOP_lat_ctrl     := pz_lat_ctrl
-TOP_regs         := pz_regs
-TOP_iter_seq     := pz_iter_seq
-TOP_term_seq     := pz_term_seq
-TOP_tmem         := pz_tmem
-TOP_lrp_sel      := pz_lrp_sel
-TOP_rel          := pz_rel
-TOP_tp_dec       := pz_tp_dec
-TOP_hi_engine    := pz_hi_engine
-TOP_enc          := pz_enc
-TOP_out_stage    := pz_out_stage
+TOP_in_fmt         := pz_in_fmt
+TOP_lat_ctrl       := pz_lat_ctrl
+TOP_regs           := pz_regs
+TOP_iter_seq       := pz_iter_seq
+TOP_term_seq       := pz_term_seq
+TOP_tmem           := pz_tmem
+TOP_lrp_sel        := pz_lrp_sel
+TOP_rel            := pz_rel
+TOP_tp_dec         := pz_tp_dec
+TOP_enc            := pz_enc
+TOP_out_check      := pz_out_check
+TOP_out_tp         := pz_out_tp
+TOP_out_reader     := pz_out_reader
+TOP_out_pack       := pz_out_pack
+TOP_out_release    := pz_out_release
+TOP_out_fifo       := pz_out_fifo
 
-PARAMS_in_fmt    := N_MAX=64
-PARAMS_lat_ctrl  := N_MAX=64
-PARAMS_regs      := N_MAX=64
-PARAMS_iter_seq  := N_MAX=64 MACRO_BITS=2048
-PARAMS_term_seq  := N_MAX=64
-PARAMS_tmem      := N_MAX=64 DEPTH=144 MACRO_BITS=2048
-PARAMS_lrp_sel   := N_MAX=64
-PARAMS_rel       :=
-PARAMS_tp_dec    := N_MAX=64
-PARAMS_hi_engine := N_MAX=64
-PARAMS_enc       := N_MAX=64
-PARAMS_out_stage := N_MAX=64 MACRO_BITS=2048
+PARAMS_in_fmt      := N_MAX=64
+PARAMS_lat_ctrl    := N_MAX=64
+PARAMS_regs        := N_MAX=64
+PARAMS_iter_seq    := N_MAX=64
+PARAMS_term_seq    := N_MAX=64
+PARAMS_tmem        := N_MAX=64 DEPTH=144 MACRO_BITS=2048
+PARAMS_lrp_sel     := N_MAX=64
+PARAMS_rel         :=
+PARAMS_tp_dec      := N_MAX=64
+PARAMS_enc         := N_MAX=64
+PARAMS_out_check   := N_MAX=64
+PARAMS_out_tp      := N_MAX=32
+PARAMS_out_reader  := N_MAX=64
+PARAMS_out_pack    :=
+PARAMS_out_release :=
+PARAMS_out_fifo    :=
 
-UTIL_DEFAULT     := 40
-UTIL_iter_seq    := 30
-UTIL_tmem        := 30
-UTIL_out_stage   := 30
+UTIL_DEFAULT       := 40
+UTIL_iter_seq      := 30
+UTIL_tmem          := 30
+UTIL_out_release   := 30
 
 # The project Makefile reads the table above and stops here.
 ifneq ($(PNR_TABLE_ONLY),1)
