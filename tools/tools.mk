@@ -81,7 +81,7 @@ EQUIV_BUDGET ?= 1800
 define EQUIV_RUN
 rm -rf $(5) && mkdir -p $(5)/in
 gatesyn ref --top $(1) $(foreach p,$(2),-G $(p)) --ignore-assertions \
-  --findings $(5)/ref.findings -o $(5)/in/ref.v $(3) > $(5)/ref.log 2>&1
+  $(foreach l,$(SYNTH_LIBS),--lib $(l)) --findings $(5)/ref.findings -o $(5)/in/ref.v $(3) > $(5)/ref.log 2>&1
 cp $(4) $(5)/in/net.v
 printf '%s\n' \
   "input_paths:" \
