@@ -25,7 +25,7 @@ LINK_TOPS := $(strip $(if $(filter pz_link_top,$(MODULES)),pz_link_top,\
                $(foreach m,$(MODULES),$(if $(shell grep -l -E '^\s*$(m)(\s|\#|$$)' $(LINK_FILES)),,$(m)))))
 
 .PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw coverage accuracy formal synth synth-term pnr clean
-.PHONY: $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: gatelevel $(addprefix pnr-,$(PNR_UNITS))
 
 # The test summary closes the run, so it is the last line CI reads.
 ci: lint test elab mutants
@@ -180,8 +180,11 @@ PNR_RUN    ?= $(PNR_UNITS)
 PNR_N_MAX   = $(patsubst N_MAX=%,%,$(filter N_MAX=%,$(PARAMS_$(1))))
 
 pnr:
-	-$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_RUN))
+	-$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_RUN)) gatelevel
 	$(PYTHON) syn/pnr/report.py $(PNR_DIR) $(foreach u,$(PNR_RUN),$(u):$(call PNR_N_MAX,$(u)))
+	@grep -q "^PASS term_top checks=" $(GATE_DIR)/sim.log \
+	  || { echo "pnr: FAIL, gate-level test $(GATE_CASE)"; false; }
+	@echo "pnr: gate-level test $(GATE_CASE) passes"
 
 pnr-%: SYNTH_TOP    = $(TOP_$*)
 pnr-%: SYNTH_PARAMS = $(PARAMS_$*)
@@ -201,6 +204,27 @@ pnr-%:
 	@echo $$(( $$(date +%s) - $$(cat $(PNR_DIR)/$*/layout.start) )) > $(PNR_DIR)/$*/layout.seconds
 	$(call EQUIV_RUN,$(TOP_$*),$(PARAMS_$*),$(SYNTH_FILES),$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/eq,$(SYNTH_STAGES))
 	@echo "pnr: $* equivalence exit $$(cat $(PNR_DIR)/$*/eq/exit)"
+
+# Gate level. The terminal top is the smaller build at full size, and its
+# reset case, with traffic before and after a reset, runs in minutes. Its
+# testbench checks that every control output is known from reset release on.
+GATE_DIR   := $(PNR_DIR)/gate
+GATE_CASE  := reset
+GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gatelevel: SYNTH_TOP   = pz_term_top
+gatelevel: SYNTH_FILES = $(TERM_FILES)
+gatelevel: SYNTH_DIR   = $(GATE_DIR)/syn
+
+gatelevel:
+	rm -rf $(GATE_DIR)
+	$(SYNTH_RUN)
+	$(PYTHON) dv/tests/gen_term.py --out $(VECTORS)/term $(GATE_CASE)
+	printf '%s\n' "-f rtl/sim_models.f" $(GATE_CELLS) $(GATE_DIR)/syn/pz_term_top.v \
+	  rtl/pz_pkg.sv dv/tb/term_top/tb_term_top.sv > $(GATE_DIR)/files.f
+	set -o pipefail; $(call GATE_SIM,$(GATE_DIR)/files.f,tb_term_top,20,+vectors=$(VECTORS)/term/$(GATE_CASE)) \
+	  2>&1 | tee $(GATE_DIR)/sim.log
 
 clean:
 	rm -rf $(BUILD)/tests $(BUILD)/mutants $(VECTORS)
