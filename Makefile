@@ -24,8 +24,7 @@ MODULES   := $(shell sed -n -E 's/^\s*module\s+(\w+).*/\1/p' $(LINK_FILES))
 LINK_TOPS := $(strip $(if $(filter pz_link_top,$(MODULES)),pz_link_top,\
                $(foreach m,$(MODULES),$(if $(shell grep -l -E '^\s*$(m)(\s|\#|$$)' $(LINK_FILES)),,$(m)))))
 
-.PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw coverage accuracy formal synth synth-term pnr clean
-.PHONY: gatelevel $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw coverage accuracy formal synth synth-term pnr gatelevel clean
 
 # The test summary closes the run, so it is the last line CI reads.
 ci: lint test elab mutants
@@ -186,13 +185,15 @@ pnr:
 	  || { echo "pnr: FAIL, gate-level test $(GATE_CASE)"; false; }
 	@echo "pnr: gate-level test $(GATE_CASE) passes"
 
-pnr-%: SYNTH_TOP    = $(TOP_$*)
-pnr-%: SYNTH_PARAMS = $(PARAMS_$*)
-pnr-%: SYNTH_SDC    = syn/pnr/pz_pnr.sdc
-pnr-%: SYNTH_DIR    = $(PNR_DIR)/$*/syn
-pnr-%: SYNTH_STAGES = $(PNR_DIR)/$*/syn/stages
+# The unit targets stay off .PHONY, which would keep the pattern rule from
+# matching them.
+pnr-%: SYNTH_TOP     = $(TOP_$*)
+pnr-%: SYNTH_PARAMS  = $(PARAMS_$*)
+pnr-%: SYNTH_SDC     = syn/pnr/pz_pnr.sdc
+pnr-%: SYNTH_DIR     = $(PNR_DIR)/$*/syn
+pnr-%: SYNTH_STAGES  = $(PNR_DIR)/$*/syn/stages
 pnr-%: SYNTH_THREADS = 2
-pnr-%: SYNTH_FILES  = $(if $(filter term_seq,$*),$(TERM_FILES),$(LINK_FILES))
+pnr-%: SYNTH_FILES   = $(if $(filter term_seq,$*),$(TERM_FILES),$(LINK_FILES))
 
 pnr-%:
 	@test -n "$(TOP_$*)" || { echo "pnr: unknown unit $*"; false; }
