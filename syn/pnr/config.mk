@@ -53,6 +53,12 @@ UTIL_iter_seq      := 30
 UTIL_tmem          := 30
 UTIL_out_release   := 30
 
+# Hold margin (ps) of the repair steps. With 20 ps, the transpose's short
+# paths from the write staging into the macro port registers missed hold by
+# 11 ps at the fast corner after routing, so its repair keeps a wider margin.
+HOLD_DEFAULT       := 20
+HOLD_tmem          := 60
+
 # The project Makefile reads the table above and stops here.
 ifneq ($(PNR_TABLE_ONLY),1)
 
@@ -100,7 +106,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
-export HOLD_SLACK_MARGIN  = 20
+export HOLD_SLACK_MARGIN  = $(or $(HOLD_$(UNIT)),$(HOLD_DEFAULT))
 export SETUP_SLACK_MARGIN = 0
 
 # Reset timed from the clock tree on, then per-corner slack and unrouted nets
