@@ -53,6 +53,11 @@ UTIL_iter_seq      := 30
 UTIL_tmem          := 30
 UTIL_out_release   := 30
 
+# Die and core (um) of units whose ports need more edge than their cells
+# give. The latency controller has 1,094 pins and 140 cells.
+DIE_lat_ctrl       := 0 0 45 45
+CORE_lat_ctrl      := 2 2 43 43
+
 # Hold margin (ps) of the repair steps. With 20 ps, the transpose's short
 # paths from the write staging into the macro port registers missed hold by
 # 11 ps at the fast corner after routing, so its repair keeps a wider margin.
@@ -101,7 +106,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and repair
 # -----------------------------------------------------------------------------
 
+ifneq ($(DIE_$(UNIT)),)
+export DIE_AREA          = $(DIE_$(UNIT))
+export CORE_AREA         = $(CORE_$(UNIT))
+else
 export CORE_UTILIZATION  = $(or $(UTIL_$(UNIT)),$(UTIL_DEFAULT))
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
