@@ -36,7 +36,7 @@ set_load 2.0 [all_outputs]
 # rst_n is an asynchronous clear whose release the integrator synchronizes to
 # clk. Its fan-out is unbuffered until placement, so it is left untimed through
 # synthesis and placement. The layout lifts this exception before the clock
-# tree, and recovery and removal are timed from there on.
+# tree, and recovery is timed from there on.
 set_input_delay -clock clk -max 625 [get_ports rst_n]
 set_input_delay -clock clk -min 100 [get_ports rst_n]
 set_false_path -from [get_ports rst_n]

@@ -2,6 +2,12 @@
 # reset.tcl : time the reset once it is buffered
 # =============================================================================
 
-# Placement has buffered rst_n by now, so the exception of the constraints is
-# lifted and the clock tree repair sees recovery and removal.
+# Placement has buffered rst_n by now, so its recovery is timed from here on.
 unset_path_exceptions -from [get_ports rst_n]
+
+# Removal stays untimed at a unit's edge. Against an ideal-clock input delay
+# every removal check misses by the clock tree's own latency, and with it the
+# hold repair of the transpose and the terminal sequencer reached its buffer
+# limit on the reset tree and left data hold paths unrepaired. Removal must be
+# checked at the top, where the reset synchronizer shares the clock tree.
+set_false_path -hold -from [get_ports rst_n]
