@@ -58,11 +58,8 @@ UTIL_out_release   := 30
 DIE_lat_ctrl       := 0 0 45 45
 CORE_lat_ctrl      := 2 2 43 43
 
-# Hold margin (ps) of the repair steps. With 20 ps, the transpose's short
-# paths from the write staging into the macro port registers missed hold by
-# 11 ps at the fast corner after routing, so its repair keeps a wider margin.
+# Hold margin (ps) of the repair steps
 HOLD_DEFAULT       := 20
-HOLD_tmem          := 60
 
 # The project Makefile reads the table above and stops here.
 ifneq ($(PNR_TABLE_ONLY),1)
