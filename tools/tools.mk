@@ -65,8 +65,9 @@ LAYOUT_EXE   := $(shell command -v laypnr)
 LAYOUT_CORES ?= 2
 
 # $(call LAYOUT_RUN,config,unit,work folder), the stock flow up to the final
-# report, with the router in place of OpenROAD
-LAYOUT_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# report, with the router in place of OpenROAD. The flow runs without the
+# caller's -j and -k, under which its stage rules lose their constraint files.
+LAYOUT_RUN = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(abspath $(1)) UNIT=$(2) WORK_HOME=$(3) \
              OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(LAYOUT_CORES) finish
 
