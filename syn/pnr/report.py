@@ -16,7 +16,7 @@ CORNER_LINE = re.compile(r"^corner (\w+)\s+setup\s+(-?[\d.]+)\s+hold\s+(-?[\d.]+
 UNROUTED_LINE = re.compile(r"^unrouted (\d+)$")
 
 COLUMNS = [
-    ("unit", "{:<10}"),
+    ("unit", "{:<11}"),
     ("size", "{:<9}"),
     ("cells", "{:>7}"),
     ("macros", "{:>6}"),
@@ -140,7 +140,7 @@ def main():
         try:
             row, misses = unit_row(args.build, unit, n_max)
         except ReportError as error:
-            print(f"{unit:<10}  FAIL, {error}")
+            print(f"{unit:<11}  FAIL, {error}")
             failed.append(unit)
             continue
         print("  ".join(fmt.format(row[name]) for name, fmt in COLUMNS))
