@@ -6,8 +6,7 @@
 unset_path_exceptions -from [get_ports rst_n]
 
 # Removal stays untimed at a unit's edge. Against an ideal-clock input delay
-# every removal check misses by the clock tree's own latency, and with it the
-# hold repair of the transpose and the terminal sequencer reached its buffer
-# limit on the reset tree and left data hold paths unrepaired. Removal must be
-# checked at the top, where the reset synchronizer shares the clock tree.
+# every removal check misses by the clock tree's own latency, which the reset
+# synchronizer at the top shares with these registers. Removal must be checked
+# at the top.
 set_false_path -hold -from [get_ports rst_n]
