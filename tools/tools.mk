@@ -46,6 +46,8 @@ set -o pipefail; gatesyn tools/synth.tcl \
   -memory_bits $(SYNTH_MEMORY_MAX_BITS) \
   -out         $(SYNTH_DIR) \
   -threads     $(SYNTH_THREADS) \
+  $(if $(SYNTH_PARAMS),-params "$(SYNTH_PARAMS)") \
+  $(if $(SYNTH_STAGES),-stages $(SYNTH_STAGES)) \
   2>&1 | tee $(SYNTH_DIR)/synth.log
 @for report in $(SYNTH_REPORTS); do \
   test -s $(SYNTH_DIR)/$$report || { echo "synth: FAIL, $$report is missing"; exit 1; }; \
@@ -57,3 +59,59 @@ done
 @echo "synth: ten worst endpoints"
 @sed 's/^/  /' $(SYNTH_DIR)/paths.rpt
 endef
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+
+LAYOUT_EXE   := $(shell command -v laypnr)
+LAYOUT_CORES ?= 2
+
+# $(call LAYOUT_RUN,config,unit,work folder), the stock flow up to the final
+# report, with the router in place of OpenROAD. The flow runs without the
+# caller's -j and -k, under which its stage rules lose their constraint files.
+LAYOUT_RUN = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(abspath $(1)) UNIT=$(2) WORK_HOME=$(3) \
+             OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(LAYOUT_CORES) finish
+
+# -----------------------------------------------------------------------------
+# Equivalence
+# -----------------------------------------------------------------------------
+
+EQUIV_BUDGET ?= 1800
+
+# $(call EQUIV_RUN,top,parameters,files,netlist,folder,synthesis stages)
+# The checker refuses inputs in its own folder, so they go one folder below.
+# Where the reference holds an x (a read past an array's end, say), the
+# netlist may give any value there, so the job takes x as don't care.
+define EQUIV_RUN
+rm -rf $(5) && mkdir -p $(5)/in
+gatesyn ref --top $(1) $(foreach p,$(2),-G $(p)) --ignore-assertions \
+  $(foreach l,$(SYNTH_LIBS),--lib $(l)) --findings $(5)/ref.findings -o $(5)/in/ref.v $(3) > $(5)/ref.log 2>&1
+cp $(4) $(5)/in/net.v
+printf '%s\n' \
+  "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/net.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(1)'" \
+  "verilog_design2_top: '$(1)'" \
+  "liberty_files:" \
+  $(foreach l,$(SYNTH_LIBS),"  - '$(l)'") \
+  "mode: replace" \
+  "golden_x: $$(grep -q -E '^(x|undriven|full_case|parallel_case) ' $(5)/ref.findings \
+                && echo dont_care || echo free)" \
+  "coarse_cells: true" \
+  "clock: ['clk']" \
+  "hints: ['$(abspath $(6))']" \
+  "budget_wall_s: $(EQUIV_BUDGET)" \
+  "report_json: 'report.json'" \
+  > $(5)/job.yaml
+cd $(5) && { eqcheck --config job.yaml > eqcheck.log 2>&1; echo $$? > exit; }
+endef
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation
+# -----------------------------------------------------------------------------
+
+# $(call GATE_SIM,file list,top,seed,plusargs), zero delay from an unknown start
+GATE_SIM = poppy sim -f $(1) --top $(2) --seed $(3) -nospecify $(4)
