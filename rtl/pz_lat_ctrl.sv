@@ -101,6 +101,7 @@ module pz_lat_ctrl
     logic    [  TOTAL_W-1:0] lane_natural[LANES_LAT];
     logic                    lane_const  [LANES_LAT];
     logic    [  TOTAL_W-1:0] lane_total  [LANES_LAT];
+    logic    [  TOTAL_W-1:0] lane_latency[LANES_LAT];
 
     assign lane_cfg[LANE_CHK] = chk_cfg;
     assign lane_cfg[LANE_ACT] = act_cfg;
@@ -123,8 +124,10 @@ module pz_lat_ctrl
       // stage 4, engine slots
       logic [SLOT_W-1:0] slots_q;
 
-      // stage 5, natural latency
+      // stage 5, natural latency and the latency in force
       logic [TOTAL_W-1:0] natural_q;
+      logic [TOTAL_W-1:0] latency_q;
+      logic [TOTAL_W-1:0] natural;
 
       // delay fields ride alongside
       logic const_q[NATURAL_LAT];
@@ -141,6 +144,7 @@ module pz_lat_ctrl
           pass_k_q  <= '0;
           slots_q   <= '0;
           natural_q <= '0;
+          latency_q <= '0;
           for (int stage = 0; stage < NATURAL_LAT; stage++) begin
             const_q[stage] <= 1'b0;
             total_q[stage] <= '0;
@@ -160,7 +164,8 @@ module pz_lat_ctrl
 
           slots_q   <= SLOT_W'(pass_k_q) * SLOT_W'(grid3_q);
 
-          natural_q <= TOTAL_W'({slots_q, LANE_W'(0)}) + TOTAL_W'(FIXED);
+          natural_q <= natural;
+          latency_q <= const_q[NATURAL_LAT-2] ? total_q[NATURAL_LAT-2] : natural;
 
           const_q[0] <= lane_cfg[lane].const_delay;
           total_q[0] <= lane_cfg[lane].total;
@@ -171,7 +176,9 @@ module pz_lat_ctrl
         end
       end
 
+      assign natural            = TOTAL_W'({slots_q, LANE_W'(0)}) + TOTAL_W'(FIXED);
       assign lane_natural[lane] = natural_q;
+      assign lane_latency[lane] = latency_q;
       assign lane_const[lane]   = const_q[NATURAL_LAT-1];
       assign lane_total[lane]   = total_q[NATURAL_LAT-1];
     end
@@ -239,13 +246,6 @@ module pz_lat_ctrl
     logic [ TIME_W-1:0] start_time_q[DUE_LAT-1];
     logic [DUE_LAT-1:0] start_q;
     logic [ TIME_W-1:0] due_q;
-    logic [ TIME_W-1:0] due_natural;
-    logic [ TIME_W-1:0] due_total;
-
-    // Both sums are formed and the mode picks one after the adders, which
-    // keeps the mode flag's fan-out off the carry chain.
-    assign due_natural = start_time_q[DUE_LAT-2] + TIME_W'(lane_natural[LANE_ACT]);
-    assign due_total   = start_time_q[DUE_LAT-2] + TIME_W'(lane_total[LANE_ACT]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -261,7 +261,7 @@ module pz_lat_ctrl
           start_time_q[stage] <= start_time_q[stage-1];
         end
         if (start_q[DUE_LAT-2]) begin
-          due_q <= lane_const[LANE_ACT] ? due_total : due_natural;
+          due_q <= start_time_q[DUE_LAT-2] + TIME_W'(lane_latency[LANE_ACT]);
         end
       end
     end
@@ -272,6 +272,11 @@ module pz_lat_ctrl
     // =========================================================================
     // Assertions
     // =========================================================================
+
+    a_latency_in_force :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_latency[LANE_ACT] == (lane_const[LANE_ACT] ? lane_total[LANE_ACT]
+                                                        : lane_natural[LANE_ACT]));
 
     a_natural_range :
     assert property (@(posedge clk) disable iff (!rst_n)
