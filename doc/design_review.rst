@@ -36,7 +36,7 @@ that none does yet.
      - serious
      - The commit stays pending until the input has been idle for d cycles
        (specification, section 9.3).
-     - regs; link_const_delay (lowering by 300 waits for exactly 300 idle cycles, leaving the mode waits for 900)
+     - regs; link_const_delay (lowering by 300 waits for exactly 300 idle cycles, leaving the mode waits for 900); proof lat_release (due cycles at least 32 apart, which the rule guarantees)
    * - DR3
      - A start-of-block on every beat aborts a one-beat block each cycle, so
        thousands of one-beat frames would be in flight and tags land on the
@@ -52,7 +52,9 @@ that none does yet.
      - P_MAX of the terminal build covers the whole spread (specification,
        section 13).
      - term_const_delay (one total over (32,26)^2 at I = 1, (256,247)^2 at
-       I = 8 and a shortened mixed code at I = 3, every frame at the total)
+       I = 8 and a shortened mixed code at I = 3, every frame at the total);
+       proof lat_due (due cycle at t0 + L_TERM or the total for every
+       accepted configuration)
    * - DR5
      - A source sending only transmitted values on shortened codes carries
        fewer than 32 values per cycle against the grid time.
@@ -76,7 +78,8 @@ that none does yet.
        section 13).
      - term_abort (gap and start-of-block at the first, a middle and the
        last beat, each followed directly by a good block, with the decoder
-       idle and with a block in flight); term_sob_storm
+       idle and with a block in flight); term_sob_storm; term_drain_cut
+       (a cut frame while a commit waits for the drain)
    * - DR8
      - A gap at beat 6 of a (128,120) block followed by a (32,26) block leaves
        E1 framed for the old block and T1 staging pairing old data with the
@@ -86,7 +89,7 @@ that none does yet.
        the aborted block's lines, and T1's write staging restarts at the next
        start-of-block, because the aborted block's staged words only fill its
        own write slots (specification, sections 5.4 and 7.3).
-     - link_abort; hi_engine (abort at every beat); tmem (abort at every beat of every shape)
+     - link_abort; hi_engine (abort at every beat); tmem (abort at every beat of every shape); proof tmem_write (blocks cut by a gap or start-of-block at any beat, later blocks' words in their own slots)
    * - DR9
      - A sink stall that fills the FIFO with block N, followed by block N+1's
        first beat, would mark complete block N as truncated.
@@ -100,14 +103,15 @@ that none does yet.
      - minor
      - Every block is read at the lead of the largest B (specification,
        section 7.1).
-     - tmem (all 256 ordered shape pairs back to back); iter_seq
+     - tmem (all 256 ordered shape pairs back to back); iter_seq; proof tmem_read (every shape after any other, every read delay in the window, at N_MAX = 128 and 256)
    * - DR11
      - At the layout size the transpose banks fall under the 4,096-bit
        macro threshold and are never placed as SRAM.
      - minor
      - The RAM wrapper's threshold is a parameter set by the layout
        configuration.
-     - not yet covered, layout not run
+     - make pnr (tmem at (64,57) with the threshold at 2,048 bits, 32
+       banks placed as 256x32 macros)
 
 2 Second review
 ===============
@@ -129,10 +133,12 @@ below. Each was checked against the specification as it stands.
        staging, which still hold the last rows of the complete block A ahead
        of it. A is then decoded from stale memory with no error counted.
      - serious
-     - Every engine beat and staging entry carries its block's sequence
-       number. An abort discards only the aborted block's entries
-       (specification, sections 5.3 and 7.3).
-     - tmem (abort two cycles either side of the cut, block ahead read back exactly); link_abort
+     - Every engine beat carries its block's sequence number, and an abort
+       drops only the aborted block's beats (specification, section 5.4).
+       The transpose takes no action on an abort, because every word of the
+       aborted block is written in its own slot before the next block's
+       first word (specification, section 7.3).
+     - tmem (abort two cycles either side of the cut, block ahead read back exactly); link_abort; proof lat_engine (an aborted block's beats dropped, every other beat at L_ENG); proof tmem_write
    * - DR13
      - Lowering the total by d applies once no block has started for d
        cycles, measured from the previous start. The earlier block's output
@@ -151,7 +157,10 @@ below. Each was checked against the specification as it stands.
        applied at the encoder's own next block start (specification,
        section 9.4).
      - regs (encoder pending copy); link_enc_dr14 (encoder commits and setting
-       changes while decoder blocks pass)
+       changes while decoder blocks pass); proof regs (encoder fields change
+       only at the encoder's block start and take the setting offered then),
+       whose properties also run as assertions in the regs and top-level
+       tests
    * - DR15
      - Shadow writes made after a COMMIT but before the next start-of-block
        reach the active configuration unchecked.

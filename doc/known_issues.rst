@@ -5,8 +5,9 @@ Penzance-TPC known issues
 1 Open items
 ============
 
-Every item below is a missed target, a check that does not run yet or a
-known weakness. Each gives its reason.
+Every item below is a missed target, a check that does not run in full or
+a known weakness. Each gives its reason. No item is a missing feature, a
+known data corruption or a hang.
 
 .. list-table::
    :header-rows: 1
@@ -14,118 +15,123 @@ known weakness. Each gives its reason.
 
    * - Item
      - Reason
-   * - Timing of the full link build (make synth)
-     - See section 2.
-   * - Timing of the terminal build (make synth-term)
-     - See section 2.
-   * - Layout and equivalence (make pnr)
-     - Not set up. The macro threshold of DR11 is therefore not yet shown
-       on a layout, and no routed netlist has been compared with the RTL.
-   * - Formal proofs
-     - ``make formal`` runs outside CI. It proves the selector's ranking at
-       N_MAX = 32 (bounded, depth 7 and 8), the transpose bank map on the
-       write staging and read generator (bounded, depth 40 and 24), that
-       the transpose reads every written symbol exactly once at its mapped
-       place for the 32-by-32 shape at four read delays (bounded, depth 72
-       to 106, about 72 minutes in all), and the configuration held between
-       block starts (unbounded, k-induction). Exact latency is not proved.
-   * - Encoder syndrome proof
-     - The proof of zero syndromes at 32-by-32 codes passes for the rows
-       (whole encoder to depth 20, parity datapath to depth 33). The column
-       part does not finish within its bound (the placement run stopped at
-       depth 16 of 20, the block run at depth 32 of 37, each with no
-       counterexample), so ``make formal`` fails on it. The columns are
-       checked by the concurrent syndrome checker on every block of the
-       encoder and link tests. Reset and sink stalls are held fixed in the
-       proofs.
-   * - Coverage target
-     - ``make coverage`` measured 99.3 % of lines and 99.1 % of branches over
-       every test of both builds, but it runs outside CI, and the test plan's
-       cover points are not written yet.
-   * - Random initial state
-     - Runs in Verilator only. The simulator's command does not start from
-       a random state.
+   * - Hold at the fast corner in layout (make pnr)
+     - See section 3. Setup, routing and DRC meet on every unit.
+   * - Exact latency proof
+     - The property is proved in parts (Penzance-TPC specification,
+       section 6.4). The passage of every block through the descriptor
+       store, the packing lead, the release buffer and block queue in RAM
+       and the terminal pass schedule are checked by assertions in the
+       top-level tests only. No proof runs on a whole top.
+   * - Engine at N_MAX = 32
+     - The engine does not elaborate at N_MAX = 32, because its pattern
+       decoder, alignment stage and line delay hold fields of zero width
+       when B_MAX = 1. The latency proof therefore runs the engine at
+       N_MAX = 64 on lines of one beat, and no link top is built at
+       N_MAX = 32.
+   * - Reduced-size link tops
+     - The latency controller takes L_LINK of the full build whatever the
+       top's N_MAX, while the release buffer depth follows the top's sizes.
+       A link top built smaller than (128,120) and fed with traffic could
+       overrun its release buffer. This was found by reading the RTL and was
+       not run. The shipped builds are not affected.
+   * - Output transpose at N_MAX = 32
+     - At N_MAX = 32, the size at which make pnr lays out the output
+       transpose, the write queue of one entry can be read one place past
+       its end, which gives x in the reference of the equivalence check.
+       The check treats that x as free. The shipped sizes are not affected.
+   * - Transpose proof scope
+     - The slot counter and bank port registers of ``pz_tmem``, the RAM
+       wrapper and the reorder buffer's data path at N_MAX = 128 and 256 are
+       checked in simulation only (specification, section 7.4).
+   * - Selector proof scope
+     - The selector is proved stage by stage and composed by the argument of
+       the specification, section 5.5. A proof of the whole selector in one
+       run was not attempted again.
+   * - Encoder proof scope
+     - The placement of each information bit, the output queue and
+       ``m_axis_code`` framing, codes (128,120) and (256,247) and rows of
+       more than one beat are checked in simulation only (specification,
+       section 14.5).
+   * - Read start of the transpose read generator
+     - The read generator's own assertion allows a read start in the cycle
+       of the previous block's last access, which would make two blocks'
+       output beats collide after an odd-cycle start. Both sequencers keep
+       starts a block time apart, and the transpose checker asserts it.
    * - Mutant row 29
      - Waived. The mutant writes one entry past the end of an array, which
        the language drops, and its equivalence proof did not finish.
+   * - Units without a mutant row
+     - ``pz_in_fmt``, ``pz_out_stage``, ``pz_seq_next``, ``pz_tmem`` and
+       ``pz_tmem_reorder`` drew no row in either draw.
    * - Counter events
      - Each counter takes one event a cycle. Two events of one counter in a
        cycle cannot occur and are not exercised.
-   * - Terminal output transpose macros
-     - The output transpose of the terminal build uses 64 macros of
-       2048 x 39 bits, of which two bits per word are used (about
-       265,000 square micrometres). Packing several column pairs into a
-       bank word would need write batching and a read bypass.
-   * - Link output transpose in flops
-     - The link build's output transpose banks (576 x 2 bits each) are
-       below the 4,096-bit macro threshold and are built from flops, which
-       synthesis counts as most of the link build's cells.
    * - Terminal transpose macro use
      - DEPTH 3,072 is mapped to two 2048-word macros per bank, so a quarter
        of each terminal bank's macro words is unused.
-   * - Encoder input ready
+   * - Input ready depends on the source
      - ``s_axis_info_tready`` depends on ``s_axis_info_tuser`` in the same
        cycle, so that a start-of-block inside a block is not accepted, and
        the terminal build's ``s_axis_tready`` depends on ``s_axis_tvalid``
        and ``s_axis_tuser[0]`` for the same reason. The integrator must not
        make the sources' valid depend on ready.
-   * - Encoder timing
-     - The encoder has not been timed on its own. Its longest path is
-       expected in the block setup (k - s products from the register
-       block's setting).
-   * - Encoder at the top level under reset
-     - A reset during encoder traffic is tested in the encoder's unit
-       tests only, not at the link top.
+   * - Reset removal
+     - Recovery of ``rst_n`` is timed in layout from the clock tree on.
+       Removal is left untimed at unit edges, where an ideal-clock input
+       delay misses every removal check by the clock tree's latency, and
+       must be checked at the integrating top.
+   * - Gate-level reset check
+     - The gate-level test checks that every control output is known after
+       reset from unknown state, but no fault was planted to show that the
+       check can fail.
    * - Terminal sequencer size
-     - ``pz_term_seq`` holds about 590 lines of logic in one file,
-       close to the team's split limit.
-   * - Drain rule with a cut frame
-     - The terminal sequencer holds a block until the later of its release
-       end and its last ``m_axis`` transfer, and the output stage's idle
-       output can rise from the release end. For a cut frame the two differ
-       by one cycle. No test combines a cut frame with a waiting commit.
+     - ``pz_term_seq`` holds about 590 lines of logic in one file, close to
+       the team's split limit.
 
 2 Timing
 ========
 
 Both builds are synthesized at the ASAP7 slow corner against the 480 MHz
-clock (2,083 ps). Failing paths were fixed in the RTL, and no constraint was
-relaxed. The figures below are those of the last run of each target, from
-the netlist as synthesized before repair.
-
-The table below gives the figures of the last run of each target.
+clock (2,083 ps), with the constraints and the synthesis memory limit
+unchanged. The figures below are those of the netlist as synthesized,
+before layout repair.
 
 ==========================================  =================  =================
 Figure                                      make synth (link)  make synth-term
 ==========================================  =================  =================
 Clock target                                2,083 ps           2,083 ps
-Worst setup slack, netlist as synthesized   -219.0 ps          -1.7 ps
-Failing endpoints                           21                 1
-Total negative slack                        -1,892 ps          -1.7 ps
-Cells                                       1,038,932          223,863
-Macros                                      692                153
-Synthesis estimate after layout repair      +14 ps (estimate)  +42 ps (estimate)
+Worst setup slack                           +126.1 ps          +49.7 ps
+Total negative slack                        0                  0
+Cells                                       879,474            219,377
+Macros                                      724                105
 Hold                                        not timed          not timed
 ==========================================  =================  =================
 
-The link build was run three times after the output transpose and register
-paths were fixed (-171.8 ps, then -199.1 ps and -219.0 ps as the encoder
-joined the build), and the miss is left open at its last figure. Its failing
-endpoints are 11 in the encoder and 10 in stage 1 of one engine's pattern
-decoder:
+Both builds now meet the clock. Synthesis spends spare slack on area, so
+the worst path moves between runs. Paths that surfaced in the last runs and
+were fixed in the RTL are the encoder's beat sequencer, the pattern
+decoder's partial syndrome and located position, the release buffer's RAM
+queue, the input formatter's block end and the terminal latency
+controller's due cycle.
 
-* Encoder (``pz_enc``), -219 ps. The path runs from the beat counter through
-  the line-end compares and the bit-span add (``offset + hi - lo``) into
-  ``issue`` and the row counter, through nets of fan-out 28 to 91. The
-  expected fix registers the next beat's row end, information end and span
-  with the beat counter, so the span is one short add.
-* Pattern decoder (``pz_tp_dec``) stage 1 of engine E6, -78 ps. The path runs
-  from the aligned LRP positions through the beat-plus-offset add and the
-  H-column table into the partial syndrome. The other seven engines meet it.
-  Forming the partial syndromes in stage 2, which has 736 ps to spare, is the
-  expected fix.
+3 Layout
+========
 
-The terminal build was run three times (-352.9 ps, -63.2 ps, -1.7 ps). Its
-one failing endpoint is in stage 2 of the pattern decoder (partial syndrome
-into the located position of the m = 8 table), the same unit as the link
-build's miss.
+``make pnr`` lays out every unit at the sizes of the README, at both corners
+and at 2,083 ps. Every unit routes with no DRC violation and no unrouted
+net, meets setup at both corners and is proved equal to its RTL. Hold at
+the fast corner was missed on the units below in the last runs, after two
+attempts. Each worst path is a register into a neighbouring register or
+back to itself, and the hold repair stopped at its buffer limit with the
+50 ps clock uncertainty applied to hold as well.
+
+==============  ==========  ===================================================
+Unit            BC hold     Worst path
+==============  ==========  ===================================================
+tmem            -10.91 ps   write staging entry into the bank write data
+term_seq        -0.49 ps    read address register back to itself
+out_fifo        -4.55 ps    FIFO entry back to itself
+out_release     -0.16 ps    register into a 64x256 macro pin
+out_tp          -3.78 ps    bank register back to itself
+==============  ==========  ===================================================
