@@ -61,6 +61,10 @@ CORE_lat_ctrl      := 2 2 43 43
 # Hold margin (ps) of the repair steps
 HOLD_DEFAULT       := 20
 
+# Hold buffer limit (percent of instances) of the extra repair pass. The stock
+# limit of 20 % left hold missed at the fast corner on five units.
+HOLD_BUFFER_DEFAULT := 100
+
 # The project Makefile reads the table above and stops here.
 ifneq ($(PNR_TABLE_ONLY),1)
 
@@ -113,11 +117,15 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
-export HOLD_SLACK_MARGIN  = $(or $(HOLD_$(UNIT)),$(HOLD_DEFAULT))
-export SETUP_SLACK_MARGIN = 0
+export HOLD_SLACK_MARGIN   = $(or $(HOLD_$(UNIT)),$(HOLD_DEFAULT))
+export HOLD_BUFFER_PERCENT = $(HOLD_BUFFER_DEFAULT)
+export SETUP_SLACK_MARGIN  = 0
 
-# Reset timed from the clock tree on, then per-corner slack and unrouted nets
+# Reset timed from the clock tree on, hold repaired in full after the clock
+# tree and global route, then per-corner slack and unrouted nets
 export PRE_CTS_TCL           = $(PNR_HOME)reset.tcl
+export POST_CTS_TCL          = $(PNR_HOME)hold.tcl
+export POST_GLOBAL_ROUTE_TCL = $(PNR_HOME)hold.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)corners.tcl
 
 endif
