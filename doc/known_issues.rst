@@ -15,8 +15,10 @@ known data corruption or a hang.
 
    * - Item
      - Reason
-   * - Hold at the fast corner in layout (make pnr)
-     - See section 3. Setup, routing and DRC meet on every unit.
+   * - Hold margin in layout (make pnr)
+     - Every unit meets hold at both corners, but tmem (9.57 ps),
+       out_release (13.14 ps) and iter_seq (12.88 ps) end below the 20 ps
+       margin that the hold repair aims at (section 3).
    * - Exact latency proof
      - The property is proved in parts (Penzance-TPC specification,
        section 6.4). The passage of every block through the descriptor
@@ -120,18 +122,11 @@ controller's due cycle.
 
 ``make pnr`` lays out every unit at the sizes of the README, at both corners
 and at 2,083 ps. Every unit routes with no DRC violation and no unrouted
-net, meets setup at both corners and is proved equal to its RTL. Hold at
-the fast corner was missed on the units below in the last runs, after two
-attempts. Each worst path is a register into a neighbouring register or
-back to itself, and the hold repair stopped at its buffer limit with the
-50 ps clock uncertainty applied to hold as well.
-
-==============  ==========  ===================================================
-Unit            BC hold     Worst path
-==============  ==========  ===================================================
-tmem            -10.91 ps   write staging entry into the bank write data
-term_seq        -0.49 ps    read address register back to itself
-out_fifo        -4.55 ps    FIFO entry back to itself
-out_release     -0.16 ps    register into a 64x256 macro pin
-out_tp          -3.78 ps    bank register back to itself
-==============  ==========  ===================================================
+net, meets setup and hold at both corners and is proved equal to its RTL.
+In the first run the hold repair stopped at the flow's default buffer limit
+and left the fast corner short on five units (tmem -11.02 ps, out_fifo
+-4.60 ps, out_tp -3.78 ps, term_seq -0.72 ps, out_release -0.16 ps). A
+second hold repair with a higher buffer limit now runs after the clock tree
+and after global route, and every unit meets. The engine and the output
+stage are laid out unit by unit, and the output transpose at (32,26),
+because each passes 40,000 cells at (64,57).
