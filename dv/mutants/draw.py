@@ -16,6 +16,11 @@ share of 30 by candidate lines. Units named on the command line that hold no
 row take part again, even when an earlier draw saw them. Lines are drawn with
 shuf from the committed random source, and each line takes operator (line
 number mod the number that apply) from the fixed list below.
+
+With --each, every named unit takes exactly one row instead of its share.
+The named units are shuffled, the first half (rounded up) draw a control
+line and the rest a data line, and a unit without a line of its kind draws
+the other kind.
 """
 
 import argparse
@@ -148,6 +153,7 @@ def write(rows):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="*", help="units without a row to draw again")
+    parser.add_argument("--each", action="store_true", help="one row for every named unit")
     args = parser.parse_args()
 
     rows = list(csv.DictReader(TABLE.open())) if TABLE.exists() else []
@@ -167,7 +173,11 @@ def main():
     for unit in args.units:
         if unit not in units or unit in held:
             sys.exit(f"mutants-draw: {unit} is not a unit without rows")
+    if args.each and not args.units:
+        sys.exit("mutants-draw: --each needs the units named")
     new = [unit for unit in units if unit not in done or unit in args.units]
+    if args.each:
+        new = [unit for unit in units if unit in args.units]
     if not new:
         write(rows)
         print("mutants-draw: no unit is new since the last draw, nothing drawn")
@@ -181,6 +191,19 @@ def main():
     data = min(count - control, len(pools["data"]))
     control = min(count - data, len(pools["control"]))
     drawn = shuffle(pools["control"], control) + shuffle(pools["data"], data)
+
+    # One row per named unit
+    if args.each:
+        order = shuffle(new, len(new))
+        drawn = []
+        for index, unit in enumerate(order):
+            kinds = ["control", "data"] if index < math.ceil(len(order) / 2) else ["data", "control"]
+            kind = next((kind for kind in kinds
+                         if any(found == kind for _, found, _ in lines[unit])), None)
+            if kind is None:
+                sys.exit(f"mutants-draw: {unit} has no line that an operator changes")
+            drawn += shuffle([f"{unit}:{number}" for number, found, _ in lines[unit]
+                              if found == kind], 1)
 
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
     for key in drawn:
