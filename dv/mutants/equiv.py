@@ -7,7 +7,9 @@ equiv_induct) between a unit and its mutant, at the parameters given.
 
     equiv.py ROW TOP [--seq=N] [NAME=VALUE ...] [-SLANG_OPTION ...]
 
---seq sets the depth of the sequential passes (5 by default). Other options
+--seq sets the depth of the sequential passes (5 by default). --list=FILE
+reads the sources from a file list instead of the default set, for a unit
+with submodules, and can be given more than once. Other options
 that start with a dash go to the reader of both designs, for example
 -Wno-index-oob to elaborate a constant index past the end of an array, which
 the language drops on a write.
@@ -36,6 +38,10 @@ def read(label, files, top, params, options):
 
 def main():
     row_id, top, *rest = sys.argv[1:]
+    lists = [word.split("=", 1)[1] for word in rest if word.startswith("--list=")]
+    rest = [word for word in rest if not word.startswith("--list=")]
+    sources = [line.strip() for name in lists for line in Path(name).read_text().splitlines()
+               if line.strip().endswith(".sv") and not line.lstrip().startswith("//")] or SOURCES
     depths = [int(word.split("=", 1)[1]) for word in rest if word.startswith("--seq=")]
     params = [word for word in rest if not word.startswith("-")]
     options = [word for word in rest if word.startswith("-") and not word.startswith("--seq=")]
@@ -52,7 +58,7 @@ def main():
         gate = Path(folder) / Path(row["file"]).name
         lines[number] = row["new"] + "\n"
         gate.write_text("".join(lines))
-        base = [source for source in SOURCES if source != row["file"]]
+        base = [source for source in sources if source != row["file"]]
         script = (read("gold", base + [row["file"]], top, params, options)
                   + read("gate", base + [str(gate)], top, params, options)
                   + "design -copy-from gold -as gold gold\n"
