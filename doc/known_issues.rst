@@ -63,9 +63,11 @@ known data corruption or a hang.
    * - Mutant row 29
      - Waived. The mutant writes one entry past the end of an array, which
        the language drops, and its equivalence proof did not finish.
-   * - Units without a mutant row
-     - ``pz_in_fmt``, ``pz_out_stage``, ``pz_seq_next``, ``pz_tmem`` and
-       ``pz_tmem_reorder`` drew no row in either draw.
+   * - Mutant row 49
+     - Waived. The mutant changes the output transpose's macro threshold,
+       which only chooses flops or macros for its banks, and every bank of
+       both builds is above both thresholds. Its equivalence proof did not
+       finish within 900 s.
    * - Counter events
      - Each counter takes one event a cycle. Two events of one counter in a
        cycle cannot occur and are not exercised.
