@@ -28,6 +28,10 @@ package pz_pkg;
   localparam int MET_MAX    = 511;
   localparam int F_MAX      = 63;
 
+  // soft output of the last half-iteration, -SOFT_MAX..SOFT_MAX
+  localparam int SOFT_W     = 7;
+  localparam int SOFT_MAX   = 63;
+
   // full-confidence zero inserted at shortened positions
   localparam logic [R_W-1:0] R_SHORT = R_W'(R_MAX);
   localparam logic [W_W-1:0] W_SHORT = W_W'(W_MAX);
@@ -278,6 +282,7 @@ package pz_pkg;
   } status_t;
 
   localparam int M_USER_W = 97;          // status, tag, truncated
+  localparam int M_SOFT_W = LANES * SOFT_W;  // soft field i of data bit i
 
   // ===========================================================================
   // Register reset configuration
