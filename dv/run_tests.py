@@ -124,7 +124,7 @@ def build_verilator(test, root, build, timeout, threads):
             # function of many thousand lines that takes the compiler a quarter
             # of an hour at -O1 and seconds at -O0.
             command = ["verilator", "--binary", "--assert", "--timing", "-O2", "-j",
-                       str(os.cpu_count() or threads),
+                       os.environ.get("VERILATOR_JOBS", str(os.cpu_count() or threads)),
                        "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0",
                        "--coverage-line", "--coverage-user", "--x-assign", "unique",
                        "--x-initial", "unique", "rtl/lint_waivers.vlt", "-f", test["files"],
