@@ -101,12 +101,16 @@ mutants: vectors
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants $(MUTANT_ROWS)
 
 # MUTANT_UNITS names units without rows that a draw takes again, and
-# MUTANT_EACH=1 gives each of them one row instead of its share
-MUTANT_UNITS ?=
-MUTANT_EACH  ?=
+# MUTANT_EACH=1 gives each of them one row instead of its share.
+# MUTANT_CHANGED=REV gives each named unit one row from its lines changed
+# since REV, whether or not it holds rows.
+MUTANT_UNITS   ?=
+MUTANT_EACH    ?=
+MUTANT_CHANGED ?=
 
 mutants-draw:
-	$(PYTHON) dv/mutants/draw.py $(if $(MUTANT_EACH),--each) $(MUTANT_UNITS)
+	$(PYTHON) dv/mutants/draw.py $(if $(MUTANT_EACH),--each) \
+	  $(if $(MUTANT_CHANGED),--changed $(MUTANT_CHANGED)) $(MUTANT_UNITS)
 
 # Lines, branches and the test plan's cover points of the last make test. It
 # fails below 90 % or on a cover point not reached.

@@ -21,6 +21,10 @@ With --each, every named unit takes exactly one row instead of its share.
 The named units are shuffled, the first half (rounded up) draw a control
 line and the rest a data line, and a unit without a line of its kind draws
 the other kind.
+
+With --changed REV, the named units may already hold rows. Each takes one
+row, as with --each, drawn only from the lines that differ from revision
+REV, so that a feature's new logic gets rows of its own.
 """
 
 import argparse
@@ -118,6 +122,17 @@ def candidates(path):
             yield number, kind, text
 
 
+def changed_lines(path, revision):
+    """Line numbers of path that differ from the same file at revision."""
+    out = subprocess.run(["git", "diff", "-U0", revision, "--", str(path)],
+                         check=True, capture_output=True, text=True).stdout
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out, re.M):
+        count = 1 if count == "" else int(count)
+        numbers.update(range(int(start), int(start) + count))
+    return numbers
+
+
 def shuffle(keys, count):
     with tempfile.NamedTemporaryFile("w") as pool:
         pool.write("".join(f"{key}\n" for key in keys))
@@ -154,7 +169,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("units", nargs="*", help="units without a row to draw again")
     parser.add_argument("--each", action="store_true", help="one row for every named unit")
+    parser.add_argument("--changed", metavar="REV",
+                        help="one row for every named unit, from its lines changed since REV")
     args = parser.parse_args()
+    args.each = args.each or bool(args.changed)
 
     rows = list(csv.DictReader(TABLE.open())) if TABLE.exists() else []
     done = {words[0] for words, _ in run_tests.read_list(DRAWN)}
@@ -171,8 +189,12 @@ def main():
             row["test"] = test_for(row["unit"], units[row["unit"]], tests)
     held = {row["unit"] for row in rows}
     for unit in args.units:
-        if unit not in units or unit in held:
+        if unit not in units or (unit in held and not args.changed):
             sys.exit(f"mutants-draw: {unit} is not a unit without rows")
+    if args.changed:
+        for unit in args.units:
+            keep = changed_lines(units[unit], args.changed)
+            lines[unit] = [item for item in lines[unit] if item[0] in keep]
     if args.each and not args.units:
         sys.exit("mutants-draw: --each needs the units named")
     new = [unit for unit in units if unit not in done or unit in args.units]
