@@ -395,30 +395,56 @@ module pz_hi_engine
     lrp_set_t lrp;
   } line_t;
 
-  line_t               line_done;
-  logic  [ALIGN_W-1:0] line_delay;
-  logic                aligned_valid;
-  line_t               aligned;
+  line_t line_done;
+  logic  aligned_valid;
+  line_t aligned;
 
   assign line_done.record = record[LRP_LAT-1];
   assign line_done.lrp    = lrp_set;
-  assign line_delay       = ALIGN_W'(ALIGN_MAX - int'(line_done.record.beats_m1));
 
-  pz_eng_align #(
-      .MAX_DELAY(ALIGN_MAX),
-      .data_t   (line_t)
-  ) u_align (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (record_valid[LRP_LAT-1]),
-      .in_delay   (line_delay),
-      .in_seq     (line_done.record.seq),
-      .in_data    (line_done),
-      .abort_valid(abort_valid),
-      .abort_seq  (abort_seq),
-      .out_valid  (aligned_valid),
-      .out_data   (aligned)
-  );
+  // Every line of a one-beat build is as long as B_MAX, so a plain register
+  // stands in for the alignment stage, which needs a delay range of one or
+  // more.
+  if (ALIGN_MAX > 0) begin : g_align
+    logic [ALIGN_W-1:0] line_delay;
+
+    assign line_delay = ALIGN_W'(ALIGN_MAX - int'(line_done.record.beats_m1));
+
+    pz_eng_align #(
+        .MAX_DELAY(ALIGN_MAX),
+        .data_t   (line_t)
+    ) u_align (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (record_valid[LRP_LAT-1]),
+        .in_delay   (line_delay),
+        .in_seq     (line_done.record.seq),
+        .in_data    (line_done),
+        .abort_valid(abort_valid),
+        .abort_seq  (abort_seq),
+        .out_valid  (aligned_valid),
+        .out_data   (aligned)
+    );
+  end else begin : g_register
+    line_t registered[1];
+
+    pz_eng_delay #(
+        .DEPTH (1),
+        .data_t(line_t)
+    ) u_align (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (record_valid[LRP_LAT-1]),
+        .in_seq     (line_done.record.seq),
+        .in_data    (line_done),
+        .abort_valid(abort_valid),
+        .abort_seq  (abort_seq),
+        .stage_valid(aligned_valid),
+        .stage_data (registered)
+    );
+
+    assign aligned = registered[0];
+  end
 
   // ===========================================================================
   // Test patterns

@@ -294,9 +294,20 @@ module pz_tp_dec
     end
   end
 
+  // A build of one beat per line has no beat to select.
+  logic [PATTERNS-1:0][MAG_W-1:0] extra_mag;
+
+  for (genvar t = 0; t < PATTERNS; t++) begin : g_beat_select
+    if (B_MAX > 1) begin : g_select
+      assign extra_mag[t] = s4_lane_mag[t][s4_extra_pos[t][LANE_W+:BEAT_SEL_W]];
+    end else begin : g_single
+      assign extra_mag[t] = s4_lane_mag[t][0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int t = 0; t < PATTERNS; t++) begin
-      s5_extra_mag[t] <= s4_extra[t] ? s4_lane_mag[t][s4_extra_pos[t][LANE_W+:BEAT_SEL_W]] : '0;
+      s5_extra_mag[t] <= s4_extra[t] ? extra_mag[t] : '0;
     end
     s5_lrp_sum   <= lrp_sum;
     s5_keep      <= s4_keep;

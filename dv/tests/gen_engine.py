@@ -12,7 +12,7 @@ in hexadecimal. ``expect`` is 1 on a beat of a whole line, whose output W and
 D follow. Beats of a line cut short by a new start or an abort carry 0. The
 testbench applies the abort rule and the engine latency itself. A legend
 file beside the vectors names every case number. ``--n-max`` picks the
-engine build (128 or 256), which sets the codes, B_MAX and L_ENG of the
+engine build (32, 128 or 256), which sets the codes, B_MAX and L_ENG of the
 cases, and their settings file by default.
 """
 
@@ -378,6 +378,7 @@ def add_saturation(stream, rng):
 
 # every B after every other at least once in the larger build
 BEAT_ORDERS = {
+    1: [1] * 20,
     4: [1, 4, 2, 3, 1, 1, 4, 4, 2, 1, 3, 3, 2, 2, 4, 1, 2, 4, 3, 1],
     8: [1, 8, 2, 7, 1, 1, 8, 8, 3, 6, 4, 5, 5, 4, 6, 3, 7, 2, 8, 1, 2, 8, 5, 1, 6, 6, 1, 3,
         8, 4, 7, 7, 5, 2, 6, 8, 7, 3, 4, 1],
@@ -476,7 +477,7 @@ def add_aborts(stream, rng):
         old = stream.next_seq()
         ctx = context_for_b(rng, b, old)
         stream.line(ctx, *noisy_line(rng, ctx, 4.0))
-        ctx = context_for_b(rng, b_max + 1 - b if b > 1 else 3, stream.next_seq())
+        ctx = context_for_b(rng, b_max + 1 - b if b > 1 else min(3, b_max), stream.next_seq())
         records = stream.line(ctx, *noisy_line(rng, ctx, 4.0))
         stream.abort(old, at=records[0])
         stream.abort(ctx.seq, at=records[-1] + 2)
@@ -552,7 +553,7 @@ def tally(lines, details, build):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--n-max", type=int, choices=(128, 256), default=128,
+    parser.add_argument("--n-max", type=int, choices=(32, 128, 256), default=128,
                         help="engine build, N_MAX")
     parser.add_argument("--cases", help="case settings (default: by N_MAX)")
     parser.add_argument("--out", required=True, help="vector file")
