@@ -5,7 +5,7 @@
 module fv_lat_engine
   import pz_pkg::*;
 #(
-    parameter int N_MAX = 64
+    parameter int N_MAX = 32
 ) (
     input logic             clk,
     input logic             rst_n,

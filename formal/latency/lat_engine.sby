@@ -2,24 +2,23 @@
 # lat_engine.sby : engine output framing at exactly L_ENG, 32-by-32 codes
 # =============================================================================
 
-# The engine is built at N_MAX = 64, the smallest size at which it
-# elaborates, and fed lines of 32-by-32 codes, one beat each. R, W, the
-# shortening, the pattern count, the rule and the half-iteration parameters
-# are free, so the valid and framing path is shown not to depend on them.
-# Reset is held high after the first cycle. Induction closes at 27 steps,
-# one past L_ENG = 26.
+# The engine is built at N_MAX = 32 and fed lines of 32-by-32 codes, one
+# beat each. R, W, the shortening, the pattern count, the rule and the
+# half-iteration parameters are free, so the valid and framing path is shown
+# not to depend on them. Reset is held high after the first cycle. Induction
+# closes at 26 steps, one past L_ENG = 25.
 
 [options]
 mode prove
-depth 28
+depth 27
 timeout 300
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions pz_pkg.sv pz_eng_pkg.sv pz_lrp_sel.sv pz_tpd_hcol_rom.sv pz_tpd_locate_rom.sv pz_tp_dec.sv pz_rel.sv pz_eng_align.sv pz_eng_delay.sv pz_hi_engine.sv --top pz_hi_engine -G N_MAX=64
-read_slang pz_pkg.sv fv_lat_engine.sv --top fv_lat_engine -G N_MAX=64
+read_slang --ignore-assertions pz_pkg.sv pz_eng_pkg.sv pz_lrp_sel.sv pz_tpd_hcol_rom.sv pz_tpd_locate_rom.sv pz_tp_dec.sv pz_rel.sv pz_eng_align.sv pz_eng_delay.sv pz_hi_engine.sv --top pz_hi_engine -G N_MAX=32
+read_slang pz_pkg.sv fv_lat_engine.sv --top fv_lat_engine -G N_MAX=32
 prep -top fv_lat_engine
 flatten
 splitcells
