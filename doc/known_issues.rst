@@ -25,12 +25,11 @@ known data corruption or a hang.
        store, the packing lead, the release buffer and block queue in RAM
        and the terminal pass schedule are checked by assertions in the
        top-level tests only. No proof runs on a whole top.
-   * - Engine at N_MAX = 32
-     - The engine does not elaborate at N_MAX = 32, because its pattern
-       decoder, alignment stage and line delay hold fields of zero width
-       when B_MAX = 1. The latency proof therefore runs the engine at
-       N_MAX = 64 on lines of one beat, and no link top is built at
-       N_MAX = 32.
+   * - Link top at N_MAX = 32
+     - No link top is built at N_MAX = 32. Its lint stops in the output
+       transpose, whose write queue pointers have zero width at that size,
+       and reports casts to the same type in the transpose memory, the
+       output transpose and the encoder.
    * - Reduced-size link tops
      - The latency controller takes L_LINK of the full build whatever the
        top's N_MAX, while the release buffer depth follows the top's sizes.

@@ -282,18 +282,24 @@ L_ENG.
 5.3 Build sizes
 ---------------
 
-The stage ages above hold in both builds, because the line stages move with
-B_MAX and L_ENG together. What grows with N_MAX is listed below.
+The stage ages above hold at every N_MAX, because the line stages move with
+B_MAX and L_ENG together. What grows with N_MAX is listed below for the two
+builds and for the smallest size (N_MAX = 32), at which the engine is proved.
 
-==================================  ==========  ==========
-Quantity                            Link        Terminal
-==================================  ==========  ==========
-line buffer, ages 3 to L_ENG - 2    24 beats    28 beats
-alignment stages, B_MAX - 1         3           7
-line syndromes accumulated          m = 5 to 7  m = 5 to 8
-mags handed to ``pz_tp_dec``        128         256
-column and locate tables            m = 5 to 7  m = 5 to 8
-==================================  ==========  ==========
+==================================  ==========  ==========  ==========
+Quantity                            N_MAX = 32  Link        Terminal
+==================================  ==========  ==========  ==========
+L_ENG                               25          28          32
+line buffer, ages 3 to L_ENG - 2    21 beats    24 beats    28 beats
+alignment stages, B_MAX - 1         0           3           7
+line syndromes accumulated          m = 5       m = 5 to 7  m = 5 to 8
+mags handed to ``pz_tp_dec``        32          128         256
+column and locate tables            m = 5       m = 5 to 7  m = 5 to 8
+==================================  ==========  ==========  ==========
+
+At N_MAX = 32 every line has B_MAX beats, so no line waits for alignment and
+a single register takes the place of the alignment stage. The pattern decoder
+then has no beat to select for a correction.
 
 A position is 8 bits in both builds, so the selector keys and the
 reliability entries are the same width.
@@ -482,7 +488,7 @@ below. Each is in ``formal/latency`` and runs in ``make formal``.
 ===========  ================================  ===============  =====  ================================
 Run          Unit and size                     Engine           Depth  Held fixed or narrowed
 ===========  ================================  ===============  =====  ================================
-lat_engine   ``pz_hi_engine``, N_MAX = 64,     smtbmc, yices    28     reset after the first cycle
+lat_engine   ``pz_hi_engine``, N_MAX = 32,     smtbmc, yices    27     reset after the first cycle
              lines of 32-by-32 codes
 lat_seq      ``pz_iter_seq`` with              smtbmc,          4      tag and fields the schedule does
              ``pz_lat_ctrl``, N_MAX = 32       bitwuzla                not read, store of 8 entries
@@ -492,10 +498,8 @@ lat_due      ``pz_lat_ctrl``, terminal build   smtbmc,          10     none
                                                bitwuzla
 ===========  ================================  ===============  =====  ================================
 
-The engine does not elaborate at N_MAX = 32, because its pattern decoder,
-alignment stage and line delay hold fields of zero width when B_MAX = 1.
-It is proved at N_MAX = 64 on lines of one beat, which are the lines of
-every 32-by-32 code (L_ENG = 26 at that size). Its R, W, shortening,
+The engine is proved at N_MAX = 32 (L_ENG = 25), where every line is one
+beat. Its R, W, shortening,
 pattern count, rule and half-iteration parameters are free. In the release
 run, frames hold up to 22 beats, the longest at 32-by-32 codes, their due
 cycles are at least 32 cycles apart and the blocks are queued 8 to 2,048
