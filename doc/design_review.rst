@@ -169,3 +169,75 @@ below. Each was checked against the specification as it stands.
        copy loads only from it. A second valid COMMIT replaces the pending
        one (specification, section 9.1).
      - regs (shadow write after COMMIT, second COMMIT)
+
+3 Soft output and soft combining
+================================
+
+The plan for soft output and soft combining was reviewed before design work
+in the same way, against the specification of the first release. The ids
+continue after DR15. Soft combining is not built yet, so DR17 to DR20 carry
+their fix in the plan and no covering test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR16
+     - The soft output is taken as E8's reliability F alone. In a (64,57)
+       column that is already a codeword, with LRP magnitudes 2, 4, 5 and
+       7, the LRPs report a gap of 43 while every other bit, including bits
+       with R' of 60, reports beta = 18. A line with no codeword reports 18
+       everywhere, so the value says little about the bit and moves with
+       beta.
+     - serious
+     - Where F is a measured gap the soft value is F*d, and where F is beta
+       or gamma it is sat63(R' + F*d), 7 bits (specification, section 4,
+       step 11). The model shows the error rate of the hard bits falling as
+       the soft magnitude grows before any RTL was written.
+     - make accuracy (error rate per soft magnitude, both rules); hi_engine,
+       hi_engine_256, hi_engine_32 (every lane's soft value); every link
+       top-level test compares every soft field of m_axis; link_soft (gap,
+       beta, gamma, no codeword and opposite-sign cover points)
+   * - DR17
+     - A store indexed by the source and written at the input must hold
+       every block. Back-to-back (128,120) blocks with buffer = block mod 8
+       overwrite block 0's copy at 4,096 cycles, before its pass flag is
+       known at about 4,560, and the store would grow with the link's
+       feedback delay.
+     - serious
+     - Buffers are filled at the last half-iteration, only for blocks that
+       asked to be kept, and held only when the block fails. NB = 8 in the
+       link build and 4 in the terminal build.
+     - none yet, soft combining is not built
+   * - DR18
+     - Combined values written in place under the combine index. A
+       retransmission that aborts at beat 300 destroys the kept block, and a
+       start-of-block combining from the same buffer reads a mix of both.
+     - serious
+     - The store is never written in place. Combining only reads, and a
+       combined block that fails again is kept in a newly taken buffer. The
+       combined buffer is freed when the retransmission's input completes
+       and stays held if it aborts.
+     - none yet, soft combining is not built
+   * - DR19
+     - In the terminal build (NB = 4) an index of 5 gave two outcomes in the
+       plan's table, and a write to buffer 5 wrapped onto buffer 1.
+     - serious
+     - Combining only reads. An index not below NB is refused and nothing is
+       read or written. Keeping takes a free buffer chosen by the unit, not
+       the index.
+     - none yet, soft combining is not built
+   * - DR20
+     - The read lead L_COMB moves the latency of blocks that use neither
+       feature, so a system in constant-delay mode at the reset total has
+       its COMMIT refused after the change.
+     - minor
+     - Kept and stated. The lead is a fixed cost of every block, L_LINK
+       stays at most 5,000, and the reset values, ID version and figures
+       follow the new formulas.
+     - none yet, soft combining is not built
