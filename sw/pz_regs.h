@@ -118,6 +118,18 @@
 #define PZ_HI_GAMMA_MASK        0x003F0000u
 
 /* ===========================================================================
+ * Output stream fields
+ * ===========================================================================
+ */
+
+/* m_axis_tsoft (link build): field i is the soft value of m_axis_tdata bit
+ * i, 7-bit two's complement from -63 to +63, positive for a decision 0 */
+#define PZ_SOFT_FIELD_BITS      7u
+#define PZ_SOFT_FIELD_SHIFT(i)  (PZ_SOFT_FIELD_BITS * (unsigned)(i))
+#define PZ_SOFT_FIELD_MASK      0x7Fu
+#define PZ_SOFT_MAX             63
+
+/* ===========================================================================
  * Build constants
  * ===========================================================================
  */
