@@ -239,7 +239,7 @@ package pz_pkg;
     logic [LANES-1:0][R_W-1:0]    r;      // R passed through
     logic [LANES-1:0][W_W-1:0]    w;      // extrinsic W
     logic [LANES-1:0]             d;      // decision bits, 1 = negative
-    logic [LANES-1:0][SOFT_W-1:0] soft;   // soft value of D, two's complement
+    logic [LANES-1:0][SOFT_W-1:0] soft_value;  // soft value of D, two's complement
   } eng_rsp_t;
 
   // least reliable positions of one line
