@@ -625,6 +625,7 @@ module pz_hi_engine
     logic [SEQ_W-1:0]          seq;
     logic [LANES-1:0][R_W-1:0] r;
     logic [LANES-1:0]          shortened;
+    logic                      void_line;
   } shadow_t;
 
   function automatic shadow_t shadow_step(input shadow_t entry, input logic close,
@@ -661,6 +662,7 @@ module pz_hi_engine
     shadow_in.seq       = in_req.ctx.seq;
     shadow_in.r         = in_req.r;
     shadow_in.shortened = in_shortened;
+    shadow_in.void_line = in_req.ctx.void_line;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -699,6 +701,10 @@ module pz_hi_engine
   for (genvar lane = 0; lane < LANES; lane++) begin : g_short_w
     a_short_w_max :
     assert property (out_valid && shadow[L_ENG].shortened[lane] |-> out_rsp.w[lane] == W_SHORT);
+
+    a_short_soft_max :
+    assert property (out_valid && (shadow[L_ENG].shortened[lane] || shadow[L_ENG].void_line) |->
+                     out_rsp.soft_value[lane] == SOFT_W'(SOFT_MAX));
   end
 
   /* verilator lint_on SYNCASYNCNET */

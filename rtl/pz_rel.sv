@@ -403,6 +403,7 @@ module pz_rel
   end
 
   logic [LANES-1:0][F_W-1:0] lane_f;
+  logic [LANES-1:0]          lane_gap;
   logic [LANES-1:0]          lane_flip;
   logic [LANES-1:0]          lane_fixed;
 
@@ -431,6 +432,7 @@ module pz_rel
         end
       end
       lane_f[lane]     = f_hit ? f_or : dec_now.f_default;
+      lane_gap[lane]   = f_hit;
       lane_fixed[lane] = beat_req.ctx.void_line || SHORT_LANES_W'(lane) < beat_req.short_lanes;
     end
   end
@@ -442,6 +444,7 @@ module pz_rel
   logic [ SEQ_W-1:0]            o2_seq;
   logic [ LANES-1:0][  R_W-1:0] o2_r;
   logic [ LANES-1:0][  F_W-1:0] o2_f;
+  logic [ LANES-1:0]            o2_gap;
   logic [ LANES-1:0]            o2_d;
   logic [ LANES-1:0]            o2_y;
   logic [ LANES-1:0][MAG_W-1:0] o2_mag;
@@ -462,6 +465,7 @@ module pz_rel
     o2_seq   <= beat_req.ctx.seq;
     o2_r     <= beat_req.r;
     o2_f     <= lane_f;
+    o2_gap   <= lane_gap;
     o2_d     <= beat_req.y ^ lane_flip;
     o2_y     <= beat_req.y;
     o2_mag   <= beat_req.mag;
@@ -469,27 +473,36 @@ module pz_rel
   end
 
   // ===========================================================================
-  // O2: W = sat31(F*(1 - 2*Cd) - R')
+  // O2: W = sat31(F*(1 - 2*Cd) - R') and the soft value
   // ===========================================================================
 
-  logic [LANES-1:0][W_W-1:0] lane_w;
-  logic [LANES-1:0]          lane_d;
+  // The soft value is F*d where F is a measured gap, and sat63(R' + F*d)
+  // where F is beta or gamma.
+  logic [LANES-1:0][   W_W-1:0] lane_w;
+  logic [LANES-1:0]             lane_d;
+  logic [LANES-1:0][SOFT_W-1:0] lane_soft;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic signed [SUM_W-1:0] signed_f;
       logic signed [SUM_W-1:0] signed_rp;
       logic signed [SUM_W-1:0] sum;
+      logic signed [SUM_W-1:0] soft_sum;
       signed_f  = o2_d[lane] ? -SUM_W'(o2_f[lane]) : SUM_W'(o2_f[lane]);
       signed_rp = o2_y[lane] ? -SUM_W'(o2_mag[lane]) : SUM_W'(o2_mag[lane]);
       sum       = signed_f - signed_rp;
+      soft_sum  = o2_gap[lane] ? signed_f : signed_rp + signed_f;
       if (o2_fixed[lane]) begin
-        lane_w[lane] = W_W'(W_MAX);
-        lane_d[lane] = 1'b0;
+        lane_w[lane]    = W_W'(W_MAX);
+        lane_d[lane]    = 1'b0;
+        lane_soft[lane] = SOFT_W'(SOFT_MAX);
       end else begin
         lane_w[lane] = sum > SUM_W'(W_MAX) ? W_W'(W_MAX) :
                        sum < -SUM_W'(W_MAX) ? W_W'(-W_MAX) : sum[W_W-1:0];
         lane_d[lane] = o2_d[lane];
+        lane_soft[lane] = soft_sum > SUM_W'(SOFT_MAX) ? SOFT_W'(SOFT_MAX) :
+                          soft_sum < -SUM_W'(SOFT_MAX) ? SOFT_W'(-SOFT_MAX) :
+                          soft_sum[SOFT_W-1:0];
       end
     end
   end
@@ -510,6 +523,7 @@ module pz_rel
     out_rsp.r    <= o2_r;
     out_rsp.w    <= lane_w;
     out_rsp.d    <= lane_d;
+    out_rsp.soft_value <= lane_soft;
   end
 
   // ===========================================================================
@@ -532,6 +546,54 @@ module pz_rel
     end
     return 1'b1;
   endfunction
+
+  function automatic logic any_entry_on(input rel_entry_t [ENTRIES-1:0] all);
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (all[e].on) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Source of each soft value
+  // ---------------------------------------------------------------------------
+
+  // The line kind and the lane flags follow the decision to the output
+  // register. The assertions below and the soft value's cover points read them.
+  typedef struct packed {
+    logic codeword;
+    logic gamma;
+  } line_kind_t;
+
+  line_kind_t             d6_kind;
+  line_kind_t             kind_held;
+  line_kind_t             kind_now;
+  line_kind_t             o2_kind;
+  logic                   d6_gap;
+  logic       [LANES-1:0] out_gap;
+  logic       [LANES-1:0] out_fixed;
+
+  // read by the soft value's cover checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_kind_t             out_kind;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign kind_now = beat_req.sol ? d6_kind : kind_held;
+  assign d6_gap   = any_entry_on({d6_dec.extra, d6_dec.lrp});
+
+  always_ff @(posedge clk) begin
+    d6_kind.codeword <= !d5_carry.best.none;
+    d6_kind.gamma    <= d5_carry.ctx.rule == RULE_SIMPLIFIED && d5_carry.ctx.syn_zero;
+    if (beat_valid && beat_req.sol) begin
+      kind_held <= d6_kind;
+    end
+    o2_kind   <= kind_now;
+    out_kind  <= o2_kind;
+    out_gap   <= o2_gap;
+    out_fixed <= o2_fixed;
+  end
 
   default disable iff (!rst_n);
 
@@ -562,6 +624,28 @@ module pz_rel
   for (genvar lane = 0; lane < LANES; lane++) begin : g_w
     a_w_range :
     assert property (out_valid |-> out_rsp.w[lane] != W_W'(-(W_MAX + 1)));
+  end
+
+  // Pattern 0 flips nothing, so a zero syndrome always gives a codeword and a
+  // gamma line never falls back to beta.
+  a_zero_syndrome_codeword :
+  assert property (d5_valid && d5_carry.ctx.syn_zero |-> !d5_carry.best.none);
+
+  // no gap on a line with no codeword or on a gamma line
+  a_constant_line :
+  assert property (d6_valid && (!d6_kind.codeword || d6_kind.gamma) |-> !d6_gap);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_soft
+    a_soft_range :
+    assert property (out_valid |-> out_rsp.soft_value[lane] != SOFT_W'(-(SOFT_MAX + 1)));
+
+    a_soft_fixed :
+    assert property (out_valid && out_fixed[lane] |-> out_rsp.soft_value[lane] == SOFT_W'(SOFT_MAX));
+
+    // a gap F*d is zero or has the sign of d
+    a_soft_gap_sign :
+    assert property (out_valid && out_gap[lane] && !out_fixed[lane] && out_rsp.soft_value[lane] != '0
+                     |-> out_rsp.soft_value[lane][SOFT_W-1] == out_rsp.d[lane]);
   end
 
   a_out_framing :
