@@ -18,4 +18,6 @@ dv/checkers/pz_fifo_cover.sv
 dv/checkers/pz_encoder_cover.sv
 dv/checkers/pz_cover_bind.sv
 dv/checkers/pz_link_cover_bind.sv
+dv/checkers/pz_soft_cover.sv
+dv/checkers/pz_soft_cover_bind.sv
 dv/tb/link_top/tb_link_top.sv
