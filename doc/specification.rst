@@ -234,7 +234,10 @@ may change B, code or context from one line to the next.
 
 Output beat b of a line leaves exactly L_ENG cycles after input beat b, with
 L_ENG = B_MAX + 24. The latency does not depend on data, pattern count, rule
-or B. Each output beat carries R unchanged, W and the decisions D.
+or B. Each output beat carries R unchanged, W, the decisions D and the soft
+value of every position (section 4, step 11) in ``soft_value``, lane i at
+bits 7i + 6 to 7i. Every engine forms the soft value in the same cycle as D.
+Only the link build uses it, from E8 (section 6.1).
 
 5.2 Pipeline
 ------------
@@ -245,8 +248,8 @@ The engine is a streaming pipeline built from three units.
   pairs and merges the beat results of a line, with a fixed depth.
 * ``pz_tp_dec`` decodes all P patterns of a line in parallel and returns one
   ``cand_t`` per pattern.
-* ``pz_rel`` picks Cd and, for the streamed beats of the line, computes F, W
-  and D.
+* ``pz_rel`` picks Cd and, for the streamed beats of the line, computes F, W,
+  D and the soft value.
 
 R' and mag of every position are held in a line buffer from input to output.
 No stage holds more than one 32-bit add at 480 MHz on the slow corner.
@@ -271,13 +274,21 @@ e + 10                  LRP set and line record meet, alignment starts
 s0 + B_MAX + 10         ``pz_tp_dec`` input, mags of the line read from the buffer
 s0 + B_MAX + 16         candidates enter ``pz_rel``
 s0 + B_MAX + 17 to 22   Cd, differing candidates, competitor metrics, F per entry
-age L_ENG - 2           decision meets the beat, F and Cd of every lane
-age L_ENG - 1           W and D
+age L_ENG - 2           decision meets the beat, F and Cd of every lane, and
+                        whether F is a measured gap
+age L_ENG - 1           W, D and the soft value
 age L_ENG               output register
 ======================  ===========================================================
 
 Ages 4 and 5 are spare, so the pipeline has three cycles of margin within
 L_ENG.
+
+A lane's F is a measured gap when one of the line's reliability entries is
+on at its position. The lane lookup of age L_ENG - 2 already finds this, and
+the flag is registered with F. In age L_ENG - 1 the soft value is either the
+signed F or the sum of R' and the signed F saturated to -63 to 63, formed in
+parallel with W by an 8-bit add. It adds no cycle to L_ENG. Shortened lanes
+and every lane of a void line give +63.
 
 5.3 Build sizes
 ---------------
