@@ -13,7 +13,7 @@ module tb_hi_engine
   localparam int RING    = 64;
   localparam int DRAIN   = L_ENG + 16;
   localparam int REPORTS = 20;
-  localparam int FIELDS  = 23;
+  localparam int FIELDS  = 24;
 
   // ===========================================================================
   // Design under test
@@ -53,15 +53,16 @@ module tb_hi_engine
   // ===========================================================================
 
   typedef struct {
-    logic                      rst_n;
-    logic                      valid;
-    eng_req_t                  req;
-    logic                      abort_valid;
-    logic [SEQ_W-1:0]          abort_seq;
-    logic                      expect_out;
-    logic [LANES-1:0][W_W-1:0] w;
-    logic [LANES-1:0]          d;
-    int                        case_id;
+    logic                         rst_n;
+    logic                         valid;
+    eng_req_t                     req;
+    logic                         abort_valid;
+    logic [SEQ_W-1:0]             abort_seq;
+    logic                         expect_out;
+    logic [LANES-1:0][W_W-1:0]    w;
+    logic [LANES-1:0]             d;
+    logic [LANES-1:0][SOFT_W-1:0] soft;
+    int                           case_id;
   } record_t;
 
   int      vectors;
@@ -77,11 +78,13 @@ module tb_hi_engine
     logic [LANES*W_W-1:0] w_bits;
     logic [LANES*W_W-1:0] exp_w;
     logic [LANES-1:0]     exp_d;
+    logic [M_SOFT_W-1:0]  exp_soft;
     int count;
-    count = $fscanf(vectors, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+    count = $fscanf(vectors,
+                    "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
                     rst_bit, valid_bit, sol, eol, beat, code, short_len, beats_m1, void_line,
                     patterns, rule, alpha, beta, gamma, seq, r_bits, w_bits, abort_bit,
-                    abort_value, expect_bit, exp_w, exp_d, case_id);
+                    abort_value, expect_bit, exp_w, exp_d, exp_soft, case_id);
     if (count <= 0) return 1'b0;
     if (count != FIELDS) $fatal(1, "tb_hi_engine: record %0d holds %0d fields", records, count);
     rec.rst_n                  = rst_bit[0];
@@ -106,6 +109,7 @@ module tb_hi_engine
     rec.expect_out             = expect_bit[0];
     rec.w                      = exp_w;
     rec.d                      = exp_d;
+    rec.soft                   = exp_soft;
     rec.case_id                = int'(case_id);
     return 1'b1;
   endfunction
@@ -160,16 +164,17 @@ module tb_hi_engine
     end
 
     if (rec.valid && rec.expect_out && !(rec.abort_valid && rec.req.ctx.seq == rec.abort_seq)) begin
-      entry.present  = 1'b1;
-      entry.rsp.sol  = rec.req.sol;
-      entry.rsp.eol  = rec.req.eol;
-      entry.rsp.beat = rec.req.beat;
-      entry.rsp.seq  = rec.req.ctx.seq;
-      entry.rsp.r    = rec.req.r;
-      entry.rsp.w    = rec.w;
-      entry.rsp.d    = rec.d;
-      entry.case_id  = rec.case_id;
-      entry.record   = index;
+      entry.present        = 1'b1;
+      entry.rsp.sol        = rec.req.sol;
+      entry.rsp.eol        = rec.req.eol;
+      entry.rsp.beat       = rec.req.beat;
+      entry.rsp.seq        = rec.req.ctx.seq;
+      entry.rsp.r          = rec.req.r;
+      entry.rsp.w          = rec.w;
+      entry.rsp.d          = rec.d;
+      entry.rsp.soft_value = rec.soft;
+      entry.case_id        = rec.case_id;
+      entry.record         = index;
       ring[(now+L_ENG)%RING] = entry;
     end else if (rec.valid && rec.expect_out) begin
       dropped_beats++;
@@ -186,6 +191,16 @@ module tb_hi_engine
     for (int lane = LANES - 1; lane >= 0; lane--) begin
       lane_value = value[lane];
       text = {text, $sformatf(" %0d", int'(lane_value) - (lane_value[W_W-1] ? 1 << W_W : 0))};
+    end
+    return text;
+  endfunction
+
+  function automatic string lanes_soft(logic [LANES-1:0][SOFT_W-1:0] value);
+    string             text = "";
+    logic [SOFT_W-1:0] lane_value;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      lane_value = value[lane];
+      text = {text, $sformatf(" %0d", int'(lane_value) - (lane_value[SOFT_W-1] ? 1 << SOFT_W : 0))};
     end
     return text;
   endfunction
@@ -213,6 +228,10 @@ module tb_hi_engine
     end
     if (out_rsp.d != entry.rsp.d) begin
       fail($sformatf("%s: D %h, expected %h", where, out_rsp.d, entry.rsp.d));
+    end
+    if (out_rsp.soft_value != entry.rsp.soft_value) begin
+      fail($sformatf("%s: soft lanes 31..0\n  seen    %s\n  expected%s", where,
+                     lanes_soft(out_rsp.soft_value), lanes_soft(entry.rsp.soft_value)));
     end
     checks++;
   endtask
