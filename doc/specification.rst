@@ -201,10 +201,25 @@ and shortened positions are those with j < s.
 10. **Extrinsic output.** ``W_j = sat31(F_j*(1 - 2*Cd_j) - R'_j)`` and the
     decision is ``D_j = Cd_j``. Shortened positions leave with W = +31 and
     D = 0 and never flip.
+11. **Soft output.** With ``d_j = 1 - 2*D_j``, the soft value is
+    ``F_j*d_j`` where F_j is a measured gap, that is step 8 with a competitor
+    at j or step 9 at a position where Cc differs from Cd. Where F_j is the
+    constant beta or gamma, including every position of a line with no
+    codeword, the soft value is ``sat63(R'_j + F_j*d_j)`` with R'_j from
+    step 1. The value is 7 bits, -63 to 63, and -64 never occurs. Shortened
+    positions leave with +63.
 
 A line that lies wholly in the other axis's shortening (a void line, for
 example grid row g_r whose code row is below s1) is not decoded. It leaves
-with W = +31 and D = 0 on every position.
+with W = +31, D = 0 and soft value +63 on every position.
+
+Every engine computes the soft value in the same cycle as D, and only that of
+the last half-iteration reaches the output (link build). A constant F alone
+would give most bits one value whatever their evidence, so R' is kept where
+no gap was measured. The sign of the soft value can differ from D_j where F_j
+is a constant smaller than \|R'_j| and R'_j opposes the decision. This
+happens to a bit that Cd flips when no other valid candidate exists, and
+under the simplified rule to a bit that Cd and Cc both flip.
 
 The competitor rule follows the reference document's steps 6 to 8, with the
 factor 1/4 absorbed because the incremental metric is a quarter of the squared

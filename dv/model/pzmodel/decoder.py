@@ -6,12 +6,13 @@
 ``decode_block(r_grid, cfg, tag)`` takes the R grid of one block as the
 source sends it (empty lanes may hold anything) and returns a
 ``BlockResult``: the final decisions, pass flag, corrected-bit count, status
-word and the frame beats (``tdata``, ``tlast``, ``tuser``) of the
-Penzance-TPC interface, section 2.2. With ``stages=True`` it also keeps the
-W and D grids that leave every engine.
+word, E8's soft values and the frame beats (``tdata``, ``tlast``, ``tuser``,
+``tsoft``) of the Penzance-TPC interface, section 2.2. With ``stages=True`` it
+also keeps the W and D grids that leave every engine.
 
 ``decode_blocks(r_grids, cfg)`` decodes a stack of blocks of one
-configuration at once and returns the final decision grids.
+configuration at once and returns the final decision grids, and with
+``soft=True`` E8's soft grids as well.
 """
 
 from dataclasses import dataclass, field
@@ -20,12 +21,14 @@ import numpy as np
 
 from . import code, engine, grid
 from .config import HALF_ITERATIONS, LANES, W_MAX
+from .engine import SOFT_MAX
 
 CORRECTED_SHIFT = 1
 CORRECTED_BITS = 17
 CFG_INDEX_SHIFT = 24
 TAG_SHIFT = 32
 TRUNCATED_BIT = 96
+SOFT_BITS = 7
 
 
 @dataclass
@@ -33,6 +36,7 @@ class FrameBeat:
     data: int
     last: bool
     user: int
+    soft: int = 0
 
 
 @dataclass
@@ -43,6 +47,7 @@ class BlockResult:
     status: int
     info: np.ndarray               # decoded information bits
     beats: list                    # FrameBeat of the frame
+    soft: np.ndarray = None        # E8 soft value of each information bit
     stages: list = field(default_factory=list)  # (W grid, D grid) of E1 to E8
 
 
@@ -50,8 +55,9 @@ class BlockResult:
 # Half-iterations
 # -----------------------------------------------------------------------------
 
-def half_iteration(r_grids, w_grids, cfg, stage):
-    """W and D grids leaving engine E``stage`` for a stack of blocks."""
+def half_iteration(r_grids, w_grids, cfg, stage, soft=False):
+    """W and D grids leaving engine E``stage`` for a stack of blocks, and the
+    soft grids with ``soft``."""
     r_lines = grid.to_lines(r_grids, stage)
     w_lines = np.zeros_like(r_lines) if w_grids is None else grid.to_lines(w_grids, stage)
     blocks, count, width = r_lines.shape
@@ -59,29 +65,36 @@ def half_iteration(r_grids, w_grids, cfg, stage):
     void = np.array([context.void for context in contexts])
     out_w = np.full(r_lines.shape, W_MAX, dtype=np.int64)
     out_d = np.zeros(r_lines.shape, dtype=np.uint8)
+    out_soft = np.full(r_lines.shape, SOFT_MAX, dtype=np.int64)
     live = np.nonzero(~void)[0]
     if len(live):
         context = contexts[live[0]]
-        lines_w, lines_d = engine.decode_lines(r_lines[:, live].reshape(-1, width),
-                                               w_lines[:, live].reshape(-1, width), context)
+        lines_w, lines_d, lines_soft = engine.decode_lines(
+            r_lines[:, live].reshape(-1, width), w_lines[:, live].reshape(-1, width), context,
+            soft=True)
         out_w[:, live] = lines_w.reshape(blocks, len(live), width)
         out_d[:, live] = lines_d.reshape(blocks, len(live), width)
-    return grid.from_lines(out_w, stage), grid.from_lines(out_d, stage)
+        out_soft[:, live] = lines_soft.reshape(blocks, len(live), width)
+    grids = (grid.from_lines(out_w, stage), grid.from_lines(out_d, stage))
+    return grids + (grid.from_lines(out_soft, stage),) if soft else grids
 
 
-def decode_blocks(r_grids, cfg, stages=False):
+def decode_blocks(r_grids, cfg, stages=False, soft=False):
     """Final decision grids of a stack of R grids, (N, rows, cols).
 
-    Returns D, or (D, [(W, D) per engine]) with ``stages``.
+    Returns D, then E8's soft grids with ``soft``, then [(W, D) per engine]
+    with ``stages``.
     """
     r = grid.format_input(r_grids, cfg)
     w = None
     kept = []
     for stage in range(1, HALF_ITERATIONS + 1):
-        w, d = half_iteration(r, w, cfg, stage)
+        w, d, *values = half_iteration(r, w, cfg, stage, soft=stage == HALF_ITERATIONS)
         if stages:
             kept.append((w, d))
-    return (d, kept) if stages else d
+    if not soft and not stages:
+        return d
+    return (d,) + tuple(values if soft else ()) + ((kept,) if stages else ())
 
 
 # -----------------------------------------------------------------------------
@@ -114,22 +127,34 @@ def pack_frame(info_bits):
     return [int(value) for value in (padded.reshape(-1, LANES) * weights).sum(axis=1)]
 
 
-def frame(info_bits, status, tag):
+def pack_soft(soft_values):
+    """224-bit soft sidebands of a frame's beats, zero past the last bit."""
+    values = np.asarray(soft_values, dtype=np.int64).reshape(-1)
+    padded = np.zeros(-(-len(values) // LANES) * LANES, dtype=np.int64)
+    padded[: len(values)] = values
+    fields = padded & ((1 << SOFT_BITS) - 1)
+    return [sum(field << (SOFT_BITS * lane) for lane, field in enumerate(beat))
+            for beat in fields.reshape(-1, LANES).tolist()]
+
+
+def frame(info_bits, status, tag, soft_values=None):
     words = pack_frame(info_bits)
+    soft_words = [0] * len(words) if soft_values is None else pack_soft(soft_values)
     beats = []
-    for index, data in enumerate(words):
+    for index, (data, soft) in enumerate(zip(words, soft_words)):
         user = status | (tag & ((1 << 64) - 1)) << TAG_SHIFT if index == 0 else 0
-        beats.append(FrameBeat(data=data, last=index == len(words) - 1, user=user))
+        beats.append(FrameBeat(data=data, last=index == len(words) - 1, user=user, soft=soft))
     return beats
 
 
 def decode_block(r_grid, cfg, tag=0, stages=False):
-    d, kept = decode_blocks(np.asarray(r_grid)[None], cfg, stages=True)
-    d = d[0]
+    d, soft, kept = decode_blocks(np.asarray(r_grid)[None], cfg, stages=True, soft=True)
+    d, soft = d[0], soft[0]
     passed = final_check(d, cfg)
     corrected = corrected_bits(d, r_grid, cfg)
     status = status_word(passed, corrected, cfg.cfg_index)
     info = code.info_bits(grid.grid_to_code(d, cfg), cfg)
+    info_soft = code.info_bits(grid.grid_to_code(soft, cfg, fill=SOFT_MAX), cfg)
     return BlockResult(decisions=d, passed=passed, corrected=corrected, status=status, info=info,
-                       beats=frame(info, status, tag),
+                       beats=frame(info, status, tag, info_soft), soft=info_soft,
                        stages=[(w[0], dd[0]) for w, dd in kept] if stages else [])

@@ -8,9 +8,10 @@ section 4.
 ``r`` and ``w`` are int arrays of shape (L, 32*B) on the line's grid window
 (position g is code position n - 32*B + g) and the result holds W and D of
 the same shape. With ``ctx`` a list of L contexts, ``r`` and ``w`` are lists
-of 1-D arrays and lists come back. ``detail=True`` adds the intermediate
-values that the engine units produce (syndrome, LRP set, the 16 ``cand_t``,
-decision and F), as ``LineDetail``.
+of 1-D arrays and lists come back. ``soft=True`` adds the soft value of every
+position (step 11). ``detail=True`` adds the intermediate values that the
+engine units produce (syndrome, LRP set, the 16 ``cand_t``, decision, F and
+the source of F), as ``LineDetail``.
 
 ``response_beats(contexts, r, w)`` gives the expected ``eng_rsp_t`` beats
 of a line stream for engine testbenches. ``decode_line_scalar`` is a plain
@@ -34,6 +35,14 @@ PATTERN_BITS = ((np.arange(PATTERNS)[:, None] >> np.arange(LRPS)) & 1).astype(bo
 PATTERN_ODD = PATTERN_BITS.sum(axis=1) & 1
 INT_NONE = 1 << 20
 CHUNK = 8192
+SOFT_MAX = 63
+
+# Source of F at a position
+SOURCE_GAP   = 0
+SOURCE_BETA  = 1
+SOURCE_GAMMA = 2
+SOURCE_NONE  = 3
+SOURCE_SHORT = 4
 
 
 @dataclass
@@ -56,6 +65,7 @@ class LineDetail:
     cand_metric: np.ndarray     # (L, 16)
     decision: np.ndarray        # (L,) pattern index of Cd, -1 when none is valid
     f: np.ndarray               # (L, G) reliability
+    source: np.ndarray          # (L, G) SOURCE_* of F
 
 
 # -----------------------------------------------------------------------------
@@ -159,12 +169,14 @@ def chase(rp, code, offset, short, patterns, rule, beta, gamma, f_max):
         return gap if f_max is None else np.minimum(gap, f_max)
 
     f = np.full(rp.shape, beta, dtype=rp.dtype)
+    source = np.full(rp.shape, SOURCE_BETA, dtype=np.int8)
     if rule == RULE_COMPETITOR:
         # LRPs
         for i in range(LRPS):
             differs = valid & (lrp_flip[:, :, i] != flip_d[:, None, i])
             mc = np.where(differs, metric, none).min(axis=1)
             f[row, lrp[:, i]] = np.where(mc < none, reliability(mc), beta)
+            source[row, lrp[:, i]] = np.where(mc < none, SOURCE_GAP, SOURCE_BETA)
 
         # Other positions, flipped only by corrections outside the LRPs
         position_key = np.where(extra, extra_pos, width)
@@ -177,12 +189,14 @@ def chase(rp, code, offset, short, patterns, rule, beta, gamma, f_max):
         positions = position_key[lines_o, slots_o]
         mc = np.take_along_axis(metric, order, axis=1)[lines_o, slots_o]
         f[lines_o, positions] = reliability(mc, lines_o)
+        source[lines_o, positions] = SOURCE_GAP
 
         # Correction of Cd
         differs = valid & ~(extra & (extra_pos == pos_d[:, None]))
         mc = np.where(differs, metric, none).min(axis=1)
         keep = extra_d
         f[row[keep], pos_d[keep]] = np.where(mc < none, reliability(mc), beta)[keep]
+        source[row[keep], pos_d[keep]] = np.where(mc < none, SOURCE_GAP, SOURCE_BETA)[keep]
     else:
         same_set = (extra == extra_d[:, None]) & (~extra | (extra_pos == pos_d[:, None]))
         for i in range(LRPS):
@@ -198,16 +212,31 @@ def chase(rp, code, offset, short, patterns, rule, beta, gamma, f_max):
         for i in range(LRPS):
             differs = has & (flip_c[:, i] != flip_d[:, i])
             f[row, lrp[:, i]] = np.where(differs, value, beta)
+            source[row, lrp[:, i]] = np.where(differs, SOURCE_GAP, SOURCE_BETA)
         keep = has & extra_c & ~(extra_d & (pos_c == pos_d))
         f[row[keep], pos_c[keep]] = value[keep]
+        source[row[keep], pos_c[keep]] = SOURCE_GAP
         keep = has & extra_d & ~(extra_c & (pos_c == pos_d))
         f[row[keep], pos_d[keep]] = value[keep]
-        f[(s == 0) & (q == 0)] = gamma
+        source[row[keep], pos_d[keep]] = SOURCE_GAP
+        zero = (s == 0) & (q == 0)
+        f[zero] = gamma
+        source[zero] = SOURCE_GAMMA
+    source[~found] = SOURCE_NONE
+    source[:, :grid_short] = SOURCE_SHORT
 
     detail = LineDetail(rp=rp, y=y, s=s, q=q, lrp_pos=lrp, lrp_mag=lrp_mag, cand_valid=valid,
                         cand_lrp_flip=lrp_flip, cand_extra=extra, cand_extra_pos=extra_pos,
-                        cand_metric=metric, decision=np.where(found, decision, -1), f=f)
+                        cand_metric=metric, decision=np.where(found, decision, -1), f=f,
+                        source=source)
     return cd, f, detail
+
+
+def soft_output(rp, cd, f, source):
+    """Soft value of step 11: F*d where F is a measured gap, else sat63(R' + F*d)."""
+    signed = np.where(cd, -f, f)
+    value = np.where(source == SOURCE_GAP, signed, np.clip(rp + signed, -SOFT_MAX, SOFT_MAX))
+    return np.where(source == SOURCE_SHORT, SOFT_MAX, value)
 
 
 # -----------------------------------------------------------------------------
@@ -220,11 +249,13 @@ def _decode_group(r, w, ctx, detail):
     if r.ndim != 2 or r.shape[1] != ctx.width or w.shape != r.shape:
         raise ValueError(f"R and W must be (L, {ctx.width}), got {r.shape} and {w.shape}")
     if ctx.void:
-        return np.full(r.shape, W_MAX, dtype=np.int64), np.zeros(r.shape, dtype=np.uint8), None
+        return (np.full(r.shape, W_MAX, dtype=np.int64), np.zeros(r.shape, dtype=np.uint8),
+                np.full(r.shape, SOFT_MAX, dtype=np.int64), None)
     grid_short = max(ctx.short - ctx.offset, 0)
     rp = soft_input(r, w, ctx.alpha)
     out_w = np.empty(r.shape, dtype=np.int64)
     out_d = np.empty(r.shape, dtype=np.uint8)
+    out_soft = np.empty(r.shape, dtype=np.int64)
     parts = []
     for start in range(0, len(r), CHUNK):
         part = slice(start, start + CHUNK)
@@ -234,24 +265,29 @@ def _decode_group(r, w, ctx, detail):
         value[:, :grid_short] = W_MAX
         out_w[part] = value
         out_d[part] = cd
+        out_soft[part] = soft_output(rp[part], cd, f, info.source)
         if detail:
             parts.append(info)
     if not detail:
-        return out_w, out_d, None
+        return out_w, out_d, out_soft, None
     joined = LineDetail(**{name: np.concatenate([getattr(p, name) for p in parts])
                            for name in LineDetail.__dataclass_fields__})
-    return out_w, out_d, joined
+    return out_w, out_d, out_soft, joined
 
 
-def decode_lines(r, w, ctx, detail=False):
+def _pack(out_w, out_d, out_soft, info, soft, detail):
+    return (out_w, out_d) + ((out_soft,) if soft else ()) + ((info,) if detail else ())
+
+
+def decode_lines(r, w, ctx, detail=False, soft=False):
     """W and D of decoded lines.
 
-    Returns (W, D) or, with ``detail``, (W, D, detail). Void lines give
-    W = +31 and D = 0 everywhere and a detail of None.
+    Returns (W, D), then the soft values with ``soft``, then the detail with
+    ``detail``. Void lines give W = +31, D = 0 and soft +63 everywhere and a
+    detail of None.
     """
     if isinstance(ctx, LineContext):
-        out_w, out_d, info = _decode_group(r, w, ctx, detail)
-        return (out_w, out_d, info) if detail else (out_w, out_d)
+        return _pack(*_decode_group(r, w, ctx, detail), soft, detail)
 
     contexts = list(ctx)
     if len(contexts) != len(r) or len(contexts) != len(w):
@@ -261,35 +297,38 @@ def decode_lines(r, w, ctx, detail=False):
         groups[context.decode_key()].append(index)
     out_w = [None] * len(contexts)
     out_d = [None] * len(contexts)
+    out_soft = [None] * len(contexts)
     details = [None] * len(contexts)
     for members in groups.values():
         context = contexts[members[0]]
-        group_w, group_d, info = _decode_group(np.stack([r[i] for i in members]),
-                                               np.stack([w[i] for i in members]),
-                                               context, detail)
+        group_w, group_d, group_soft, info = _decode_group(np.stack([r[i] for i in members]),
+                                                           np.stack([w[i] for i in members]),
+                                                           context, detail)
         for slot, index in enumerate(members):
             out_w[index] = group_w[slot]
             out_d[index] = group_d[slot]
+            out_soft[index] = group_soft[slot]
             if info is not None:
                 details[index] = LineDetail(**{name: getattr(info, name)[slot]
                                                for name in LineDetail.__dataclass_fields__})
-    return (out_w, out_d, details) if detail else (out_w, out_d)
+    return _pack(out_w, out_d, out_soft, details, soft, detail)
 
 
 def response_beats(contexts, r, w):
     """Expected engine output beats of a line stream.
 
     ``contexts``, ``r`` and ``w`` hold one entry per line, in stream order.
-    Returns one dict per beat: sol, eol, beat, seq, r, w and d (lists of 32).
+    Returns one dict per beat: sol, eol, beat, seq, r, w, d and soft (lists
+    of 32).
     """
-    out_w, out_d = decode_lines(r, w, contexts)
+    out_w, out_d, out_soft = decode_lines(r, w, contexts, soft=True)
     beats = []
-    for context, line_r, line_w, line_d in zip(contexts, r, out_w, out_d):
+    for context, line_r, line_w, line_d, line_soft in zip(contexts, r, out_w, out_d, out_soft):
         for b in range(context.beats):
             lanes = slice(LANES * b, LANES * (b + 1))
             beats.append(dict(sol=b == 0, eol=b == context.beats - 1, beat=b, seq=context.seq,
                               r=np.asarray(line_r)[lanes].tolist(), w=line_w[lanes].tolist(),
-                              d=line_d[lanes].tolist()))
+                              d=line_d[lanes].tolist(), soft=line_soft[lanes].tolist()))
     return beats
 
 
@@ -297,12 +336,17 @@ def response_beats(contexts, r, w):
 # Scalar reference
 # -----------------------------------------------------------------------------
 
-def decode_line_scalar(r, w, ctx):
-    """One line, step by step, with Python integers. Returns (W, D) lists."""
+def decode_line_scalar(r, w, ctx, soft=False):
+    """One line, step by step, with Python integers.
+
+    Returns (W, D) lists, and the soft values and the source of F of every
+    position with ``soft``.
+    """
     tab = codes.tables(ctx.code)
     width = ctx.width
     if ctx.void:
-        return [W_MAX] * width, [0] * width
+        return ([W_MAX] * width, [0] * width) + (
+            ([SOFT_MAX] * width, [SOURCE_SHORT] * width) if soft else ())
 
     # Step 1, soft input
     shortened = [ctx.offset + g < ctx.short for g in range(width)]
@@ -339,9 +383,11 @@ def decode_line_scalar(r, w, ctx):
         candidates.append((sum(mag[g] for g in flips), t, frozenset(flips)))
 
     # Step 7, decision
+    measured = set()
     if not candidates:
         f = [ctx.beta] * width
         decision = set()
+        source = [SOURCE_NONE] * width
     else:
         md, _, decision = min(candidates)
         f = []
@@ -350,6 +396,8 @@ def decode_line_scalar(r, w, ctx):
             for g in range(width):
                 rivals = [metric for metric, _, flips in candidates if (g in flips) != (g in decision)]
                 f.append(min(min(rivals) - md, F_MAX) if rivals else ctx.beta)
+                if rivals:
+                    measured.add(g)
         elif s == 0 and q == 0:
             f = [ctx.gamma] * width
         else:
@@ -357,10 +405,13 @@ def decode_line_scalar(r, w, ctx):
             rivals = [(metric, t, flips) for metric, t, flips in candidates if flips != decision]
             if rivals:
                 mc, _, competitor = min(rivals)
-                differ = competitor ^ decision
-                f = [min(mc - md, F_MAX) if g in differ else ctx.beta for g in range(width)]
+                measured = competitor ^ decision
+                f = [min(mc - md, F_MAX) if g in measured else ctx.beta for g in range(width)]
             else:
                 f = [ctx.beta] * width
+        constant = SOURCE_GAMMA if ctx.rule != RULE_COMPETITOR and s == 0 and q == 0 \
+            else SOURCE_BETA
+        source = [SOURCE_GAP if g in measured else constant for g in range(width)]
 
     # Step 10, extrinsic output
     out_w, out_d = [], []
@@ -373,4 +424,18 @@ def decode_line_scalar(r, w, ctx):
         value = f[g] * (1 - 2 * cd) - rp[g]
         out_w.append(max(-W_MAX, min(W_MAX, value)))
         out_d.append(cd)
-    return out_w, out_d
+    if not soft:
+        return out_w, out_d
+
+    # Step 11, soft output
+    out_soft = []
+    for g in range(width):
+        if shortened[g]:
+            source[g] = SOURCE_SHORT
+            out_soft.append(SOFT_MAX)
+            continue
+        signed = f[g] * (1 - 2 * out_d[g])
+        if source[g] != SOURCE_GAP:
+            signed = max(-SOFT_MAX, min(SOFT_MAX, rp[g] + signed))
+        out_soft.append(signed)
+    return out_w, out_d, out_soft, source
