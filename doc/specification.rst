@@ -218,7 +218,7 @@ the last half-iteration reaches the output (link build). A constant F alone
 would give most bits one value whatever their evidence, so R' is kept where
 no gap was measured. The sign of the soft value can differ from D_j where F_j
 is a constant smaller than \|R'_j| and R'_j opposes the decision. This
-happens to a bit that Cd flips when no other valid candidate exists, and
+happens to a bit that Cd flips where no valid candidate differs from Cd, and
 under the simplified rule to a bit that Cd and Cc both flip.
 
 The competitor rule follows the reference document's steps 6 to 8, with the
