@@ -6,10 +6,11 @@
 testbench. Every line of the file is one clock cycle:
 
     rst_n valid sol eol beat code short beats_m1 void patterns rule alpha
-    beta gamma seq r w abort_valid abort_seq expect exp_w exp_d case
+    beta gamma seq r w abort_valid abort_seq expect exp_w exp_d exp_soft case
 
-in hexadecimal. ``expect`` is 1 on a beat of a whole line, whose output W and
-D follow. Beats of a line cut short by a new start or an abort carry 0. The
+in hexadecimal. ``expect`` is 1 on a beat of a whole line, whose output W, D
+and soft values follow (``exp_soft`` holds lane i in bits 7i+6 to 7i). Beats
+of a line cut short by a new start or an abort carry 0. The
 testbench applies the abort rule and the engine latency itself. A legend
 file beside the vectors names every case number. ``--n-max`` picks the
 engine build (128 or 256), which sets the codes, B_MAX and L_ENG of the
@@ -33,6 +34,7 @@ from pzmodel.config import (LANES, PATTERN_FIELD, RP_MAX, W_MAX, LineContext,  #
 SEQ_MODULO = 256
 R_BITS = 5
 W_BITS = 6
+SOFT_BITS = 7
 ENG_PIPE = 24
 CASES = Path(__file__).parent / "cases"
 
@@ -203,15 +205,16 @@ class Stream:
     # Expected values
     def solve(self):
         whole = [line for line in self.lines if line["whole"]]
-        out_w, out_d, details = engine.decode_lines([line["r"] for line in whole],
-                                                    [line["w"] for line in whole],
-                                                    [line["ctx"] for line in whole],
-                                                    detail=True)
-        for line, w, d in zip(whole, out_w, out_d):
+        out_w, out_d, out_soft, details = engine.decode_lines([line["r"] for line in whole],
+                                                              [line["w"] for line in whole],
+                                                              [line["ctx"] for line in whole],
+                                                              detail=True, soft=True)
+        for line, w, d, soft in zip(whole, out_w, out_d, out_soft):
             for beat, position in enumerate(line["records"]):
                 lanes = slice(LANES * beat, LANES * (beat + 1))
                 self.records[position]["exp_w"] = w[lanes]
                 self.records[position]["exp_d"] = d[lanes]
+                self.records[position]["exp_soft"] = soft[lanes]
         return whole, out_w, details
 
     def write(self, path):
@@ -223,6 +226,7 @@ class Stream:
                 abort_seq = self.aborts.get(index)
                 exp_w = rec.get("exp_w", np.zeros(LANES, dtype=np.int64))
                 exp_d = rec.get("exp_d", np.zeros(LANES, dtype=np.int64))
+                exp_soft = rec.get("exp_soft", np.zeros(LANES, dtype=np.int64))
                 fields = [rec["rst_n"], rec["valid"], rec["sol"], rec["eol"], rec["beat"],
                           rec["code"], rec["short"], rec["beats_m1"], rec["void"],
                           rec["patterns"], rec["rule"], rec["alpha"], rec["beta"], rec["gamma"],
@@ -235,6 +239,7 @@ class Stream:
                 words.append(f"{rec['expect']:x}")
                 words.append(f"{pack(exp_w, W_BITS):048x}")
                 words.append(f"{pack(exp_d, 1):08x}")
+                words.append(f"{pack(exp_soft, SOFT_BITS):056x}")
                 words.append(f"{rec['case']:x}")
                 out.write(" ".join(words) + "\n")
 
