@@ -212,3 +212,16 @@ def test_frame_soft_fields_follow_the_information_bits():
     d, soft = decoder.decode_blocks(r[None], cfg, soft=True)
     assert (d[0] == result.decisions).all()
     assert (code.info_bits(grid.grid_to_code(soft[0], cfg), cfg) == result.soft).all()
+
+
+def test_last_stage_matches_the_block_decode():
+    cfg = BlockConfig(row_code=1, col_code=0, row_short=20, col_short=3, rule=RULE_SIMPLIFIED)
+    rng = channel.generator("soft/last stage")
+    _, _, y = channel.random_blocks(cfg, 1, 2.0, rng)
+    r = grid.fill_empty(channel.quantize(y[0]), cfg, rng)
+    result = decoder.decode_block(r, cfg)
+    d, soft, source = decoder.last_stage(r, cfg)
+    assert (d == result.decisions).all()
+    assert (code.info_bits(grid.grid_to_code(soft, cfg), cfg) == result.soft).all()
+    assert (source[grid.empty_mask(cfg)] == SOURCE_SHORT).all()
+    assert (source[grid.info_mask(cfg)] != SOURCE_SHORT).all()

@@ -97,6 +97,24 @@ def decode_blocks(r_grids, cfg, stages=False, soft=False):
     return (d,) + tuple(values if soft else ()) + ((kept,) if stages else ())
 
 
+def last_stage(r_grid, cfg):
+    """E8 of one block: decision, soft value and source of F (SOURCE_* of the
+    engine) on the grid."""
+    r = grid.format_input(r_grid, cfg)
+    _, kept = decode_blocks(np.asarray(r_grid)[None], cfg, stages=True)
+    stage = HALF_ITERATIONS
+    r_lines = grid.to_lines(r, stage)
+    w_lines = grid.to_lines(kept[stage - 2][0][0], stage)
+    out_w, out_d, out_soft, details = engine.decode_lines(
+        list(r_lines), list(w_lines), grid.stage_contexts(cfg, stage), detail=True, soft=True)
+    source = np.full(r_lines.shape, engine.SOURCE_SHORT, dtype=np.int64)
+    for line, detail in enumerate(details):
+        if detail is not None:
+            source[line] = detail.source
+    return (grid.from_lines(np.array(out_d), stage), grid.from_lines(np.array(out_soft), stage),
+            grid.from_lines(source, stage))
+
+
 # -----------------------------------------------------------------------------
 # Output stage
 # -----------------------------------------------------------------------------
