@@ -12,6 +12,15 @@ its cycle and every register read with the model. The hardest units have
 testbenches of their own. The tests are listed in ``dv/tests.list`` and run
 with ``make test`` in Verilator and in the simulator, with assertions on.
 
+The link top testbench also compares the soft field of every lane of every
+``m_axis`` beat with the model, in the same cycle as the beat. This includes
+the beats that a cut frame sends and the zero fields past a frame's last
+information bit. A dropped frame sends nothing, so it has no soft field to
+compare. The model's link case ``link_soft`` fails to generate unless its
+frames carry, on information bits, every source of the last half-iteration's
+soft value, both saturation limits, a sign opposite to the hard bit and a
+frame of one information bit.
+
 Both simulators start the design from a random state. Verilator sets every
 variable of the design to a random value drawn from the test's seed, and the
 simulator starts every flop and memory of the design under test from a
@@ -39,7 +48,12 @@ Checker                Bound to              Observes
 ``pz_output_cover``    ``pz_out_stage``      descriptors, ``m_axis`` frames, overruns
 ``pz_fifo_cover``      ``pz_out_fifo``       output FIFO full
 ``pz_encoder_cover``   ``pz_enc``            information stream and encoder events
+``pz_soft_cover``      ``pz_hi_engine`` E8   soft value of every lane at E8's output
+                       (link)                and the source of its F
 =====================  ====================  ==========================================
+
+``pz_soft_port_cover`` is placed in the link top testbench instead of being
+bound, and observes ``m_axis`` with its soft sideband.
 
 Two checkers also assert what they can see. ``pz_engine_cover`` asserts that
 every shortened position leaves an engine with W = +31 and D = 0, and
@@ -109,10 +123,25 @@ pz_output_cover.c_cut_last              link      link_backpressure  an overrun 
 pz_output_cover.c_cut_last              terminal  term_backpressure  as above
 pz_encoder_cover.c_info_gap             link      link_enc_gaps      ``s_axis_info_tvalid`` is low inside an encoder block
 pz_encoder_cover.c_info_sob_in_block    link      link_enc_dr14      a start-of-block is presented inside an encoder block
+pz_soft_cover.c_soft_gap                link      link_soft          an E8 lane takes its soft value from a measured gap
+pz_soft_cover.c_soft_beta               link      link_soft          an E8 lane of a line with a codeword takes beta
+pz_soft_cover.c_soft_gamma              link      link_soft          an E8 lane takes gamma (simplified rule, zero syndrome)
+pz_soft_cover.c_soft_no_codeword        link      link_soft          E8 decodes a line where no pattern yields a codeword
+pz_soft_cover.c_soft_sign_flip          link      link_soft          an E8 soft value has the sign opposite to its decision
+pz_soft_port_cover.c_soft_plus_max      link      link_soft          a soft field of +63 leaves on ``m_axis``
+pz_soft_port_cover.c_soft_minus_max     link      link_soft          a soft field of -63 leaves on ``m_axis``
+pz_soft_port_cover.c_soft_sign_differs  link      link_soft          a soft field leaves with the sign opposite to its bit
+pz_soft_port_cover.c_soft_cut_last      link      link_backpressure  the last beat of a cut frame leaves with soft fields
+pz_soft_port_cover.c_soft_one_bit       link      link_soft          a whole one-beat frame has soft in lane 0 only, the
+                                                                     one information bit of maximum shortening on both axes
 ======================================  ========  =================  ========================================================
 
 The terminal build has no encoder, and the rule on lowering the total
 belongs to the link build only (Penzance-TPC specification, section 9.3).
+Soft output exists in the link build only. A soft value whose sign
+differs from its hard bit can occur where F is the constant beta and R'
+opposes the decision (Penzance-TPC specification, section 4), and
+``link_soft`` reaches it at the port as well as in E8.
 Saturation of R' and W is sought in the link build alone, because both
 builds run the same engine and only the link case sets the parameters that
 reach it.

@@ -34,9 +34,10 @@ after the beat before it and ``setting`` is the ENC_CODE word of its block.
 
 ``<case>.exp`` holds one line per expected m_axis transfer:
 
-    cycle tdata tlast tuser
+    cycle tdata tlast tuser tsoft
 
-where cycle counts stimulus lines from 0. Blocks are QPSK/AWGN blocks drawn
+where cycle counts stimulus lines from 0 and tsoft holds the soft value of
+tdata bit i in bits 7i+6 to 7i. Blocks are QPSK/AWGN blocks drawn
 and decoded by the reference model, and release times come from its output
 FIFO model.
 """
@@ -51,7 +52,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from pzmodel import channel, decoder, encoder, grid, timing  # noqa: E402
+from pzmodel import channel, decoder, encoder, engine, grid, timing  # noqa: E402
 from pzmodel.config import (HI_RESET, L_LINK, P_MAX, PATTERN_FIELD, R_MAX,  # noqa: E402
                             BlockConfig, code_k)
 
@@ -470,7 +471,7 @@ def solve(trace):
             frame = output.frames[index]
             word = decoded[frame.block.start].beats[beat]
             user = word.user | int(truncated) << decoder.TRUNCATED_BIT
-            result.transfers.append((cycle, word.data, int(last), user))
+            result.transfers.append((cycle, word.data, int(last), user, word.soft))
     fails = 0
     for frame in output.frames:
         result_block = decoded[frame.block.start]
@@ -1215,6 +1216,53 @@ def case_enc_gaps(trace, spec, rng):
     return cycle + 32
 
 
+# Soft output
+def case_soft(trace, spec, rng):
+    """Back-to-back blocks whose settings drive E8's soft values to every kind,
+    to both saturation limits and to frames of one information bit."""
+    cycle = opening(trace)
+    start = cycle + 60
+    configs = []
+    for group in spec["groups"]:
+        fields = {key: value for key, value in group.items() if key not in ("snr_db", "blocks",
+                                                                         "last_hi")}
+        cfg = BlockConfig(**fields)
+        if "last_hi" in group:
+            cfg = cfg.with_(hi=cfg.hi[:7] + (tuple(group["last_hi"]),))
+        for _ in range(group["blocks"]):
+            setup = trace.writes_from(start - 30, trace.config_writes(cfg) + [(CTRL, COMMIT)])
+            if setup > start:
+                raise SystemExit("register writes do not fit in one block time")
+            configs.append(cfg)
+            start = trace.block(start, cfg, snr_ebn0(cfg, group["snr_db"]))
+    return start
+
+
+def check_soft(trace, result):
+    """Every soft kind of E8 must reach m_axis on an information bit."""
+    seen = dict(gap=0, beta=0, gamma=0, no_codeword=0, sign_differs=0, plus_63=0, minus_63=0,
+                single_bit=0)
+    kinds = {engine.SOURCE_GAP: "gap", engine.SOURCE_BETA: "beta",
+             engine.SOURCE_GAMMA: "gamma", engine.SOURCE_NONE: "no_codeword"}
+    for frame in result.frames:
+        if frame.cut or frame.kept == 0:
+            continue
+        _, r, _ = trace.starts[frame.block.start]
+        cfg = frame.block.cfg
+        d, soft, source = decoder.last_stage(r, cfg)
+        info = grid.info_mask(cfg)
+        for value, name in kinds.items():
+            seen[name] += int(np.count_nonzero((source == value) & info))
+        seen["sign_differs"] += int(np.count_nonzero(np.where(d == 1, soft > 0, soft < 0) & info))
+        seen["plus_63"] += int(np.count_nonzero((soft == 63) & info))
+        seen["minus_63"] += int(np.count_nonzero((soft == -63) & info))
+        seen["single_bit"] += int(info.sum() == 1)
+    missing = [name for name, count in seen.items() if count == 0]
+    if missing:
+        raise SystemExit(f"soft case misses {', '.join(missing)}: {seen}")
+    print("soft kinds on m_axis: " + ", ".join(f"{name} {count}" for name, count in seen.items()))
+
+
 CASES = {"b2b": case_b2b, "backpressure": case_backpressure, "abort": case_abort,
          "sob_storm": case_sob_storm, "commit_race": case_commit_race, "reset": case_reset,
          "mixed": case_mixed, "const_delay": case_const_delay, "enc_loop": case_enc_loop,
@@ -1223,6 +1271,8 @@ CASES = {"b2b": case_b2b, "backpressure": case_backpressure, "abort": case_abort
 CHECKS = {"backpressure": check_backpressure, "mixed": check_mixed,
           "const_delay": check_const_delay, "enc_loop": check_enc_loop,
           "enc_dr14": check_enc_dr14, "reset_traffic": check_reset_traffic}
+CASES["soft"] = case_soft
+CHECKS["soft"] = check_soft
 
 
 # -----------------------------------------------------------------------------
@@ -1249,8 +1299,8 @@ def write(trace, result, folder, name):
                       f"{int(cycle in trace.loop):x}", f"{trace.loop.get(cycle, 0):040x}"]
             out.write(" ".join(fields) + "\n")
     with open(folder / f"{name}.exp", "w") as out:
-        for cycle, data, last, user in result.transfers:
-            out.write(f"{cycle:x} {data:08x} {last:x} {user:025x}\n")
+        for cycle, data, last, user, soft in result.transfers:
+            out.write(f"{cycle:x} {data:08x} {last:x} {user:025x} {soft:056x}\n")
     with open(folder / f"{name}.enc", "w") as out:
         for item in trace.enc_items:
             accept = 0xFFFFFFFF if item["accept"] is None else item["accept"]

@@ -15,6 +15,7 @@ dv/checkers/pz_input_cover.sv
 dv/checkers/pz_config_cover.sv
 dv/checkers/pz_output_cover.sv
 dv/checkers/pz_fifo_cover.sv
+dv/checkers/pz_soft_port_cover.sv
 dv/checkers/pz_encoder_cover.sv
 dv/checkers/pz_cover_bind.sv
 dv/checkers/pz_link_cover_bind.sv

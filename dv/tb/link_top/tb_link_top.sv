@@ -14,7 +14,7 @@ module tb_link_top;
   localparam int REPORTS    = 20;
   localparam int INFO_W     = 32;
   localparam int STIM_FIELDS = 14;
-  localparam int EXP_FIELDS  = 4;
+  localparam int EXP_FIELDS  = 5;
   localparam int ENC_FIELDS  = 4;
   localparam int CODE_FIELDS = 6;
   localparam int L_ENC       = 8;  // start accepted by an idle encoder to its first grid beat
@@ -35,6 +35,7 @@ module tb_link_top;
   logic [  M_DATA_W-1:0]   m_axis_tdata;
   logic                    m_axis_tlast;
   logic [  M_USER_W-1:0]   m_axis_tuser;
+  logic [  M_SOFT_W-1:0]   m_axis_tsoft;
   logic                    psel;
   logic                    penable;
   logic                    pwrite;
@@ -68,6 +69,7 @@ module tb_link_top;
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tuser (m_axis_tuser),
+      .m_axis_tsoft (m_axis_tsoft),
       .psel         (psel),
       .penable      (penable),
       .pwrite       (pwrite),
@@ -106,6 +108,18 @@ module tb_link_top;
       .tlast  (m_axis_code_tlast),
       .row_cfg(chk_row),
       .col_cfg(chk_col)
+  );
+
+  // soft values seen at the port
+  pz_soft_port_cover u_soft_port_cover (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tsoft (m_axis_tsoft)
   );
 
   // rst_n falls before the first clock edge, so the flops start reset and not random
@@ -171,6 +185,7 @@ module tb_link_top;
     logic [M_DATA_W-1:0] data;
     logic                last;
     logic [M_USER_W-1:0] user;
+    logic [M_SOFT_W-1:0] tsoft;
   } transfer_t;
 
   string       case_path;
@@ -253,7 +268,7 @@ module tb_link_top;
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "tb_link_top: cannot open %s", path);
     forever begin
-      count = $fscanf(file, "%h %h %h %h\n", cycle, beat.data, last, beat.user);
+      count = $fscanf(file, "%h %h %h %h %h\n", cycle, beat.data, last, beat.user, beat.tsoft);
       if (count <= 0) break;
       if (count != EXP_FIELDS) $fatal(1, "tb_link_top: expected line holds %0d fields", count);
       beat.cycle = int'(cycle);
@@ -276,6 +291,7 @@ module tb_link_top;
   int    checks;
   int    errors;
   int    transfers;
+  int    soft_fields;
   int    apb_checks;
   int    first_in;
   int    first_out;
@@ -308,6 +324,16 @@ module tb_link_top;
     if (m_axis_tdata !== beat.data || m_axis_tlast !== beat.last || m_axis_tuser !== beat.user) begin
       fail($sformatf("m_axis data/last/user %h/%b/%h, expected %h/%b/%h", m_axis_tdata,
                      m_axis_tlast, m_axis_tuser, beat.data, beat.last, beat.user));
+    end
+
+    // soft fields, lane by lane
+    for (int i = 0; i < LANES; i++) begin
+      if (m_axis_tsoft[i*SOFT_W+:SOFT_W] !== beat.tsoft[i*SOFT_W+:SOFT_W]) begin
+        fail($sformatf("m_axis_tsoft lane %0d is %0d, expected %0d (beat %h)", i,
+                       $signed(m_axis_tsoft[i*SOFT_W+:SOFT_W]),
+                       $signed(beat.tsoft[i*SOFT_W+:SOFT_W]), beat.data));
+      end
+      soft_fields++;
     end
     checks++;
   endtask
@@ -546,6 +572,7 @@ module tb_link_top;
     chk_col       = '0;
     first_in      = -1;
     first_out     = -1;
+    soft_fields   = 0;
     setup         = 1'b0;
     repeat (3) @(posedge clk);
 
@@ -583,6 +610,7 @@ module tb_link_top;
     end
     $display("tb_link_top: %0d cycles, %0d output beats, %0d register accesses checked", cycle + 1,
              transfers, apb_checks);
+    $display("tb_link_top: %0d soft fields checked", soft_fields);
     $display("tb_link_top: %0d encoder beats checked, %0d loopback beats, %0d idle starts",
              code_beats, loop_used, idle_starts);
     if (transfers == 0 || apb_checks == 0) $fatal(1, "tb_link_top: the case checked nothing");
@@ -622,12 +650,12 @@ module tb_link_top;
 
   a_m_axis_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid |-> !$isunknown({m_axis_tdata, m_axis_tlast, m_axis_tuser}));
+      m_axis_tvalid |-> !$isunknown({m_axis_tdata, m_axis_tlast, m_axis_tuser, m_axis_tsoft}));
 
   a_m_axis_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata)
-      && $stable(m_axis_tlast) && $stable(m_axis_tuser));
+      && $stable(m_axis_tlast) && $stable(m_axis_tuser) && $stable(m_axis_tsoft));
 
   a_apb_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready);
