@@ -61,7 +61,7 @@ module tb_hi_engine
     logic                         expect_out;
     logic [LANES-1:0][W_W-1:0]    w;
     logic [LANES-1:0]             d;
-    logic [LANES-1:0][SOFT_W-1:0] soft;
+    logic [LANES-1:0][SOFT_W-1:0] soft_value;
     int                           case_id;
   } record_t;
 
@@ -109,7 +109,7 @@ module tb_hi_engine
     rec.expect_out             = expect_bit[0];
     rec.w                      = exp_w;
     rec.d                      = exp_d;
-    rec.soft                   = exp_soft;
+    rec.soft_value             = exp_soft;
     rec.case_id                = int'(case_id);
     return 1'b1;
   endfunction
@@ -172,7 +172,7 @@ module tb_hi_engine
       entry.rsp.r          = rec.req.r;
       entry.rsp.w          = rec.w;
       entry.rsp.d          = rec.d;
-      entry.rsp.soft_value = rec.soft;
+      entry.rsp.soft_value = rec.soft_value;
       entry.case_id        = rec.case_id;
       entry.record         = index;
       ring[(now+L_ENG)%RING] = entry;
