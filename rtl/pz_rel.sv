@@ -516,13 +516,13 @@ module pz_rel
   end
 
   always_ff @(posedge clk) begin
-    out_rsp.sol  <= o2_sol;
-    out_rsp.eol  <= o2_eol;
-    out_rsp.beat <= o2_beat;
-    out_rsp.seq  <= o2_seq;
-    out_rsp.r    <= o2_r;
-    out_rsp.w    <= lane_w;
-    out_rsp.d    <= lane_d;
+    out_rsp.sol        <= o2_sol;
+    out_rsp.eol        <= o2_eol;
+    out_rsp.beat       <= o2_beat;
+    out_rsp.seq        <= o2_seq;
+    out_rsp.r          <= o2_r;
+    out_rsp.w          <= lane_w;
+    out_rsp.d          <= lane_d;
     out_rsp.soft_value <= lane_soft;
   end
 
