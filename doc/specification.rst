@@ -201,10 +201,25 @@ and shortened positions are those with j < s.
 10. **Extrinsic output.** ``W_j = sat31(F_j*(1 - 2*Cd_j) - R'_j)`` and the
     decision is ``D_j = Cd_j``. Shortened positions leave with W = +31 and
     D = 0 and never flip.
+11. **Soft output.** With ``d_j = 1 - 2*D_j``, the soft value is
+    ``F_j*d_j`` where F_j is a measured gap, that is step 8 with a competitor
+    at j or step 9 at a position where Cc differs from Cd. Where F_j is the
+    constant beta or gamma, including every position of a line with no
+    codeword, the soft value is ``sat63(R'_j + F_j*d_j)`` with R'_j from
+    step 1. The value is 7 bits, -63 to 63, and -64 never occurs. Shortened
+    positions leave with +63.
 
 A line that lies wholly in the other axis's shortening (a void line, for
 example grid row g_r whose code row is below s1) is not decoded. It leaves
-with W = +31 and D = 0 on every position.
+with W = +31, D = 0 and soft value +63 on every position.
+
+Every engine computes the soft value in the same cycle as D, and only that of
+the last half-iteration reaches the output (link build). A constant F alone
+would give most bits one value whatever their evidence, so R' is kept where
+no gap was measured. The sign of the soft value can differ from D_j where F_j
+is a constant smaller than \|R'_j| and R'_j opposes the decision. This
+happens to a bit that Cd flips where no valid candidate differs from Cd, and
+under the simplified rule to a bit that Cd and Cc both flip.
 
 The competitor rule follows the reference document's steps 6 to 8, with the
 factor 1/4 absorbed because the incremental metric is a quarter of the squared
@@ -234,7 +249,10 @@ may change B, code or context from one line to the next.
 
 Output beat b of a line leaves exactly L_ENG cycles after input beat b, with
 L_ENG = B_MAX + 24. The latency does not depend on data, pattern count, rule
-or B. Each output beat carries R unchanged, W and the decisions D.
+or B. Each output beat carries R unchanged, W, the decisions D and the soft
+value of every position (section 4, step 11) in ``soft_value``, lane i at
+bits 7i + 6 to 7i. Every engine forms the soft value in the same cycle as D.
+Only the link build uses it, from E8 (section 6.1).
 
 5.2 Pipeline
 ------------
@@ -245,8 +263,8 @@ The engine is a streaming pipeline built from three units.
   pairs and merges the beat results of a line, with a fixed depth.
 * ``pz_tp_dec`` decodes all P patterns of a line in parallel and returns one
   ``cand_t`` per pattern.
-* ``pz_rel`` picks Cd and, for the streamed beats of the line, computes F, W
-  and D.
+* ``pz_rel`` picks Cd and, for the streamed beats of the line, computes F, W,
+  D and the soft value.
 
 R' and mag of every position are held in a line buffer from input to output.
 No stage holds more than one 32-bit add at 480 MHz on the slow corner.
@@ -271,13 +289,21 @@ e + 10                  LRP set and line record meet, alignment starts
 s0 + B_MAX + 10         ``pz_tp_dec`` input, mags of the line read from the buffer
 s0 + B_MAX + 16         candidates enter ``pz_rel``
 s0 + B_MAX + 17 to 22   Cd, differing candidates, competitor metrics, F per entry
-age L_ENG - 2           decision meets the beat, F and Cd of every lane
-age L_ENG - 1           W and D
+age L_ENG - 2           decision meets the beat, F and Cd of every lane, and
+                        whether F is a measured gap
+age L_ENG - 1           W, D and the soft value
 age L_ENG               output register
 ======================  ===========================================================
 
 Ages 4 and 5 are spare, so the pipeline has three cycles of margin within
 L_ENG.
+
+A lane's F is a measured gap when one of the line's reliability entries is
+on at its position. The lane lookup of age L_ENG - 2 already finds this, and
+the flag is registered with F. In age L_ENG - 1 the soft value is either the
+signed F or the sum of R' and the signed F saturated to -63 to 63, formed in
+parallel with W by an 8-bit add. It adds no cycle to L_ENG. Shortened lanes
+and every lane of a void line give +63.
 
 5.3 Build sizes
 ---------------
