@@ -7,6 +7,7 @@ module pz_out_reader
   import pz_out_pkg::*;
 #(
     parameter int N_MAX = LINK_N_MAX,
+    parameter bit SOFT = 1'b1,
     localparam int B_MAX = b_max(N_MAX),
     localparam int DEPTH = tp_depth(N_MAX),
     localparam int ADDR_W = $clog2(DEPTH),
@@ -33,14 +34,20 @@ module pz_out_reader
     input  logic                               rd_valid,
     input  logic [      LANES-1:0]             rd_even,
     input  logic [      LANES-1:0]             rd_odd,
+    // unused without SOFT
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [      LANES-1:0][SOFT_W-1:0] rd_even_soft,
+    input  logic [      LANES-1:0][SOFT_W-1:0] rd_odd_soft,
+    // verilator lint_on UNUSEDSIGNAL
 
     // row words in row-major order
-    output logic              word_valid,
-    output logic [ LANES-1:0] word,
-    output logic [LANE_W-1:0] word_lo,
-    output logic [LANE_W-1:0] word_hi,
-    output logic              word_first,
-    output logic              word_last
+    output logic                          word_valid,
+    output logic [ LANES-1:0]             word,
+    output logic [ LANES-1:0][SOFT_W-1:0] word_soft,
+    output logic [LANE_W-1:0]             word_lo,
+    output logic [LANE_W-1:0]             word_hi,
+    output logic                          word_first,
+    output logic                          word_last
 );
 
   // ===========================================================================
@@ -331,6 +338,26 @@ module pz_out_reader
     word_hi    <= beat == info_beats_m1 ? shape.info_col_hi[LANE_W-1:0] : '1;
     word_first <= beat == '0 && out_row == LINE_W'(shape.top_skip);
     word_last  <= beat == info_beats_m1 && out_row == shape.info_row_hi;
+  end
+
+  // soft values beside the decisions, none stored without SOFT
+  if (SOFT) begin : g_soft
+
+    logic [SLOTS-1:0][LANES-1:0][SOFT_W-1:0] even_soft;
+    logic [SLOTS-1:0][LANES-1:0][SOFT_W-1:0] odd_soft;
+
+    always_ff @(posedge clk) begin
+      if (rd_valid) begin
+        even_soft[group_delay[RD_LAT-1]] <= rd_even_soft;
+        odd_soft[group_delay[RD_LAT-1]]  <= rd_odd_soft;
+      end
+      word_soft <= odd_row ? odd_soft[beat[SLOT_W-1:0]] : even_soft[beat[SLOT_W-1:0]];
+    end
+
+  end else begin : g_hard
+
+    assign word_soft = '0;
+
   end
 
   // ===========================================================================

@@ -7,6 +7,7 @@ module pz_out_tp
   import pz_out_pkg::*;
 #(
     parameter  int N_MAX       = LINK_N_MAX,
+    parameter  bit SOFT        = 1'b1,
     parameter  int MACRO_BITS  = 4096,
     localparam int B_MAX       = b_max(N_MAX),
     localparam int DEPTH       = tp_depth(N_MAX),
@@ -20,12 +21,16 @@ module pz_out_tp
     // verilator lint_on SYNCASYNCNET
 
     // column beats from E8
-    input  logic              wr_valid,
-    input  logic              wr_first,
-    input  logic              wr_eol,
-    input  logic [BEAT_W-1:0] wr_beat,
-    input  logic [ LANES-1:0] wr_data,
-    output logic [ADDR_W-1:0] wr_base,
+    input  logic                          wr_valid,
+    input  logic                          wr_first,
+    input  logic                          wr_eol,
+    input  logic [BEAT_W-1:0]             wr_beat,
+    input  logic [ LANES-1:0]             wr_data,
+    // unused without SOFT
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [ LANES-1:0][SOFT_W-1:0] wr_soft,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [ADDR_W-1:0]             wr_base,
 
     // row-pair reads, one address per half beat
     output logic                               read_slot,
@@ -34,7 +39,9 @@ module pz_out_tp
     input  logic [BEAT_HALVES-1:0][ADDR_W-1:0] rd_addr,
     output logic                               rd_valid,
     output logic [      LANES-1:0]             rd_even,
-    output logic [      LANES-1:0]             rd_odd
+    output logic [      LANES-1:0]             rd_odd,
+    output logic [      LANES-1:0][SOFT_W-1:0] rd_even_soft,
+    output logic [      LANES-1:0][SOFT_W-1:0] rd_odd_soft
 );
 
   // ===========================================================================
@@ -46,16 +53,21 @@ module pz_out_tp
   localparam int BANK_W = $clog2(BANKS);
   localparam int HALF_BANKS = BANKS / 2;
   localparam int HALF_ROWS = LANES / 2;
-  localparam int WORD_W = HALF_ROWS * PAIR_W;
+  localparam int CELL_W = SOFT ? SOFT_W + 1 : 1;
+  localparam int WORD_W = HALF_ROWS * PAIR_W * CELL_W;
   // An odd column pushes a pair every beat and the banks take one every
   // second cycle, so up to B_MAX/2 + 1 pairs wait. The depth is rounded up to
-  // a power of two for the pointer wrap.
-  localparam int QUEUE = 1 << $clog2(B_MAX / 2 + 1);
+  // a power of two for the pointer wrap. It is at least two, because one
+  // entry would leave the pointers zero bits wide and their index past the end.
+  localparam int QUEUE_MIN = 2;
+  localparam int QUEUE = 1 << $clog2(B_MAX / 2 + 1 > QUEUE_MIN ? B_MAX / 2 + 1 : QUEUE_MIN);
   localparam int QUEUE_W = $clog2(QUEUE);
   localparam int SLOT_W = beat_index_w(B_MAX);
   localparam int SLOTS = 1 << SLOT_W;
 
-  typedef logic [HALF_ROWS-1:0][PAIR_W-1:0] bank_word_t;
+  // A cell holds the decision in bit 0 and, with SOFT, the soft value above it.
+  typedef logic [CELL_W-1:0] cell_t;
+  typedef cell_t [HALF_ROWS-1:0][PAIR_W-1:0] bank_word_t;
 
   typedef struct packed {
     logic [ADDR_W-1:0]            addr;
@@ -83,12 +95,34 @@ module pz_out_tp
   assign read_slot = phase;
 
   // ===========================================================================
+  // Cells
+  // ===========================================================================
+
+  cell_t [LANES-1:0] wr_cells;
+  cell_t [LANES-1:0] rd_even_cells;
+  cell_t [LANES-1:0] rd_odd_cells;
+
+  for (genvar i = 0; i < LANES; i++) begin : g_cell
+    if (SOFT) begin : g_soft
+      assign wr_cells[i]     = {wr_soft[i], wr_data[i]};
+      assign rd_even_soft[i] = rd_even_cells[i][CELL_W-1:1];
+      assign rd_odd_soft[i]  = rd_odd_cells[i][CELL_W-1:1];
+    end else begin : g_hard
+      assign wr_cells[i]     = wr_data[i];
+      assign rd_even_soft[i] = '0;
+      assign rd_odd_soft[i]  = '0;
+    end
+    assign rd_even[i] = rd_even_cells[i][0];
+    assign rd_odd[i]  = rd_odd_cells[i][0];
+  end
+
+  // ===========================================================================
   // Write staging
   // ===========================================================================
 
   logic        [LINE_W-1:0]            column_q;
   logic        [LINE_W-1:0]            column;
-  logic        [ SLOTS-1:0][LANES-1:0] even_column;
+  cell_t       [ SLOTS-1:0][LANES-1:0] even_column;
   logic        [ADDR_W-1:0]            group_addr;
   logic                                pair_push;
   logic                                group_end;
@@ -119,7 +153,7 @@ module pz_out_tp
 
   always_ff @(posedge clk) begin
     if (wr_valid && !column[0]) begin
-      even_column[wr_beat[SLOT_W-1:0]] <= wr_data;
+      even_column[wr_beat[SLOT_W-1:0]] <= wr_cells;
     end
   end
 
@@ -131,7 +165,9 @@ module pz_out_tp
     pair.pair = column[BANK_W:1];
     for (int h = 0; h < BEAT_HALVES; h++) begin
       for (int i = 0; i < HALF_ROWS; i++) begin
-        pair.data[h][i] = {wr_data[h*HALF_ROWS+i], even_column[wr_beat[SLOT_W-1:0]][h*HALF_ROWS+i]};
+        pair.data[h][i] = {
+          wr_cells[h*HALF_ROWS+i], even_column[wr_beat[SLOT_W-1:0]][h*HALF_ROWS+i]
+        };
       end
     end
   end
@@ -269,8 +305,8 @@ module pz_out_tp
         pair_index = BANK_W'(k) - {read_row[LANE_W-1], (BANK_W - 1)'(0)};
         row_index  = read_row[BANK_W-1:0];
         for (int e = 0; e < PAIR_W; e++) begin
-          rd_even[2*pair_index+e] <= bank_rdata[k][row_index][e];
-          rd_odd[2*pair_index+e]  <= bank_rdata[k][row_index+1'b1][e];
+          rd_even_cells[2*pair_index+e] <= bank_rdata[k][row_index][e];
+          rd_odd_cells[2*pair_index+e]  <= bank_rdata[k][row_index+1'b1][e];
         end
       end
     end
@@ -292,6 +328,12 @@ module pz_out_tp
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       pair_push |-> queue_count < (QUEUE_W + 1)'(QUEUE) || queue_pop);
+
+  a_queue_head_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_head) < QUEUE);
+
+  a_queue_tail_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_tail) < QUEUE);
 
   a_queue_pointers :
   assert property (@(posedge clk) disable iff (!rst_n)
