@@ -82,8 +82,6 @@ EQUIV_BUDGET ?= 1800
 
 # $(call EQUIV_RUN,top,parameters,files,netlist,folder,synthesis stages)
 # The checker refuses inputs in its own folder, so they go one folder below.
-# Where the reference holds an x (a read past an array's end, say), the
-# netlist may give any value there, so the job takes x as don't care.
 define EQUIV_RUN
 rm -rf $(5) && mkdir -p $(5)/in
 gatesyn ref --top $(1) $(foreach p,$(2),-G $(p)) --ignore-assertions \
@@ -98,8 +96,7 @@ printf '%s\n' \
   "liberty_files:" \
   $(foreach l,$(SYNTH_LIBS),"  - '$(l)'") \
   "mode: replace" \
-  "golden_x: $$(grep -q -E '^(x|undriven|full_case|parallel_case) ' $(5)/ref.findings \
-                && echo dont_care || echo free)" \
+  "golden_x: free" \
   "coarse_cells: true" \
   "clock: ['clk']" \
   "hints: ['$(abspath $(6))']" \
