@@ -8,9 +8,10 @@
 
 # Top module, parameter overrides and core utilization (percent) of each unit.
 # The engine and the output stage pass 40,000 cells at this size, so their
-# units are laid out one by one, and the output transpose at (32,26) size.
-# The transpose sets the RAM wrapper's threshold to 2,048 bits, so that its
-# banks of 3,168 bits are placed as macros.
+# units are laid out one by one. The transpose memory sets the RAM wrapper's
+# threshold to 2,048 bits, so that its banks of 3,168 bits are placed as
+# macros. The output transpose takes the 1,024 bits that the output stage
+# hands it, so that its banks of 32 words of 256 bits sit on 64x256 macros.
 PNR_UNITS := in_fmt lat_ctrl regs iter_seq term_seq tmem lrp_sel rel tp_dec \
              enc out_check out_tp out_reader out_pack out_release out_fifo
 
@@ -42,8 +43,8 @@ PARAMS_rel         :=
 PARAMS_tp_dec      := N_MAX=64
 PARAMS_enc         := N_MAX=64
 PARAMS_out_check   := N_MAX=64
-PARAMS_out_tp      := N_MAX=32
-PARAMS_out_reader  := N_MAX=64
+PARAMS_out_tp      := N_MAX=64 SOFT=1 MACRO_BITS=1024
+PARAMS_out_reader  := N_MAX=64 SOFT=1
 PARAMS_out_pack    :=
 PARAMS_out_release :=
 PARAMS_out_fifo    :=
