@@ -37,11 +37,6 @@ known data corruption or a hang.
        A link top built smaller than (128,120) and fed with traffic could
        overrun its release buffer. This was found by reading the RTL and was
        not run. The shipped builds are not affected.
-   * - Output transpose at N_MAX = 32
-     - At N_MAX = 32, the size at which make pnr lays out the output
-       transpose, the write queue of one entry can be read one place past
-       its end, which gives x in the reference of the equivalence check.
-       The check treats that x as free. The shipped sizes are not affected.
    * - Transpose proof scope
      - The slot counter and bank port registers of ``pz_tmem``, the RAM
        wrapper and the reorder buffer's data path at N_MAX = 128 and 256 are
