@@ -785,13 +785,20 @@ beat.
 --------------------
 
 The output transpose turns E8's column beats back into rows. It is 16
-single-port banks of DEPTH words of 32 bits behind the RAM wrapper. A word
-holds 16 grid rows at two adjacent columns, so every bit of a macro word is
-written in the same cycle and no write mask is needed.
+single-port banks of DEPTH words behind the RAM wrapper. A word holds 16
+grid rows at two adjacent columns, so every bit of a macro word is written
+in the same cycle and no write mask is needed.
 
-Word (p, g, h) holds the decisions at columns 2p and 2p+1 of grid rows
-32g + 16h to 32g + 16h + 15, with bit 2i + e taken from row 32g + 16h + i at
-column 2p + e. It lives in bank (p + 8h) mod 16 at address
+A position of the grid takes one bit, the decision D, when the output
+stage's SOFT parameter is 0. When SOFT is 1 it takes eight bits, D in bit 0
+and E8's soft value of the position in bits 1 to 7, so a word is 32 or 256
+bits wide. The link build sets SOFT to 1 and the terminal build to 0. The
+soft values move with their decisions through every step below, and with
+SOFT at 0 no storage is built for them.
+
+Word (p, g, h) holds the positions at columns 2p and 2p+1 of grid rows
+32g + 16h to 32g + 16h + 15, with position 2i + e of the word taken from row
+32g + 16h + i at column 2p + e. It lives in bank (p + 8h) mod 16 at address
 
   (base + floor(p/8)*Bc + g) mod DEPTH,
 
@@ -806,11 +813,12 @@ The words of a column pair are formed as the beats of the odd column
 arrive, one per cycle, and wait in a write queue for their bank cycle. At
 most floor(Bc/2) + 1 pairs wait at once, and that many do when the first
 beat of an odd column falls in an even cycle. The queue holds B_MAX/2 + 1
-pairs rounded up to a power of two, which is 4 in the link build and 8 in
-the terminal build. Every bank input is driven from a flop, because the
-macro pins are heavy loads. A write is therefore set up in the read cycle
-before its bank cycle, from the queue head, or from the pair pushed in that
-cycle when the queue is empty.
+pairs rounded up to a power of two, and at least two, so that its pointers
+never index past its end. That is 2 pairs at N_MAX = 32 and 64, 4 in the
+link build and 8 in the terminal build. Every bank input is driven from a
+flop, because the macro pins are heavy loads. A write is therefore set up in
+the read cycle before its bank cycle, from the queue head, or from the pair
+pushed in that cycle when the queue is empty.
 
 The reader reads rows in pairs and issues each read a cycle before its bank
 cycle. For beat b of a row pair in row group g, pairs 16b to 16b+7 sit at
@@ -819,7 +827,8 @@ therefore hands over two addresses. Bank k takes the upper one when bit 3 of
 k differs from h, and its word gives pair (k - 8h) mod 16 of the beat. The
 address of beat 0 steps by one when the row pairs enter the next row group,
 and each further beat adds 2*Bc. Both are prepared a cycle ahead, so a read
-adds only Bc.
+adds only Bc. The transpose returns the decisions of both rows and, with
+SOFT at 1, their soft values in the same cycle.
 
 DEPTH is the smallest power of two with
 
@@ -838,20 +847,20 @@ L_TP + T - 2*Bi + 2 + 2b cycles after t0 in the last row group
 T <= T_MAX and Bc, Bi <= B_MAX the bound above keeps every read ahead of the
 overwrite. The figures of each build are listed below.
 
-========  =====  ============================  =====  =========  ==================
-Build     B_MAX  L_TP + T_MAX - 4*B_MAX + 3    DEPTH  Bank bits  Macros
-========  =====  ============================  =====  =========  ==================
-link      4      1,019                         64     2,048      32 of 64x21
-terminal  8      4,075                         256    8,192      16 of 256x32
-========  =====  ============================  =====  =========  ==================
+========  =====  ============================  =====  ====  ==========  =========  ============
+Build     B_MAX  L_TP + T_MAX - 4*B_MAX + 3    DEPTH  SOFT  Word bits   Bank bits  Macros
+========  =====  ============================  =====  ====  ==========  =========  ============
+link      4      1,019                         64     1     256         16,384     16 of 64x256
+terminal  8      4,075                         256    0     32          8,192      16 of 256x32
+========  =====  ============================  =====  ====  ==========  =========  ============
 
-A link bank holds 2,048 bits, which is below the wrapper's 4,096-bit
-threshold. In flops the 16 banks would take 32,768 registers, about
-9,600 square micrometres of registers alone, while two 64x21
-macros per bank take 1,975 square micrometres in all. The output stage
-therefore hands the transpose a quarter of its macro threshold (1,024 bits),
-so the banks sit on macros in both builds. The terminal banks fill every
-bit of their 16 macros.
+The wrapper places a bank of 64 words of 256 bits on one 64x256 macro, so
+the link banks fill every bit of their 16 macros, as the terminal banks do.
+The output stage hands the transpose a quarter of its macro threshold
+(1,024 bits). Both builds are above the threshold either way, but an output
+stage with N_MAX = 128 and SOFT at 0 has banks of 2,048 bits, which then
+sit on two 64x21 macros each (1,975 square micrometres in all) rather than
+in 32,768 registers.
 
 8.4 Reader, release buffer and FIFO
 -----------------------------------
