@@ -146,7 +146,7 @@ module pz_out_tp
         column_q <= wr_eol ? column + 1'b1 : column;
       end
       if (group_end) begin
-        group_addr <= group_addr + ADDR_W'(wr_beat) + 1'b1;
+        group_addr <= ADDR_W'(int'(group_addr) + int'(wr_beat) + 1);
       end
     end
   end
@@ -161,7 +161,7 @@ module pz_out_tp
   // lives in bank (p + 8h) mod 16, so a write of one pair uses two banks and
   // a read of two rows over 32 columns uses all sixteen.
   always_comb begin
-    pair.addr = group_addr + ADDR_W'(wr_beat);
+    pair.addr = ADDR_W'(int'(group_addr) + int'(wr_beat));
     pair.pair = column[BANK_W:1];
     for (int h = 0; h < BEAT_HALVES; h++) begin
       for (int i = 0; i < HALF_ROWS; i++) begin
