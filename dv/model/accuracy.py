@@ -10,9 +10,12 @@ competitor rule, four iterations) within 0.25 dB of the floating-point
 decoder, with at least 2,000 blocks per point. The crossing is found by
 linear interpolation of log10(BER) between the two points around it. The
 script exits non-zero when the gap is larger or a crossing cannot be found.
-Curves for 4, 8 and 16 patterns and both rules are printed for information.
+Curves for 4, 8 and 16 patterns and both rules are printed for information,
+and so is the error rate of the decoded information bits per magnitude of
+their soft value, for both rules at one Eb/N0.
 
-    python3 dv/model/accuracy.py [--blocks 2000] [--info-blocks 1000] [--jobs 2]
+    python3 dv/model/accuracy.py [--blocks 2000] [--info-blocks 1000]
+                                 [--soft-blocks 1000] [--jobs 2]
 """
 
 import argparse
@@ -41,6 +44,9 @@ TARGET_BER = 1e-3
 INFO_BER   = (1e-3, 1e-4)
 MAX_GAP_DB = 0.25
 CHUNK      = 250
+SOFT_DB    = 3.0
+SOFT_BIN   = 8
+SOFT_MAX   = 63
 
 # name, decoder, patterns, rule
 TARGET_CURVES = (
@@ -53,6 +59,10 @@ INFO_CURVES = (
     ("fixed, 16 patterns, simplified", "fixed", 16, RULE_SIMPLIFIED),
     ("fixed, 8 patterns, simplified", "fixed", 8, RULE_SIMPLIFIED),
     ("fixed, 4 patterns, simplified", "fixed", 4, RULE_SIMPLIFIED),
+)
+SOFT_CURVES = (
+    ("competitor", "soft", 16, RULE_COMPETITOR),
+    ("simplified", "soft", 16, RULE_SIMPLIFIED),
 )
 
 # Adde, Pyndiah, Inisan and Sichez, GRETSI 1997, section 3
@@ -74,10 +84,20 @@ def count_errors(job):
     cfg = CFG.with_(patterns=patterns, rule=rule)
     if kind == "float":
         decisions = floatmodel.decode_blocks(y, cfg, patterns=patterns, rule=rule)
+    elif kind == "soft":
+        decisions, soft = decoder.decode_blocks(channel.quantize(y), cfg, soft=True)
     else:
         decisions = decoder.decode_blocks(channel.quantize(y), cfg)
     decoded = code.info_bits(grid.grid_to_code(decisions, cfg), cfg)
-    return int(np.count_nonzero(decoded != info)), int(info.size)
+    wrong = decoded != info
+    if kind != "soft":
+        return int(np.count_nonzero(wrong)), int(info.size)
+
+    # errors and bits per soft magnitude
+    magnitude = np.abs(code.info_bits(grid.grid_to_code(soft, cfg), cfg)).reshape(-1)
+    bits = np.bincount(magnitude, minlength=SOFT_MAX + 1)
+    errors = np.bincount(magnitude, weights=wrong.reshape(-1), minlength=SOFT_MAX + 1)
+    return errors.astype(np.int64), bits
 
 
 def run_curves(pool, curves, blocks, points):
@@ -99,6 +119,41 @@ def run_curves(pool, curves, blocks, points):
 # -----------------------------------------------------------------------------
 # Crossing of the target BER
 # -----------------------------------------------------------------------------
+
+def run_soft(pool, blocks):
+    """Errors and bits per soft magnitude of each rule at SOFT_DB."""
+    jobs, owners = [], []
+    for name, kind, patterns, rule in SOFT_CURVES:
+        for chunk, start in enumerate(range(0, blocks, CHUNK)):
+            jobs.append((kind, patterns, rule, SOFT_DB, chunk, min(CHUNK, blocks - start)))
+            owners.append(name)
+    totals = {name: [np.zeros(SOFT_MAX + 1, dtype=np.int64)] * 2 for name, *_ in SOFT_CURVES}
+    for name, (errors, bits) in zip(owners, pool.map(count_errors, jobs, chunksize=1)):
+        totals[name] = [totals[name][0] + errors, totals[name][1] + bits]
+    return totals
+
+
+def show_soft(totals, blocks):
+    print(f"Information: error rate of the information bits per soft magnitude, "
+          f"{SOFT_DB:g} dB, 16 patterns, {blocks} blocks per rule")
+    print(f"{'|soft|':>8s}" + "".join(f"  {name:>12s} bits  {'errors':>7s}  {'rate':>8s}"
+                                       for name in totals))
+    falling = {}
+    for low in range(0, SOFT_MAX + 1, SOFT_BIN):
+        row = f"{low:>3d}-{low + SOFT_BIN - 1:<4d}"
+        for name, (errors, bits) in totals.items():
+            seen_errors = int(errors[low:low + SOFT_BIN].sum())
+            seen_bits = int(bits[low:low + SOFT_BIN].sum())
+            rate = f"{seen_errors / seen_bits:8.2e}" if seen_bits else f"{'-':>8s}"
+            row += f"  {seen_bits:>17d}  {seen_errors:>7d}  {rate}"
+            if seen_bits:
+                falling.setdefault(name, []).append(seen_errors / seen_bits)
+        print(row)
+    for name, rates in falling.items():
+        steady = all(later <= earlier for earlier, later in zip(rates, rates[1:]))
+        print(f"  {name}: the rate {'falls' if steady else 'does not fall'} at every bin "
+              "that holds bits")
+
 
 def crossing(points, target=TARGET_BER):
     """Eb/N0 where log10(BER) crosses the target, or None."""
@@ -124,6 +179,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--blocks", type=int, default=2000)
     parser.add_argument("--info-blocks", type=int, default=1000)
+    parser.add_argument("--soft-blocks", type=int, default=1000)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--no-info", action="store_true", help="skip the information curves")
     args = parser.parse_args()
@@ -151,6 +207,9 @@ def main():
             info = run_curves(pool, INFO_CURVES, args.info_blocks, INFO_DB)
             print(f"Information curves, {args.info_blocks} blocks per point")
             show(info, INFO_DB)
+            print()
+            soft = run_soft(pool, args.soft_blocks)
+            show_soft(soft, args.soft_blocks)
             print()
 
     float_db = crossing(target[TARGET_CURVES[0][0]])
