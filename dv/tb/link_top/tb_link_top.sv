@@ -311,7 +311,9 @@ module tb_link_top;
   endtask
 
   task automatic check_transfer();
-    transfer_t beat;
+    transfer_t                beat;
+    logic signed [SOFT_W-1:0] seen_soft;
+    logic signed [SOFT_W-1:0] want_soft;
     if (expected.size() == 0) begin
       fail($sformatf("unexpected m_axis beat %h", m_axis_tdata));
       return;
@@ -328,10 +330,11 @@ module tb_link_top;
 
     // soft fields, lane by lane
     for (int i = 0; i < LANES; i++) begin
-      if (m_axis_tsoft[i*SOFT_W+:SOFT_W] !== beat.tsoft[i*SOFT_W+:SOFT_W]) begin
-        fail($sformatf("m_axis_tsoft lane %0d is %0d, expected %0d (beat %h)", i,
-                       $signed(m_axis_tsoft[i*SOFT_W+:SOFT_W]),
-                       $signed(beat.tsoft[i*SOFT_W+:SOFT_W]), beat.data));
+      seen_soft = m_axis_tsoft[i*SOFT_W+:SOFT_W];
+      want_soft = beat.tsoft[i*SOFT_W+:SOFT_W];
+      if (seen_soft !== want_soft) begin
+        fail($sformatf("m_axis_tsoft lane %0d is %0d, expected %0d (beat %h)", i, seen_soft,
+                       want_soft, beat.data));
       end
       soft_fields++;
     end
