@@ -213,10 +213,9 @@ A line that lies wholly in the other axis's shortening (a void line, for
 example grid row g_r whose code row is below s1) is not decoded. It leaves
 with W = +31, D = 0 and soft value +63 on every position.
 
-Every engine computes the soft value in the same cycle as D, and only that of
-the last half-iteration reaches the output (link build). A constant F alone
-would give most bits one value whatever their evidence, so R' is kept where
-no gap was measured. The sign of the soft value can differ from D_j where F_j
+Only the soft value of the last half-iteration reaches the output, in the
+link build. A constant F alone would give most bits one value whatever their
+evidence, so R' is kept where no gap was measured. The sign of the soft value can differ from D_j where F_j
 is a constant smaller than \|R'_j| and R'_j opposes the decision. This
 happens to a bit that Cd flips where no valid candidate differs from Cd, and
 under the simplified rule to a bit that Cd and Cc both flip.
