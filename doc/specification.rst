@@ -215,10 +215,11 @@ with W = +31, D = 0 and soft value +63 on every position.
 
 Only the soft value of the last half-iteration reaches the output, in the
 link build. A constant F alone would give most bits one value whatever their
-evidence, so R' is kept where no gap was measured. The sign of the soft value can differ from D_j where F_j
-is a constant smaller than \|R'_j| and R'_j opposes the decision. This
-happens to a bit that Cd flips where no valid candidate differs from Cd, and
-under the simplified rule to a bit that Cd and Cc both flip.
+evidence, so R' is kept where no gap was measured. The sign of the soft value
+can differ from D_j where F_j is a constant smaller than \|R'_j| and R'_j
+opposes the decision. This happens to a bit that Cd flips where no valid
+candidate differs from Cd, and under the simplified rule to a bit that Cd and
+Cc both flip.
 
 The competitor rule follows the reference document's steps 6 to 8, with the
 factor 1/4 absorbed because the incremental metric is a quarter of the squared
