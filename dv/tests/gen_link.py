@@ -1222,7 +1222,6 @@ def case_soft(trace, spec, rng):
     to both saturation limits and to frames of one information bit."""
     cycle = opening(trace)
     start = cycle + 60
-    configs = []
     for group in spec["groups"]:
         fields = {key: value for key, value in group.items() if key not in ("snr_db", "blocks",
                                                                          "last_hi")}
@@ -1233,7 +1232,6 @@ def case_soft(trace, spec, rng):
             setup = trace.writes_from(start - 30, trace.config_writes(cfg) + [(CTRL, COMMIT)])
             if setup > start:
                 raise SystemExit("register writes do not fit in one block time")
-            configs.append(cfg)
             start = trace.block(start, cfg, snr_ebn0(cfg, group["snr_db"]))
     return start
 
