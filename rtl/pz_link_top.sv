@@ -26,6 +26,7 @@ module pz_link_top
     output logic [      LANES-1:0]   m_axis_tdata,
     output logic                     m_axis_tlast,
     output logic [   M_USER_W-1:0]   m_axis_tuser,
+    output logic [   M_SOFT_W-1:0]   m_axis_tsoft,
 
     // APB4
     input  logic                     psel,
@@ -393,6 +394,7 @@ module pz_link_top
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tuser (m_axis_tuser),
+      .m_axis_tsoft (m_axis_tsoft),
       .idle         (out_idle),
       .overrun      (out_overrun),
       .fail         (out_fail)

@@ -4,7 +4,9 @@
 
 module pz_out_pack
   import pz_pkg::*;
-(
+#(
+    parameter bit SOFT = 1'b1
+) (
     input logic clk,
     // Assertions are disabled on rst_n, which lint counts as a synchronous use.
     // verilator lint_off SYNCASYNCNET
@@ -12,21 +14,61 @@ module pz_out_pack
     // verilator lint_on SYNCASYNCNET
 
     // row words, bits word_lo to word_hi hold information
-    input logic              word_valid,
-    input logic [ LANES-1:0] word,
-    input logic [LANE_W-1:0] word_lo,
-    input logic [LANE_W-1:0] word_hi,
-    input logic              word_first,
-    input logic              word_last,
+    input logic                          word_valid,
+    input logic [ LANES-1:0]             word,
+    // unused without SOFT
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [ LANES-1:0][SOFT_W-1:0] word_soft,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [LANE_W-1:0]             word_lo,
+    input logic [LANE_W-1:0]             word_hi,
+    input logic                          word_first,
+    input logic                          word_last,
 
     // packed beats, the last of a block zero-padded
-    output logic             beat_valid,
-    output logic [LANES-1:0] beat_data,
-    output logic             beat_first,
-    output logic             beat_last
+    output logic                         beat_valid,
+    output logic [LANES-1:0]             beat_data,
+    output logic [LANES-1:0][SOFT_W-1:0] beat_soft,
+    output logic                         beat_first,
+    output logic                         beat_last
 );
 
   localparam int FILL_W = LANE_W + 1;
+
+  // ===========================================================================
+  // Lane fields
+  // ===========================================================================
+
+  // Each lane moves as one field, the decision in bit 0 and the soft value
+  // above it, so one shifter packs both.
+
+  localparam int FIELD_W = SOFT ? SOFT_W + 1 : 1;
+
+  typedef logic [LANES-1:0][FIELD_W-1:0] fields_t;
+  typedef logic [2*LANES-1:0][FIELD_W-1:0] wide_t;
+
+  fields_t word_fields;
+  fields_t beat_fields;
+
+  if (SOFT) begin : g_soft
+    for (genvar i = 0; i < LANES; i++) begin : g_lane
+      assign word_fields[i] = {word_soft[i], word[i]};
+      assign beat_data[i]   = beat_fields[i][0];
+      assign beat_soft[i]   = beat_fields[i][FIELD_W-1:1];
+    end
+  end else begin : g_hard
+    assign word_fields = word;
+    assign beat_data   = beat_fields;
+    assign beat_soft   = '0;
+  end
+
+  function automatic fields_t keep_lanes(fields_t value, logic [LANES-1:0] keep);
+    fields_t kept;
+    for (int i = 0; i < LANES; i++) begin
+      kept[i] = value[i] & {FIELD_W{keep[i]}};
+    end
+    return kept;
+  endfunction
 
   // ===========================================================================
   // Stage 1: alignment
@@ -35,18 +77,20 @@ module pz_out_pack
   // The fill level that each word lands on is counted here, a stage ahead of
   // the merge, so the merge shift does not wait for the fill add.
 
-  logic              aligned_valid;
-  logic [ LANES-1:0] aligned;
-  logic [FILL_W-1:0] aligned_fill;
-  logic              aligned_full;
-  logic              aligned_exact;
-  logic              aligned_first;
-  logic              aligned_last;
-  logic [FILL_W-1:0] count;
-  logic [  FILL_W:0] total;
-  logic [FILL_W-1:0] fill;
+  logic                 aligned_valid;
+  fields_t              aligned;
+  logic    [ LANES-1:0] word_keep;
+  logic    [FILL_W-1:0] aligned_fill;
+  logic                 aligned_full;
+  logic                 aligned_exact;
+  logic                 aligned_first;
+  logic                 aligned_last;
+  logic    [FILL_W-1:0] count;
+  logic    [  FILL_W:0] total;
+  logic    [FILL_W-1:0] fill;
 
   assign count = FILL_W'(word_hi - word_lo) + 1'b1;
+  assign word_keep = {LANES{1'b1}} >> (LANE_W'(LANES - 1) - (word_hi - word_lo));
   assign total = (FILL_W + 1)'(fill) + (FILL_W + 1)'(count);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -63,7 +107,7 @@ module pz_out_pack
 
   always_ff @(posedge clk) begin
     if (word_valid) begin
-      aligned <= (word >> word_lo) & ({LANES{1'b1}} >> (LANE_W'(LANES - 1) - (word_hi - word_lo)));
+      aligned <= keep_lanes(word_fields >> (FIELD_W * word_lo), word_keep);
       aligned_fill <= fill;
       aligned_full <= total >= (FILL_W + 1)'(LANES);
       aligned_exact <= total == (FILL_W + 1)'(LANES);
@@ -76,13 +120,17 @@ module pz_out_pack
   // Stage 2: accumulation
   // ===========================================================================
 
-  logic [  LANES-1:0] held;
-  logic [2*LANES-1:0] merged;
-  logic               first_pending;
-  logic               flush;
-  logic [  LANES-1:0] flush_data;
+  fields_t held;
+  wide_t   merged;
+  logic    first_pending;
+  logic    flush;
+  fields_t flush_data;
 
-  assign merged = {{LANES{1'b0}}, held} | ({{LANES{1'b0}}, aligned} << aligned_fill);
+  assign merged = {{$bits(
+      fields_t
+  ) {1'b0}}, held} | ({{$bits(
+      fields_t
+  ) {1'b0}}, aligned} << (FIELD_W * aligned_fill));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,7 +139,7 @@ module pz_out_pack
       flush         <= 1'b0;
       flush_data    <= '0;
       beat_valid    <= 1'b0;
-      beat_data     <= '0;
+      beat_fields   <= '0;
       beat_first    <= 1'b0;
       beat_last     <= 1'b0;
     end else begin
@@ -102,15 +150,15 @@ module pz_out_pack
 
       if (flush) begin
         // remainder of a last word that filled one beat and spilled into another
-        beat_valid <= 1'b1;
-        beat_data  <= flush_data;
-        beat_last  <= 1'b1;
+        beat_valid  <= 1'b1;
+        beat_fields <= flush_data;
+        beat_last   <= 1'b1;
       end
 
       if (aligned_valid) begin
         if (aligned_full) begin
           beat_valid    <= 1'b1;
-          beat_data     <= merged[LANES-1:0];
+          beat_fields   <= merged[LANES-1:0];
           beat_first    <= first_pending || aligned_first;
           beat_last     <= aligned_last && aligned_exact;
           held          <= merged[2*LANES-1:LANES];
@@ -121,7 +169,7 @@ module pz_out_pack
           end
         end else if (aligned_last) begin
           beat_valid    <= 1'b1;
-          beat_data     <= merged[LANES-1:0];
+          beat_fields   <= merged[LANES-1:0];
           beat_first    <= first_pending || aligned_first;
           beat_last     <= 1'b1;
           first_pending <= 1'b0;

@@ -5,6 +5,7 @@
 module pz_out_release
   import pz_pkg::*;
 #(
+    parameter  bit SOFT       = 1'b1,
     parameter  int BEATS      = LINK_OUT_BEATS,
     parameter  int BLOCKS     = LINK_OUT_BLOCKS,
     parameter  int MACRO_BITS = 4096,
@@ -25,21 +26,26 @@ module pz_out_release
     input logic    [ TAG_W-1:0] blk_tag,
 
     // packed beats
-    input logic             beat_valid,
-    input logic [LANES-1:0] beat_data,
-    input logic             beat_first,
-    input logic             beat_last,
+    input logic                         beat_valid,
+    input logic [LANES-1:0]             beat_data,
+    // unused without SOFT
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [LANES-1:0][SOFT_W-1:0] beat_soft,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                         beat_first,
+    input logic                         beat_last,
 
     // output FIFO
-    output logic                out_push,
-    output logic [   LANES-1:0] out_data,
-    output logic                out_first,
-    output logic                out_last,
-    output logic                out_mark_tail,
-    output logic                header_push,
-    output logic [HEADER_W-1:0] header,
-    input  logic                out_full,
-    input  logic                out_pop,
+    output logic                            out_push,
+    output logic [   LANES-1:0]             out_data,
+    output logic [   LANES-1:0][SOFT_W-1:0] out_soft,
+    output logic                            out_first,
+    output logic                            out_last,
+    output logic                            out_mark_tail,
+    output logic                            header_push,
+    output logic [HEADER_W-1:0]             header,
+    input  logic                            out_full,
+    input  logic                            out_pop,
 
     // last beat of a block taken from the buffer, released or discarded
     output logic released,
@@ -52,10 +58,13 @@ module pz_out_release
   // Types
   // ===========================================================================
 
+  // The soft fields sit above the decisions and are left out without SOFT.
+  localparam int PAYLOAD_W = SOFT ? LANES + M_SOFT_W : LANES;
+
   typedef struct packed {
-    logic [LANES-1:0] data;
-    logic             first;
-    logic             last;
+    logic [PAYLOAD_W-1:0] payload;
+    logic                 first;
+    logic                 last;
   } beat_t;
 
   typedef struct packed {
@@ -74,14 +83,23 @@ module pz_out_release
   // Release buffer and block queue
   // ===========================================================================
 
-  beat_t buffer_head;
-  logic  buffer_valid;
-  logic  buffer_pop;
-  logic  buffer_full;
-  blk_t  blk_head;
-  logic  blk_head_valid;
-  logic  blk_pop;
-  logic  queue_full;
+  beat_t                 buffer_head;
+  logic  [PAYLOAD_W-1:0] beat_payload;
+  logic                  buffer_valid;
+  logic                  buffer_pop;
+  logic                  buffer_full;
+  blk_t                  blk_head;
+  logic                  blk_head_valid;
+  logic                  blk_pop;
+  logic                  queue_full;
+
+  if (SOFT) begin : g_soft
+    assign beat_payload = {beat_soft, beat_data};
+    assign out_soft     = buffer_head.payload[PAYLOAD_W-1:LANES];
+  end else begin : g_hard
+    assign beat_payload = beat_data;
+    assign out_soft     = '0;
+  end
 
   pz_fifo #(
       .WIDTH     ($bits(beat_t)),
@@ -91,7 +109,7 @@ module pz_out_release
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (beat_valid),
-      .push_data (beat_t'{data: beat_data, first: beat_first, last: beat_last}),
+      .push_data (beat_t'{payload: beat_payload, first: beat_first, last: beat_last}),
       .full      (buffer_full),
       .head_valid(buffer_valid),
       .head_data (buffer_head),
@@ -149,7 +167,7 @@ module pz_out_release
   assign buffer_pop = start || (state != REL_IDLE && buffer_valid);
   assign blk_pop = start;
   assign out_push = (start || (state == REL_STREAM && buffer_valid)) && !cut;
-  assign out_data = buffer_head.data;
+  assign out_data = buffer_head.payload[LANES-1:0];
   assign out_first = start;
   assign out_last = buffer_head.last;
   assign out_mark_tail = state == REL_STREAM && buffer_valid && cut;

@@ -6,6 +6,7 @@ module pz_out_stage
   import pz_pkg::*;
   import pz_out_pkg::*;
 #(
+    parameter bit  SOFT        = 1'b1,
     parameter int  N_MAX       = LINK_N_MAX,
     parameter type rsp_t       = eng_rsp_t,
     parameter int  L_OUT       = LINK_OUT_LAT,
@@ -40,6 +41,7 @@ module pz_out_stage
     output logic [   LANES-1:0] m_axis_tdata,
     output logic                m_axis_tlast,
     output logic [M_USER_W-1:0] m_axis_tuser,
+    output logic [M_SOFT_W-1:0] m_axis_tsoft,
 
     // no block held, for drain detection
     output logic idle,
@@ -116,80 +118,97 @@ module pz_out_stage
   logic                                  rd_valid;
   logic [      LANES-1:0]                rd_even;
   logic [      LANES-1:0]                rd_odd;
+  logic [      LANES-1:0][   SOFT_W-1:0] rd_even_soft;
+  logic [      LANES-1:0][   SOFT_W-1:0] rd_odd_soft;
 
-  // The transpose is handed a quarter of the threshold, so that a link build
-  // bank of 2,048 bits sits on two 64x21 macros, which are smaller than its flops.
+  // The transpose is handed a quarter of the threshold, so that a bank of
+  // 2,048 bits, as the link build has without soft output, sits on two 64x21
+  // macros, which are smaller than its flops.
   pz_out_tp #(
       .N_MAX     (N_MAX),
+      .SOFT      (SOFT),
       .MACRO_BITS(MACRO_BITS / 4)
   ) u_tp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .wr_valid (in_valid),
-      .wr_first (desc_valid),
-      .wr_eol   (in_rsp.eol),
-      .wr_beat  (in_rsp.beat),
-      .wr_data  (in_rsp.d),
-      .wr_base  (wr_base),
-      .read_slot(read_slot),
-      .rd_issue (rd_issue),
-      .rd_row   (rd_row),
-      .rd_addr  (rd_addr),
-      .rd_valid (rd_valid),
-      .rd_even  (rd_even),
-      .rd_odd   (rd_odd)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_valid    (in_valid),
+      .wr_first    (desc_valid),
+      .wr_eol      (in_rsp.eol),
+      .wr_beat     (in_rsp.beat),
+      .wr_data     (in_rsp.d),
+      .wr_soft     (in_rsp.soft),
+      .wr_base     (wr_base),
+      .read_slot   (read_slot),
+      .rd_issue    (rd_issue),
+      .rd_row      (rd_row),
+      .rd_addr     (rd_addr),
+      .rd_valid    (rd_valid),
+      .rd_even     (rd_even),
+      .rd_odd      (rd_odd),
+      .rd_even_soft(rd_even_soft),
+      .rd_odd_soft (rd_odd_soft)
   );
 
   // ===========================================================================
   // Reader and packer
   // ===========================================================================
 
-  logic              word_valid;
-  logic [ LANES-1:0] word;
-  logic [LANE_W-1:0] word_lo;
-  logic [LANE_W-1:0] word_hi;
-  logic              word_first;
-  logic              word_last;
-  logic              beat_valid;
-  logic [ LANES-1:0] beat_data;
-  logic              beat_first;
-  logic              beat_last;
+  logic                          word_valid;
+  logic [ LANES-1:0]             word;
+  logic [ LANES-1:0][SOFT_W-1:0] word_soft;
+  logic [LANE_W-1:0]             word_lo;
+  logic [LANE_W-1:0]             word_hi;
+  logic                          word_first;
+  logic                          word_last;
+  logic                          beat_valid;
+  logic [ LANES-1:0]             beat_data;
+  logic [ LANES-1:0][SOFT_W-1:0] beat_soft;
+  logic                          beat_first;
+  logic                          beat_last;
 
   pz_out_reader #(
-      .N_MAX(N_MAX)
+      .N_MAX(N_MAX),
+      .SOFT (SOFT)
   ) u_reader (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .now       (now),
-      .blk_valid (desc_valid),
-      .blk_base  (wr_base),
-      .blk_shape (shape),
-      .read_slot (read_slot),
-      .rd_issue  (rd_issue),
-      .rd_row    (rd_row),
-      .rd_addr   (rd_addr),
-      .rd_valid  (rd_valid),
-      .rd_even   (rd_even),
-      .rd_odd    (rd_odd),
-      .word_valid(word_valid),
-      .word      (word),
-      .word_lo   (word_lo),
-      .word_hi   (word_hi),
-      .word_first(word_first),
-      .word_last (word_last)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now         (now),
+      .blk_valid   (desc_valid),
+      .blk_base    (wr_base),
+      .blk_shape   (shape),
+      .read_slot   (read_slot),
+      .rd_issue    (rd_issue),
+      .rd_row      (rd_row),
+      .rd_addr     (rd_addr),
+      .rd_valid    (rd_valid),
+      .rd_even     (rd_even),
+      .rd_odd      (rd_odd),
+      .rd_even_soft(rd_even_soft),
+      .rd_odd_soft (rd_odd_soft),
+      .word_valid  (word_valid),
+      .word        (word),
+      .word_soft   (word_soft),
+      .word_lo     (word_lo),
+      .word_hi     (word_hi),
+      .word_first  (word_first),
+      .word_last   (word_last)
   );
 
-  pz_out_pack u_pack (
+  pz_out_pack #(
+      .SOFT(SOFT)
+  ) u_pack (
       .clk       (clk),
       .rst_n     (rst_n),
       .word_valid(word_valid),
       .word      (word),
+      .word_soft (word_soft),
       .word_lo   (word_lo),
       .word_hi   (word_hi),
       .word_first(word_first),
       .word_last (word_last),
       .beat_valid(beat_valid),
       .beat_data (beat_data),
+      .beat_soft (beat_soft),
       .beat_first(beat_first),
       .beat_last (beat_last)
   );
@@ -198,18 +217,20 @@ module pz_out_stage
   // Release
   // ===========================================================================
 
-  logic                out_push;
-  logic [   LANES-1:0] out_data;
-  logic                out_first;
-  logic                out_last;
-  logic                out_mark_tail;
-  logic                out_full;
-  logic                out_pop;
-  logic                header_push;
-  logic [HEADER_W-1:0] header;
-  logic                released;
+  logic                            out_push;
+  logic [   LANES-1:0]             out_data;
+  logic [   LANES-1:0][SOFT_W-1:0] out_soft;
+  logic                            out_first;
+  logic                            out_last;
+  logic                            out_mark_tail;
+  logic                            out_full;
+  logic                            out_pop;
+  logic                            header_push;
+  logic [HEADER_W-1:0]             header;
+  logic                            released;
 
   pz_out_release #(
+      .SOFT      (SOFT),
       .BEATS     (BEAT_DEPTH),
       .BLOCKS    (BLOCK_DEPTH),
       .MACRO_BITS(MACRO_BITS)
@@ -223,10 +244,12 @@ module pz_out_stage
       .blk_tag      (result_info.tag),
       .beat_valid   (beat_valid),
       .beat_data    (beat_data),
+      .beat_soft    (beat_soft),
       .beat_first   (beat_first),
       .beat_last    (beat_last),
       .out_push     (out_push),
       .out_data     (out_data),
+      .out_soft     (out_soft),
       .out_first    (out_first),
       .out_last     (out_last),
       .out_mark_tail(out_mark_tail),
@@ -243,26 +266,30 @@ module pz_out_stage
   // Output FIFO
   // ===========================================================================
 
-  logic                head_first;
-  logic                head_truncated;
-  logic                header_valid;
-  logic [HEADER_W-1:0] header_head;
-  logic                headers_full;
+  logic [   LANES-1:0][SOFT_W-1:0] head_soft;
+  logic                            head_first;
+  logic                            head_truncated;
+  logic                            header_valid;
+  logic [HEADER_W-1:0]             header_head;
+  logic                            headers_full;
 
   pz_out_fifo #(
-      .DEPTH (FIFO_DEPTH),
-      .DATA_W(LANES)
+      .SOFT      (SOFT),
+      .DEPTH     (FIFO_DEPTH),
+      .MACRO_BITS(MACRO_BITS)
   ) u_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
       .push          (out_push),
       .push_data     (out_data),
+      .push_soft     (out_soft),
       .push_first    (out_first),
       .push_last     (out_last),
       .mark_tail     (out_mark_tail),
       .full          (out_full),
       .head_valid    (m_axis_tvalid),
       .head_data     (m_axis_tdata),
+      .head_soft     (head_soft),
       .head_first    (head_first),
       .head_last     (m_axis_tlast),
       .head_truncated(head_truncated),
@@ -287,6 +314,7 @@ module pz_out_stage
   );
 
   assign out_pop      = m_axis_tvalid && m_axis_tready;
+  assign m_axis_tsoft = head_soft;
   assign m_axis_tuser = {head_truncated, head_first ? header_head : '0};
 
   // ===========================================================================
@@ -340,7 +368,12 @@ module pz_out_stage
       m_axis_tlast
   ) && $stable(
       m_axis_tuser
+  ) && $stable(
+      m_axis_tsoft
   ));
+
+  a_soft_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !SOFT |-> m_axis_tsoft == '0);
 
   a_truncated_on_last :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -36,6 +36,12 @@ module pz_ram_sp #(
   localparam int FULL_ADDR_W = ROWS > 1 ? ROW_W + TILE_ADDR_W : TILE_ADDR_W;
   localparam bit USE_MACRO = WIDTH * DEPTH > MACRO_BITS;
 
+  // A wide array whose last 256-bit column would hold 32 bits or fewer takes
+  // a 256x32 macro there, since a 258-bit beat pair would waste a whole
+  // column of 256x256 macros on its four framing bits.
+  localparam int LAST_WIDTH = WIDTH - (COLS - 1) * TILE_WIDTH;
+  localparam bit NARROW_LAST = TILE_DEPTH == 256 && TILE_WIDTH == 256 && LAST_WIDTH <= 32;
+
   // shared by the macro arrays below, unused by a flop array
   // verilator lint_off UNUSEDSIGNAL
   logic [      PAD_W-1:0]            wdata_pad;
@@ -100,8 +106,10 @@ module pz_ram_sp #(
   end
 
   if (USE_MACRO && TILE_DEPTH == 256 && TILE_WIDTH == 256) begin : g_256x256
+    localparam int WIDE_COLS = NARROW_LAST ? COLS - 1 : COLS;
+    localparam int NARROW_W = 32;
     for (genvar r = 0; r < ROWS; r++) begin : g_row
-      for (genvar c = 0; c < COLS; c++) begin : g_col
+      for (genvar c = 0; c < WIDE_COLS; c++) begin : g_col
         fakeram7_256x256 u_macro (
             .clk    (clk),
             .ce_in  (en && row == ROW_W'(r)),
@@ -110,6 +118,18 @@ module pz_ram_sp #(
             .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
         );
+      end
+
+      if (NARROW_LAST) begin : g_narrow
+        fakeram7_256x32 u_macro (
+            .clk    (clk),
+            .ce_in  (en && row == ROW_W'(r)),
+            .we_in  (we),
+            .addr_in(addr_pad[TILE_ADDR_W-1:0]),
+            .wd_in  (wdata_pad[WIDE_COLS*TILE_WIDTH+:NARROW_W]),
+            .rd_out (row_rdata[r][WIDE_COLS*TILE_WIDTH+:NARROW_W])
+        );
+        assign row_rdata[r][PAD_W-1:WIDE_COLS*TILE_WIDTH+NARROW_W] = '0;
       end
     end
   end

@@ -368,7 +368,13 @@ module pz_term_top
   // Output stage
   // ===========================================================================
 
+  // Without soft output the stage ties its soft port to zero.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [M_SOFT_W-1:0] unused_soft;
+  // verilator lint_on UNUSEDSIGNAL
+
   pz_out_stage #(
+      .SOFT       (1'b0),
       .N_MAX      (N_MAX),
       .rsp_t      (eng_rsp_t),
       .L_OUT      (TERM_OUT_LAT),
@@ -390,6 +396,7 @@ module pz_term_top
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tuser (m_axis_tuser),
+      .m_axis_tsoft (unused_soft),
       .idle         (out_idle),
       .overrun      (out_overrun),
       .fail         (out_fail)
