@@ -136,7 +136,7 @@ module pz_out_stage
       .wr_eol      (in_rsp.eol),
       .wr_beat     (in_rsp.beat),
       .wr_data     (in_rsp.d),
-      .wr_soft     (in_rsp.soft),
+      .wr_soft     (in_rsp.soft_value),
       .wr_base     (wr_base),
       .read_slot   (read_slot),
       .rd_issue    (rd_issue),
