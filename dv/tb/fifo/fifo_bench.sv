@@ -9,6 +9,9 @@ module fifo_bench #(
     parameter bit    HEAD_REG   = 1'b0,
     parameter int    CYCLES     = 100_000,
     parameter int    SEED       = 1,
+    // A word can wait this long for the port while the queue holds it: a slot
+    // to reach a read slot, the read slot and the cycle its pair is written.
+    parameter int    MAX_HIDDEN = 3,
     parameter string NAME       = "fifo"
 ) (
     input  logic clk,
@@ -16,10 +19,6 @@ module fifo_bench #(
     output int   checks,
     output int   errors
 );
-
-  // A word can wait this long for the port while the queue holds it: a slot
-  // to reach a read slot, the read slot and the cycle its pair is written.
-  localparam int MAX_HIDDEN = 3;
 
   // ===========================================================================
   // Design under test

@@ -6,11 +6,13 @@ module tb_fifo;
   import pz_pkg::*;
 
   localparam int HALF = 5;
-  localparam int BENCHES = 6;
+  localparam int BENCHES = 8;
   localparam int TIMEOUT_CYCLES = 2_000_000;
 
   // entry widths of the stores, from the output stage
   localparam int BEAT_W = LANES + 2;
+  localparam int SOFT_BEAT_W = LANES + M_SOFT_W + 2;
+  localparam int FIFO_W = LANES + M_SOFT_W;
   localparam int BLOCK_W = TIME_W + $bits(status_t) + TAG_W;
   localparam int HEADER_W = $bits(status_t) + TAG_W;
   localparam int READ_W = 72;
@@ -81,7 +83,7 @@ module tb_fifo;
   );
 
   fifo_bench #(
-      .WIDTH (BEAT_W),
+      .WIDTH (SOFT_BEAT_W),
       .DEPTH (LINK_OUT_BEATS),
       .CYCLES(40_000),
       .SEED  (15),
@@ -105,6 +107,37 @@ module tb_fifo;
       .done  (done[5]),
       .checks(checks[5]),
       .errors(errors[5])
+  );
+
+  // The output FIFO's beats feed m_axis, where a word held but not at the
+  // head would drop tvalid inside a frame.
+  fifo_bench #(
+      .WIDTH     (FIFO_W),
+      .DEPTH     (64),
+      .CYCLES    (40_000),
+      .SEED      (17),
+      .MAX_HIDDEN(0),
+      .NAME      ("link output FIFO")
+  ) u_link_out (
+      .clk   (clk),
+      .done  (done[6]),
+      .checks(checks[6]),
+      .errors(errors[6])
+  );
+
+  fifo_bench #(
+      .WIDTH     (LANES),
+      .DEPTH     (64),
+      .MACRO_BITS(1024),
+      .CYCLES    (40_000),
+      .SEED      (18),
+      .MAX_HIDDEN(0),
+      .NAME      ("output FIFO in RAM without soft output")
+  ) u_hard_out (
+      .clk   (clk),
+      .done  (done[7]),
+      .checks(checks[7]),
+      .errors(errors[7])
   );
 
   // ===========================================================================
