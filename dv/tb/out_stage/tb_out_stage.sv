@@ -5,6 +5,7 @@
 module tb_out_stage
   import pz_pkg::*;
 #(
+    parameter bit    SOFT        = 1'b1,
     parameter int    N_MAX       = LINK_N_MAX,
     // least output latency the reader needs, plus 8
     parameter int    L_OUT       = 168,
@@ -38,6 +39,7 @@ module tb_out_stage
   logic      [   LANES-1:0] m_axis_tdata;
   logic                     m_axis_tlast;
   logic      [M_USER_W-1:0] m_axis_tuser;
+  logic      [M_SOFT_W-1:0] m_axis_tsoft;
   logic                     idle;
   logic                     overrun;
   logic                     fail;
@@ -45,6 +47,7 @@ module tb_out_stage
   always #HALF clk = ~clk;
 
   pz_out_stage #(
+      .SOFT       (SOFT),
       .N_MAX      (N_MAX),
       .L_OUT      (L_OUT),
       .P_MAX      (P_MAX),
@@ -64,6 +67,7 @@ module tb_out_stage
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tuser (m_axis_tuser),
+      .m_axis_tsoft (m_axis_tsoft),
       .idle         (idle),
       .overrun      (overrun),
       .fail         (fail)
@@ -128,7 +132,9 @@ module tb_out_stage
     int          corrected;
     bit          grid_d    [256] [256];
     logic [ 4:0] grid_r    [256] [256];
+    logic [ 6:0] grid_soft [256] [256];
     logic [31:0] beats     [  $];
+    logic [M_SOFT_W-1:0] beats_soft[$];
 
     function new(int col_code, int s1, int row_code, int s2, int content);
       this.col_code = col_code;
@@ -177,7 +183,18 @@ module tb_out_stage
         bit negative = draw(8) == 0 ? !grid_d[r][j] : grid_d[r][j];
         if (r < s1 || j < s2) negative = bit'(draw(2));  // never counted
         grid_r[r][j] = negative ? 5'(-magnitude) : 5'(magnitude);
+        grid_soft[r][j] = soft_value();
       end
+    endfunction
+
+    // soft values over -63..63, the ends and zero included
+    function logic [6:0] soft_value();
+      case (draw(8))
+        0: return 7'd63;
+        1: return 7'(-63);
+        2: return 7'd0;
+        default: return 7'(int'(draw(127)) - 63);
+      endcase
     endfunction
 
     // systematic eBCH: parity position n-2-e holds bit e of the information syndrome
@@ -205,6 +222,7 @@ module tb_out_stage
 
     function void expect_result();
       logic [31:0] beat = '0;
+      logic [M_SOFT_W-1:0] beat_soft = '0;
       int fill_bits = 0;
       pass = 1;
       for (int r = 0; r < n1; r++) begin
@@ -231,17 +249,28 @@ module tb_out_stage
       for (int r = s1; r < n1; r++)
       for (int j = s2; j < n2; j++) if (grid_d[r][j] != grid_r[r][j][4]) corrected++;
       beats = {};
+      beats_soft = {};
       for (int r = s1; r < k1; r++)
       for (int j = s2; j < k2; j++) begin
         beat[fill_bits] = grid_d[r][j];
+        beat_soft[7*fill_bits+:7] = grid_soft[r][j];
         fill_bits++;
         if (fill_bits == 32) begin
           beats.push_back(beat);
+          beats_soft.push_back(beat_soft);
           beat = '0;
+          beat_soft = '0;
           fill_bits = 0;
         end
       end
-      if (fill_bits != 0) beats.push_back(beat);
+      if (fill_bits != 0) begin
+        beats.push_back(beat);
+        beats_soft.push_back(beat_soft);
+      end
+    endfunction
+
+    function int info_bits();
+      return (k1 - s1) * (k2 - s2);
     endfunction
 
     function logic [31:0] status();
@@ -337,6 +366,7 @@ module tb_out_stage
         automatic int j = blk.n2 - 32 * blk.br + x;
         rsp.d[i] = blk.grid_d[r][j];
         rsp.r[i] = blk.grid_r[r][j];
+        rsp.soft_value[i] = blk.grid_soft[r][j];
         rsp.w[i] = 6'(draw(64));
       end
       in_valid <= 1'b1;
@@ -365,10 +395,12 @@ module tb_out_stage
 
   typedef struct {
     logic [31:0] data;
+    logic [M_SOFT_W-1:0] soft;
     bit          last;
     bit          first;
     bit          truncated;
     int          block;
+    int          data_bits;
   } out_beat_t;
 
   out_beat_t model_fifo[$];
@@ -387,6 +419,8 @@ module tb_out_stage
   int idle_high = 0;
   int idle_low = 0;
   int first_beats_on_time = 0;
+  int soft_checks = 0;
+  int soft_padded = 0;
 
   function automatic logic [M_USER_W-1:0] expected_user(out_beat_t beat);
     logic [M_USER_W-1:0] user = '0;
@@ -411,6 +445,12 @@ module tb_out_stage
       else idle_low++;
 
       // compare this cycle's outputs
+      // Without soft output the port stays zero in every cycle.
+      if (!SOFT) begin
+        checks++;
+        if (m_axis_tsoft !== '0) fault($sformatf("soft port %h without soft output", m_axis_tsoft));
+      end
+
       if (m_axis_tvalid !== (model_fifo.size() != 0)) begin
         fault($sformatf("tvalid %b, expected %b", m_axis_tvalid, model_fifo.size() != 0));
       end else if (m_axis_tvalid) begin
@@ -432,6 +472,21 @@ module tb_out_stage
                     head
                 )
                 ));
+        end
+        if (SOFT) begin
+          soft_checks++;
+          if (head.last && head.data_bits < 32) soft_padded++;
+          for (int i = 0; i < LANES; i++) begin
+            if (m_axis_tsoft[7*i+:7] !== head.soft[7*i+:7]) begin
+              fault($sformatf(
+                    "block %0d beat: soft field %0d is %h, expected %h",
+                    head.block,
+                    i,
+                    m_axis_tsoft[7*i+:7],
+                    head.soft[7*i+:7]
+                    ));
+            end
+          end
         end
       end
       seen_overruns += int'(overrun);
@@ -460,8 +515,9 @@ module tb_out_stage
               model_fifo[model_fifo.size()-1].truncated = 1;
             end
           end else begin
-            model_fifo.push_back('{data: blk.beats[j], last: last, first: j == 0, truncated: 0,
-                                 block: release_index});
+            model_fifo.push_back('{data: blk.beats[j], soft: blk.beats_soft[j], last: last,
+                                 first: j == 0, truncated: 0, block: release_index,
+                                 data_bits: last ? blk.info_bits() - 32 * j : 32});
             if (j == 0) begin
               if (!blk.pass) expect_fails++;
               if (model_fifo.size() == 1 && pop == 0) first_beats_on_time++;
@@ -655,6 +711,14 @@ module tb_out_stage
              expect_fails, first_beats_on_time);
     $display("cuts at a first beat %0d, a middle beat %0d, a last beat %0d", cut_first, cut_middle,
              cut_last);
+    if (SOFT) begin
+      $display("soft fields checked on %0d beats, %0d of them zero-padded", soft_checks,
+               soft_padded);
+      checks++;
+      if (soft_checks == 0 || soft_padded == 0) begin
+        fault($sformatf("soft beats %0d, padded %0d, both expected", soft_checks, soft_padded));
+      end
+    end
     checks++;
     if (idle_high == 0 || idle_low == 0) begin
       fault($sformatf("idle high in %0d cycles and low in %0d, both expected", idle_high, idle_low

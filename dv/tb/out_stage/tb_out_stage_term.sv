@@ -5,8 +5,10 @@
 module tb_out_stage_term;
   import pz_pkg::*;
 
-  // latency and pad written out, not taken from the RTL package
+  // latency and pad written out, not taken from the RTL package, and no soft
+  // output
   tb_out_stage #(
+      .SOFT       (1'b0),
       .N_MAX      (TERM_N_MAX),
       .L_OUT      (339),
       .P_MAX      (65536),
