@@ -123,18 +123,18 @@ module tb_out_stage
   // ===========================================================================
 
   class block_c;
-    int          col_code,              s1,  row_code, s2;
-    int          n1,                    n2,  k1,       k2, bc, br, t;
-    int          e0,                    due;
-    logic [63:0] tag;
-    logic [ 7:0] cfg_index;
-    bit          pass;
-    int          corrected;
-    bit          grid_d    [256] [256];
-    logic [ 4:0] grid_r    [256] [256];
-    logic [ 6:0] grid_soft [256] [256];
-    logic [31:0] beats     [  $];
-    logic [M_SOFT_W-1:0] beats_soft[$];
+    int                  col_code,              s1,  row_code, s2;
+    int                  n1,                    n2,  k1,       k2, bc, br, t;
+    int                  e0,                    due;
+    logic [        63:0] tag;
+    logic [         7:0] cfg_index;
+    bit                  pass;
+    int                  corrected;
+    bit                  grid_d    [256] [256];
+    logic [         4:0] grid_r    [256] [256];
+    logic [         6:0] grid_soft [256] [256];
+    logic [        31:0] beats     [  $];
+    logic [M_SOFT_W-1:0] beats_soft[  $];
 
     function new(int col_code, int s1, int row_code, int s2, int content);
       this.col_code = col_code;
@@ -189,7 +189,9 @@ module tb_out_stage
 
     // soft values over -63..63, the ends and zero included
     function logic [6:0] soft_value();
-      case (draw(8))
+      case (draw(
+          8
+      ))
         0: return 7'd63;
         1: return 7'(-63);
         2: return 7'd0;
@@ -394,13 +396,13 @@ module tb_out_stage
   // ===========================================================================
 
   typedef struct {
-    logic [31:0] data;
-    logic [M_SOFT_W-1:0] soft;
-    bit          last;
-    bit          first;
-    bit          truncated;
-    int          block;
-    int          data_bits;
+    logic [31:0]         data;
+    logic [M_SOFT_W-1:0] soft_fields;
+    bit                  last;
+    bit                  first;
+    bit                  truncated;
+    int                  block;
+    int                  data_bits;
   } out_beat_t;
 
   out_beat_t model_fifo[$];
@@ -477,13 +479,13 @@ module tb_out_stage
           soft_checks++;
           if (head.last && head.data_bits < 32) soft_padded++;
           for (int i = 0; i < LANES; i++) begin
-            if (m_axis_tsoft[7*i+:7] !== head.soft[7*i+:7]) begin
+            if (m_axis_tsoft[7*i+:7] !== head.soft_fields[7*i+:7]) begin
               fault($sformatf(
                     "block %0d beat: soft field %0d is %h, expected %h",
                     head.block,
                     i,
                     m_axis_tsoft[7*i+:7],
-                    head.soft[7*i+:7]
+                    head.soft_fields[7*i+:7]
                     ));
             end
           end
@@ -515,8 +517,8 @@ module tb_out_stage
               model_fifo[model_fifo.size()-1].truncated = 1;
             end
           end else begin
-            model_fifo.push_back('{data: blk.beats[j], soft: blk.beats_soft[j], last: last,
-                                 first: j == 0, truncated: 0, block: release_index,
+            model_fifo.push_back('{data: blk.beats[j], soft_fields: blk.beats_soft[j],
+                                 last: last, first: j == 0, truncated: 0, block: release_index,
                                  data_bits: last ? blk.info_bits() - 32 * j : 32});
             if (j == 0) begin
               if (!blk.pass) expect_fails++;
