@@ -22,6 +22,7 @@ m_axis_tready               in   1      hard output ready
 m_axis_tdata                out  32     32 information bits, first bit in bit 0
 m_axis_tlast                out  1      last beat of a frame
 m_axis_tuser                out  97     bits 31 to 0 status, 95 to 32 tag (first beat only, zero elsewhere), 96 truncated (last beat of a cut frame)
+m_axis_tsoft                out  224    soft value of each information bit, field i in bits 7i+6 to 7i for ``m_axis_tdata`` bit i
 psel                        in   1      APB4 select
 penable                     in   1      APB4 enable
 pwrite                      in   1      APB4 write
@@ -44,10 +45,18 @@ m_axis_code_tuser           out  1      start-of-block, on the block's first gri
 m_axis_code_tlast           out  1      last grid beat of the block
 ==========================  ===  =====  ===============================================
 
+A soft field is 7-bit two's complement, from -63 to +63, with positive
+values for bit 0. It is the soft value that the Penzance-TPC specification
+gives in section 4, step 11, for the bit's position in the last
+half-iteration. The fields of a beat are valid with its ``tvalid``, held with
+its bits while ``tready`` is low, and zero past the frame's last bit. The
+hard bit in ``m_axis_tdata`` stays the decision even where the field's sign
+opposes it. A cut frame keeps the fields of the beats that it sends.
+
 The terminal build's top, ``pz_term_top``, has the same ports without the
-encoder streams (``s_axis_info_*`` and ``m_axis_code_*``). Its
-``s_axis_tready`` follows the slot rule of section 2.1 instead of being held
-high.
+encoder streams (``s_axis_info_*`` and ``m_axis_code_*``) and without
+``m_axis_tsoft``. Its ``s_axis_tready`` follows the slot rule of section 2.1
+instead of being held high.
 
 2 Streams
 =========

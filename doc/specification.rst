@@ -781,6 +781,15 @@ is zero-padded and carries ``tlast``. A block gives
 ceil((k1-s1)*(k2-s2)/32) beats. The status word and the tag ride on the first
 beat.
 
+In the link build every information bit also leaves with its soft value,
+the value that E8 forms beside its decision (section 4, step 11). Field i of
+``m_axis_tsoft`` (bits 7i+6 to 7i) holds the soft value of
+``m_axis_tdata`` bit i as 7-bit two's complement, from -63 to +63. The
+fields travel in the same beat as their bits, under the same ``tvalid``,
+``tready`` and ``tlast``, and the fields past the frame's last bit are zero.
+The hard bit stays the decision, even where the soft value's sign opposes
+it. The terminal build has no soft output (section 8.7).
+
 8.3 Output transpose
 --------------------
 
@@ -866,6 +875,15 @@ the FIFO absorbs sink stalls, so the sink always has 64 beats of stall
 allowance. The status word and tag of every frame in the FIFO wait in a
 64-entry header queue beside it.
 
+With soft output each bit's soft value moves with the bit. The reader
+hands over the soft values of a word's lanes in the cycle of the word. The
+packer moves each lane as one 8-bit field, the decision in bit 0 and the soft
+value above it, through the same shifts, so a soft value lands in the beat
+and lane of its bit. The release buffer and the FIFO hold a beat's soft
+fields in the same entry as its bits. The FIFO keeps the framing bits of its
+entries (first, last and truncated) in flops apart from the beats, which sit
+in RAM in the link build.
+
 The reader and the release buffer each hold their blocks in a queue whose
 head is kept in a register, loaded as the head advances. The reader's start
 compare and the release buffer's due compare are made a cycle ahead, between
@@ -906,7 +924,9 @@ terminal  (256,247), s1 = 1, s2 = 31      329           332          339
 In both builds the worst case has the largest row and column code, one
 shortened row, so that the reads start at the top grid row, and 31 shortened
 positions, so that each row's information bits spread over every word of
-the row. The terminal figure is the package constant TERM_OUT_LAT.
+the row. The terminal figure is the package constant TERM_OUT_LAT. Soft
+output adds no stage to the reader, the packer or the release, so the leads
+and L_OUT are the same with it and without it.
 
 8.6 Overrun
 -----------
@@ -923,6 +943,13 @@ beats are discarded and the overrun counter increments. If beats of the
 block are already in the FIFO, the last of them is marked with ``tlast`` and
 the truncated flag. If the cut falls on the block's first beat, the block is
 dropped whole and no earlier beat is touched. Later blocks keep their slots.
+
+A cut frame keeps the soft fields of the beats that it sends, and a dropped
+frame loses them with its bits. The marked beat is always the FIFO's newest
+entry, which a single-port RAM cannot rewrite in the cycle of the cut while
+it also takes the beats of the sink. Its ``tlast`` and truncated bits are
+therefore held in the FIFO's framing flops, and only its bits and soft fields
+sit in RAM.
 
 8.7 Sizes
 ---------
@@ -958,17 +985,46 @@ flops at each end. The wrapper takes 64-word macros for arrays of up to 64
 words (64x21 for words narrower than 64 bits, 64x256 otherwise), 2,048-word
 macros (2048x39) for arrays of more than 2,048 words, 256x256 macros for
 arrays of more than 128 bits and 256 words, and 256x32 macros otherwise.
+Where the last 256-bit column of a 256x256 array would hold 32 bits or
+fewer, that column takes 256x32 macros.
+
+The entry widths of each build are listed below. A link beat holds 32 bits,
+224 bits of soft fields and the first and last flags. The output FIFO keeps
+its three framing bits in flops and its beats in a queue of its own.
+
+==================  ===============================  ===========  ==========
+Store               Entry                            Link         Terminal
+==================  ===============================  ===========  ==========
+output transpose    bank word, 16 rows x 2 columns   256 bits     32 bits
+release buffer      beat with first and last         258 bits     34 bits
+output FIFO         beat, and framing in flops       256 + 3      32 + 3
+==================  ===============================  ===========  ==========
+
 The macros of the output stage are listed below.
 
-==================  =====================  ======================  ======================
-Store               Array                  Link                    Terminal
-==================  =====================  ======================  ======================
-release buffer      pairs of 34-bit beats  9 of 256x32             20 of 2048x39
-block queue         pairs of 120 bits      1 of 64x256             3 of 256x256
-header queue        pairs of 96 bits       1 of 64x256             1 of 64x256
-reader queue        pairs of 70/72 bits    flops                   1 of 64x256
-output transpose    16 banks of 32 bits    32 of 64x21             16 of 256x32
-==================  =====================  ======================  ======================
+==================  ===========================  ============================  ==============
+Store               Array, link and terminal     Link                          Terminal
+==================  ===========================  ============================  ==============
+release buffer      pairs of 258 and 34 bits     6 of 256x256, 3 of 256x32     20 of 2048x39
+block queue         pairs of 120 bits            1 of 64x256                   3 of 256x256
+header queue        pairs of 96 bits             1 of 64x256                   1 of 64x256
+reader queue        pairs of 70 and 72 bits      flops                         1 of 64x256
+output FIFO         pairs of 256 and 32 bits     2 of 64x256                   flops
+output transpose    16 banks of 256 and 32 bits  16 of 64x256                  16 of 256x32
+==================  ===========================  ============================  ==============
+
+With soft output the link build's release buffer holds 324,048 bits
+(1,256 beats of 258 bits, on 417,792 bits of macros), the output FIFO
+16,384 bits of beats and the output transpose 262,144 bits, against 42,704,
+2,048 and 32,768 bits without it.
+
+The terminal build has no soft output, and ``pz_term_top`` has no
+``m_axis_tsoft`` port. Its release buffer holds the constant-delay pad of up
+to 65,536 cycles in 38,121 beats, which would grow from 34 to 258 bits a
+beat, from 1.3 Mbit to about 9.8 Mbit. That is more than the rest of the
+build's memory. ``pz_out_stage`` takes soft output as the parameter SOFT,
+which is 1 by default and 0 in the terminal top. With SOFT = 0 no soft
+storage is built and ``m_axis_tsoft`` of the stage is constant zero.
 
 8.8 Drain
 ---------
