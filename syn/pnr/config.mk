@@ -44,9 +44,9 @@ PARAMS_enc         := N_MAX=64
 PARAMS_out_check   := N_MAX=64
 PARAMS_out_tp      := N_MAX=32
 PARAMS_out_reader  := N_MAX=64
-PARAMS_out_pack    :=
-PARAMS_out_release :=
-PARAMS_out_fifo    :=
+PARAMS_out_pack    := SOFT=1
+PARAMS_out_release := SOFT=1
+PARAMS_out_fifo    := SOFT=1
 
 UTIL_DEFAULT       := 40
 UTIL_iter_seq      := 30
