@@ -372,8 +372,10 @@ module pz_out_stage
       m_axis_tsoft
   ));
 
-  a_soft_off :
-  assert property (@(posedge clk) disable iff (!rst_n) !SOFT |-> m_axis_tsoft == '0);
+  if (!SOFT) begin : g_soft_off
+    a_soft_off :
+    assert property (@(posedge clk) disable iff (!rst_n) m_axis_tsoft == '0);
+  end
 
   a_truncated_on_last :
   assert property (@(posedge clk) disable iff (!rst_n)
