@@ -37,8 +37,8 @@ module pz_ram_sp #(
   localparam bit USE_MACRO = WIDTH * DEPTH > MACRO_BITS;
 
   // A wide array whose last 256-bit column would hold 32 bits or fewer takes
-  // a 256x32 macro there, since a 258-bit beat pair would waste a whole
-  // column of 256x256 macros on its four framing bits.
+  // 256x32 macros there. A pair of 258-bit beats, for example, leaves four
+  // bits in its third column, and 256x256 macros would waste nearly all of it.
   localparam int LAST_WIDTH = WIDTH - (COLS - 1) * TILE_WIDTH;
   localparam bit NARROW_LAST = TILE_DEPTH == 256 && TILE_WIDTH == 256 && LAST_WIDTH <= 32;
 
