@@ -75,7 +75,9 @@ module pz_out_pack
   // ===========================================================================
 
   // The fill level that each word lands on is counted here, a stage ahead of
-  // the merge, so the merge shift does not wait for the fill add.
+  // the merge, so the merge shift does not wait for the fill add. Lanes above
+  // word_hi are cleared before the shift, so the mask does not wait for
+  // word_hi - word_lo, and the shift itself drops the lanes below word_lo.
 
   logic                 aligned_valid;
   fields_t              aligned;
@@ -90,7 +92,7 @@ module pz_out_pack
   logic    [FILL_W-1:0] fill;
 
   assign count = FILL_W'(word_hi - word_lo) + 1'b1;
-  assign word_keep = {LANES{1'b1}} >> (LANE_W'(LANES - 1) - (word_hi - word_lo));
+  assign word_keep = {LANES{1'b1}} >> (LANE_W'(LANES - 1) - word_hi);
   assign total = (FILL_W + 1)'(fill) + (FILL_W + 1)'(count);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -107,7 +109,7 @@ module pz_out_pack
 
   always_ff @(posedge clk) begin
     if (word_valid) begin
-      aligned <= keep_lanes(word_fields >> (FIELD_W * word_lo), word_keep);
+      aligned <= keep_lanes(word_fields, word_keep) >> (FIELD_W * word_lo);
       aligned_fill <= fill;
       aligned_full <= total >= (FILL_W + 1)'(LANES);
       aligned_exact <= total == (FILL_W + 1)'(LANES);
