@@ -446,13 +446,13 @@ module tb_out_stage
       if (expect_idle) idle_high++;
       else idle_low++;
 
-      // compare this cycle's outputs
       // Without soft output the port stays zero in every cycle.
       if (!SOFT) begin
         checks++;
         if (m_axis_tsoft !== '0) fault($sformatf("soft port %h without soft output", m_axis_tsoft));
       end
 
+      // compare this cycle's outputs
       if (m_axis_tvalid !== (model_fifo.size() != 0)) begin
         fault($sformatf("tvalid %b, expected %b", m_axis_tvalid, model_fifo.size() != 0));
       end else if (m_axis_tvalid) begin
@@ -714,7 +714,7 @@ module tb_out_stage
     $display("cuts at a first beat %0d, a middle beat %0d, a last beat %0d", cut_first, cut_middle,
              cut_last);
     if (SOFT) begin
-      $display("soft fields checked on %0d beats, %0d of them zero-padded", soft_checks,
+      $display("soft fields checked in %0d cycles, %0d of them on a zero-padded beat", soft_checks,
                soft_padded);
       checks++;
       if (soft_checks == 0 || soft_padded == 0) begin
