@@ -103,10 +103,24 @@ OPERATORS = [
 
 
 def candidates(path):
-    """Yields (line number, kind, text) for each line that an operator changes."""
+    """Yields (line number, kind, text) for each line that an operator changes.
+
+    Lines of simulation-only blocks and the continuation lines of a property
+    statement are left out, because they hold no logic of the design."""
     in_flop, opened, depth = False, False, 0
+    sim_only, in_property = False, False
     for number, text in enumerate(path.read_text().splitlines(), 1):
         code = text.split("//")[0]
+        if re.match(r"\s*`ifndef\s+SYNTHESIS", code):
+            sim_only = True
+        elif sim_only and re.match(r"\s*`endif", code):
+            sim_only = False
+        starts_property = re.search(r"\b(assert|assume|cover)\s+property\b", code)
+        continues_property = in_property
+        if starts_property or in_property:
+            in_property = not code.rstrip().endswith(";")
+        if sim_only or continues_property:
+            continue
         if "always_ff" in code:
             in_flop, opened, depth = True, False, 0
         was_flop = in_flop
