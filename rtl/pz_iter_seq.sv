@@ -10,7 +10,9 @@ module pz_iter_seq
     parameter type ctx_t      = eng_ctx_t,
     parameter int  STAGES     = HI_LINK,
     parameter int  N_MAX      = LINK_N_MAX,
-    parameter int  DESC_DEPTH = (link_latency() + LINK_P_MAX + LANES - 1) / LANES + 1,
+    parameter int  RD_LAT     = tp_rd_lat(N_MAX),
+    parameter int  P_MAX      = LINK_P_MAX,
+    parameter int  DESC_DEPTH = (link_latency(N_MAX) + P_MAX + LANES - 1) / LANES + 1,
     parameter int  MACRO_BITS = 4096
 ) (
     input logic clk,
@@ -297,13 +299,13 @@ module pz_iter_seq
 
   logic [TIME_W-1:0] now_lead;
 
-  assign now_lead    = now + TIME_W'(LINK_TP_RD_LAT);
+  assign now_lead    = now + TIME_W'(RD_LAT);
   assign tp_wr_sob   = wr_sob[STAGES-2:0];
   assign tp_wr_bw_m1 = wr_bw_m1[STAGES-2:0];
   assign tp_wr_rb_m1 = wr_rb_m1[STAGES-2:0];
   assign tp_wr_seq   = wr_seq[STAGES-2:0];
 
-  // Tk is read for the block that Ek+1 holds next, LINK_TP_RD_LAT cycles ahead
+  // Tk is read for the block that Ek+1 holds next, RD_LAT cycles ahead
   for (genvar k = 1; k < STAGES; k++) begin : g_read
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -384,7 +386,7 @@ module pz_iter_seq
     // the block is in its holder well before its transpose read
     a_read_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tp_rd_start[k-1] |-> ##LINK_TP_RD_LAT eng_valid[k] && eng_sol[k] && eng_beat[k] == '0
+        tp_rd_start[k-1] |-> ##RD_LAT eng_valid[k] && eng_sol[k] && eng_beat[k] == '0
         );
   end
 

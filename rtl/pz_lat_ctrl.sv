@@ -9,7 +9,7 @@ module pz_lat_ctrl
     parameter int N_MAX     = LINK_N_MAX,
     parameter int P_MAX     = LINK_P_MAX,
     // terminal packing lead L_OUT_T, passed in by the terminal top
-    parameter int OUT_LAT_T = OUT_LAT
+    parameter int OUT_LAT_T = out_lat(N_MAX)
 ) (
     input logic clk,
     // Assertions are disabled on rst_n, which lint counts as a synchronous use.
@@ -44,7 +44,7 @@ module pz_lat_ctrl
     // Link build
     // =========================================================================
 
-    localparam int LINK_NATURAL = link_latency();
+    localparam int LINK_NATURAL = link_latency(N_MAX);
     localparam logic [TOTAL_W-1:0] TOTAL_MIN = TOTAL_W'(LINK_NATURAL);
     localparam logic [TOTAL_W-1:0] TOTAL_MAX = TOTAL_W'(LINK_NATURAL + P_MAX);
 

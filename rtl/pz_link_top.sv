@@ -6,10 +6,15 @@ module pz_link_top
   import pz_pkg::*;
 #(
     parameter  int N_MAX      = LINK_N_MAX,
-    parameter  int TP_DEPTH   = 576,
+    parameter  int TP_DEPTH   = link_tp_depth(N_MAX),
     parameter  int MACRO_BITS = 4096,
     localparam int STAGES     = HI_LINK,
-    localparam int SYM_W      = R_W + W_W
+    localparam int SYM_W      = R_W + W_W,
+    localparam int L_LINK     = link_latency(N_MAX),
+    localparam int L_TP       = tp_lat(N_MAX),
+    localparam int L_OUT      = out_lat(N_MAX),
+    localparam int RD_LAT     = tp_rd_lat(N_MAX),
+    localparam int P_MAX      = LINK_P_MAX
 ) (
     input logic clk,
     input logic rst_n,
@@ -152,7 +157,9 @@ module pz_link_top
   );
 
   pz_lat_ctrl #(
-      .BUILD(1)
+      .BUILD(1),
+      .N_MAX(N_MAX),
+      .P_MAX(P_MAX)
   ) u_lat_ctrl (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -235,6 +242,8 @@ module pz_link_top
 
   pz_iter_seq #(
       .N_MAX     (N_MAX),
+      .RD_LAT    (RD_LAT),
+      .P_MAX     (P_MAX),
       .MACRO_BITS(MACRO_BITS)
   ) u_iter_seq (
       .clk          (clk),
@@ -346,6 +355,7 @@ module pz_link_top
         .N_MAX     (N_MAX),
         .SYM_W     (SYM_W),
         .DEPTH     (TP_DEPTH),
+        .RD_LAT    (RD_LAT),
         .MACRO_BITS(MACRO_BITS)
     ) u_tmem (
         .clk        (clk),
@@ -378,6 +388,8 @@ module pz_link_top
   pz_out_stage #(
       .N_MAX     (N_MAX),
       .rsp_t     (eng_rsp_t),
+      .L_OUT     (L_OUT),
+      .P_MAX     (P_MAX),
       .MACRO_BITS(MACRO_BITS)
   ) u_out_stage (
       .clk          (clk),
@@ -448,6 +460,26 @@ module pz_link_top
 
   a_tready_high :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> s_axis_tready);
+
+  // A block's frame waits in the release buffer from the output transpose
+  // read to its due cycle, which the buffer is sized for.
+  a_due_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_desc_valid |-> out_due - now >= TIME_W'(L_TP + L_OUT)
+                         && out_due - now <= TIME_W'(L_TP + L_OUT + P_MAX));
 `endif
+
+  // ===========================================================================
+  // Size checks
+  // ===========================================================================
+
+  if (L_LINK + P_MAX >= (1 << TOTAL_W)) begin : g_total_check
+    $error("pz_link_top: L_LINK + P_MAX must fit the TOTAL field");
+  end
+
+  // a transpose word is read before the slot counter returns to it
+  if (2 * TP_DEPTH <= L_TP - RD_LAT + t_max(N_MAX) - 5 * b_max(N_MAX) + 3) begin : g_depth_check
+    $error("pz_link_top: TP_DEPTH too small for the transpose delay");
+  end
 
 endmodule

@@ -8,7 +8,7 @@ module pz_out_stage
 #(
     parameter int  N_MAX       = LINK_N_MAX,
     parameter type rsp_t       = eng_rsp_t,
-    parameter int  L_OUT       = LINK_OUT_LAT,
+    parameter int  L_OUT       = out_lat(N_MAX),
     parameter int  P_MAX       = LINK_P_MAX,
     parameter int  BEAT_DEPTH  = L_OUT + P_MAX + 2 * LANES,
     parameter int  BLOCK_DEPTH = (tp_lat(N_MAX) + L_OUT + P_MAX) / LANES + 2,

@@ -118,17 +118,15 @@ package pz_pkg;
   endfunction
 
   // ===========================================================================
-  // Build timing constants (Penzance-TPC specification, section 6)
+  // Build timing (Penzance-TPC specification, sections 6, 7.2, 8.5 and 13.7)
   // ===========================================================================
 
   localparam int FMT_LAT        = 2;    // s_axis beat to engine E1 input
   localparam int ENG_PIPE       = 24;   // engine stages after the line's last beat
   localparam int TP_EXTRA       = 8;    // transpose delay beyond T_MAX
-  localparam int OUT_LAT        = 168;  // output transpose read start to first m_axis beat
+  localparam int OUT_MARGIN     = 10;   // L_OUT beyond the largest packing lead
   localparam int LINK_P_MAX     = 1024;
-  localparam int LINK_TP_RD_LAT = 8;    // link transpose read lead
-  localparam int TERM_TP_RD_LAT = 12;   // terminal transpose read lead, B_MAX + 4
-  localparam int TERM_TP_DEPTH  = 3072; // terminal transpose words per bank
+  localparam int TERM_P_MAX     = 65536;
   localparam int LRP_LAT        = 4;    // selector, eol beat to result
   localparam int TPD_LAT        = 6;    // pattern decoder, line in to candidates
 
@@ -140,10 +138,49 @@ package pz_pkg;
     return t_max(n_max) + TP_EXTRA;
   endfunction
 
-  // natural latency of the link build, first s_axis beat to first m_axis beat
-  function automatic int link_latency();
-    return FMT_LAT + 8 * eng_lat(LINK_N_MAX) + 8 * tp_lat(LINK_N_MAX) + OUT_LAT;
+  // transpose read lead, rd_start to the first read beat
+  function automatic int tp_rd_lat(int n_max);
+    return b_max(n_max) + 4;
   endfunction
+
+  // link transpose words per bank, the multiple of 64 above (L_TP + T_MAX)/2
+  function automatic int link_tp_depth(int n_max);
+    return ((tp_lat(n_max) + t_max(n_max)) / 128 + 1) * 64;
+  endfunction
+
+  // Terminal transpose words per bank, the multiple of 256 above half the
+  // longest write-to-read span K*T - L_ENG + T. K = 3 only at T = 32.
+  function automatic int term_tp_depth(int n_max);
+    int span;
+    span = (t_max(n_max) == LANES ? 4 * LANES : 3 * t_max(n_max)) - eng_lat(n_max);
+    return (span / 512 + 1) * 256;
+  endfunction
+
+  // Largest packing lead over every code pair and shortening of a build,
+  // measured on the output stage (tb_out_lead).
+  function automatic int out_lead(int n_max);
+    case (n_max)
+      32:      return 31;
+      64:      return 76;
+      128:     return 158;
+      default: return 329;
+    endcase
+  endfunction
+
+  // first m_axis beat after the output transpose read start
+  function automatic int out_lat(int n_max);
+    return out_lead(n_max) + OUT_MARGIN;
+  endfunction
+
+  // natural latency of the link build, first s_axis beat to first m_axis beat
+  function automatic int link_latency(int n_max = LINK_N_MAX);
+    return FMT_LAT + 8 * eng_lat(n_max) + 8 * tp_lat(n_max) + out_lat(n_max);
+  endfunction
+
+  localparam int OUT_LAT        = out_lat(LINK_N_MAX);
+  localparam int LINK_TP_RD_LAT = tp_rd_lat(LINK_N_MAX);
+  localparam int TERM_TP_RD_LAT = tp_rd_lat(TERM_N_MAX);
+  localparam int TERM_TP_DEPTH  = term_tp_depth(TERM_N_MAX);
 
   // ===========================================================================
   // Configuration
@@ -290,33 +327,49 @@ package pz_pkg;
 
   localparam code_cfg_t CODE_RESET = '{code: CODE_32, short_len: '0};
 
-  localparam pz_cfg_t CFG_RESET = '{
-      row: CODE_RESET,
-      col: CODE_RESET,
-      patterns: PAT_16,
-      rule: RULE_COMPETITOR,
-      iterations: ITER_W'(4),
-      const_delay: 1'b0,
-      total: TOTAL_W'(link_latency()),
-      hi: HI_RESET,
-      enc_row: CODE_RESET,
-      enc_col: CODE_RESET
-  };
+  function automatic pz_cfg_t cfg_reset(logic [TOTAL_W-1:0] total);
+    return '{
+        row: CODE_RESET,
+        col: CODE_RESET,
+        patterns: PAT_16,
+        rule: RULE_COMPETITOR,
+        iterations: ITER_W'(4),
+        const_delay: 1'b0,
+        total: total,
+        hi: HI_RESET,
+        enc_row: CODE_RESET,
+        enc_col: CODE_RESET
+    };
+  endfunction
+
+  localparam pz_cfg_t CFG_RESET = cfg_reset(TOTAL_W'(link_latency()));
 
   // ===========================================================================
-  // Output stage sizes of each build (Penzance-TPC specification, section 8)
+  // Output stage sizes of each build (Penzance-TPC specification, section 8.7)
   // ===========================================================================
-
-  localparam int LINK_OUT_LAT    = OUT_LAT;
-  localparam int TERM_OUT_LAT    = 339;
-  localparam int TERM_P_MAX      = 65536;
 
   // release buffer beats and queued blocks
-  localparam int LINK_OUT_BEATS  = LINK_OUT_LAT + LINK_P_MAX + 2 * LANES;
-  localparam int TERM_OUT_BEATS  = (TERM_OUT_LAT + TERM_P_MAX + 5 * t_max(TERM_N_MAX)) / 2
-                                   + 2 * LANES;
-  localparam int LINK_OUT_BLOCKS = (tp_lat(LINK_N_MAX) + LINK_OUT_LAT + LINK_P_MAX) / LANES + 2;
-  localparam int TERM_OUT_BLOCKS = (tp_lat(TERM_N_MAX) + TERM_OUT_LAT + TERM_P_MAX
-                                    + t_max(TERM_N_MAX)) / (2 * LANES) + 4;
+  function automatic int link_out_beats(int n_max);
+    return out_lat(n_max) + LINK_P_MAX + 2 * LANES;
+  endfunction
+
+  function automatic int term_out_beats(int n_max);
+    return (out_lat(n_max) + TERM_P_MAX + 5 * t_max(n_max)) / 2 + 2 * LANES;
+  endfunction
+
+  function automatic int link_out_blocks(int n_max);
+    return (tp_lat(n_max) + out_lat(n_max) + LINK_P_MAX) / LANES + 2;
+  endfunction
+
+  function automatic int term_out_blocks(int n_max);
+    return (tp_lat(n_max) + out_lat(n_max) + TERM_P_MAX + t_max(n_max)) / (2 * LANES) + 4;
+  endfunction
+
+  localparam int LINK_OUT_LAT    = out_lat(LINK_N_MAX);
+  localparam int TERM_OUT_LAT    = out_lat(TERM_N_MAX);
+  localparam int LINK_OUT_BEATS  = link_out_beats(LINK_N_MAX);
+  localparam int TERM_OUT_BEATS  = term_out_beats(TERM_N_MAX);
+  localparam int LINK_OUT_BLOCKS = link_out_blocks(LINK_N_MAX);
+  localparam int TERM_OUT_BLOCKS = term_out_blocks(TERM_N_MAX);
 
 endpackage

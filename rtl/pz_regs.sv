@@ -98,6 +98,10 @@ module pz_regs
   // the encoder registers exist in the link build only
   localparam int BUILD_LINK = 1;
   localparam logic HAS_ENC = BUILD == BUILD_LINK;
+
+  // The terminal build keeps the link build's full-size figure for TOTAL.
+  localparam int TOTAL_RESET = BUILD == BUILD_LINK ? link_latency(N_MAX) : link_latency();
+  localparam pz_cfg_t RESET_CFG = cfg_reset(TOTAL_W'(TOTAL_RESET));
   localparam int ITER_MAX = 8;
 
   // CTRL bits
@@ -313,7 +317,7 @@ module pz_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_q     <= CFG_RESET;
+      shadow_q     <= RESET_CFG;
       irq_enable_q <= '0;
     end else begin
       if (written.irq_enable) begin
@@ -377,7 +381,8 @@ module pz_regs
   logic    [CFG_INDEX_W-1:0] cfg_index_q;
 
   pz_regs_cfg #(
-      .BUILD(BUILD)
+      .BUILD      (BUILD),
+      .TOTAL_RESET(TOTAL_RESET)
   ) u_cfg (
       .clk            (clk),
       .rst_n          (rst_n),

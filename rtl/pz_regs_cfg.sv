@@ -5,7 +5,8 @@
 module pz_regs_cfg
   import pz_pkg::*;
 #(
-    parameter int BUILD = 1
+    parameter int BUILD       = 1,
+    parameter int TOTAL_RESET = link_latency()
 ) (
     input logic clk,
     // Assertions are disabled on rst_n, which lint counts as a synchronous use.
@@ -43,6 +44,7 @@ module pz_regs_cfg
 );
 
   localparam int BUILD_LINK = 1;
+  localparam pz_cfg_t RESET_CFG = cfg_reset(TOTAL_W'(TOTAL_RESET));
 
   // ===========================================================================
   // Copies
@@ -110,12 +112,12 @@ module pz_regs_cfg
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q       <= CFG_RESET;
-      active_q        <= CFG_RESET;
+      pending_q       <= RESET_CFG;
+      active_q        <= RESET_CFG;
       pending_valid_q <= 1'b0;
       enc_pending_q   <= 1'b0;
-      enc_row_q       <= CFG_RESET.enc_row;
-      enc_col_q       <= CFG_RESET.enc_col;
+      enc_row_q       <= RESET_CFG.enc_row;
+      enc_col_q       <= RESET_CFG.enc_col;
       cfg_index_q     <= '0;
     end else begin
       pending_q       <= pending_d;

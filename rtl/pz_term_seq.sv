@@ -8,7 +8,7 @@ module pz_term_seq
     parameter type ctx_t     = eng_ctx_t,
     parameter type desc_t    = blk_desc_t,
     parameter int  N_MAX     = TERM_N_MAX,
-    parameter int  RD_LAT    = TERM_TP_RD_LAT,
+    parameter int  RD_LAT    = tp_rd_lat(N_MAX),
     parameter int  ITER_MAX  = 8,
     parameter int  BLOCKS    = 4
 ) (

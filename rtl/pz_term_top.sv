@@ -6,9 +6,13 @@ module pz_term_top
   import pz_pkg::*;
 #(
     parameter  int N_MAX      = TERM_N_MAX,
-    parameter  int TP_DEPTH   = TERM_TP_DEPTH,
+    parameter  int TP_DEPTH   = term_tp_depth(N_MAX),
     parameter  int MACRO_BITS = 4096,
-    localparam int SYM_W      = R_W + W_W
+    localparam int SYM_W      = R_W + W_W,
+    localparam int L_TP       = tp_lat(N_MAX),
+    localparam int L_OUT      = out_lat(N_MAX),
+    localparam int RD_LAT     = tp_rd_lat(N_MAX),
+    localparam int P_MAX      = TERM_P_MAX
 ) (
     input logic clk,
     input logic rst_n,
@@ -135,8 +139,8 @@ module pz_term_top
   pz_lat_ctrl #(
       .BUILD    (BUILD_TERM),
       .N_MAX    (N_MAX),
-      .P_MAX    (TERM_P_MAX),
-      .OUT_LAT_T(TERM_OUT_LAT)
+      .P_MAX    (P_MAX),
+      .OUT_LAT_T(L_OUT)
   ) u_lat_ctrl (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -234,7 +238,7 @@ module pz_term_top
 
   pz_term_seq #(
       .N_MAX (N_MAX),
-      .RD_LAT(TERM_TP_RD_LAT)
+      .RD_LAT(RD_LAT)
   ) u_term_seq (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -339,7 +343,7 @@ module pz_term_top
       .N_MAX     (N_MAX),
       .SYM_W     (SYM_W),
       .DEPTH     (TP_DEPTH),
-      .RD_LAT    (TERM_TP_RD_LAT),
+      .RD_LAT    (RD_LAT),
       .MACRO_BITS(MACRO_BITS)
   ) u_tmem (
       .clk        (clk),
@@ -371,10 +375,10 @@ module pz_term_top
   pz_out_stage #(
       .N_MAX      (N_MAX),
       .rsp_t      (eng_rsp_t),
-      .L_OUT      (TERM_OUT_LAT),
-      .P_MAX      (TERM_P_MAX),
-      .BEAT_DEPTH (TERM_OUT_BEATS),
-      .BLOCK_DEPTH(TERM_OUT_BLOCKS),
+      .L_OUT      (L_OUT),
+      .P_MAX      (P_MAX),
+      .BEAT_DEPTH (term_out_beats(N_MAX)),
+      .BLOCK_DEPTH(term_out_blocks(N_MAX)),
       .MACRO_BITS (MACRO_BITS)
   ) u_out_stage (
       .clk          (clk),
@@ -441,6 +445,13 @@ module pz_term_top
   // ready is checked from the second.
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_axis_tready);
+
+  // A block's frame waits in the release buffer from the output transpose
+  // read to its due cycle, which the buffer is sized for.
+  a_due_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_desc_valid |-> out_due - now >= TIME_W'(L_TP + L_OUT)
+                         && out_due - now <= TIME_W'(L_TP + L_OUT + P_MAX));
 `endif
 
 endmodule

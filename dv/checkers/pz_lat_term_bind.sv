@@ -4,8 +4,8 @@
 
 bind pz_term_top pz_lat_top_chk #(
     .BUILD    (2),
-    .N_MAX    (TERM_N_MAX),
-    .OUT_LAT_T(TERM_OUT_LAT)
+    .N_MAX    (N_MAX),
+    .OUT_LAT_T(out_lat(N_MAX))
 ) u_lat_top_chk (
     .clk      (clk),
     .rst_n    (rst_n),

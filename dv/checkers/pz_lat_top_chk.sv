@@ -7,7 +7,7 @@ module pz_lat_top_chk
 #(
     parameter int BUILD     = 1,
     parameter int N_MAX     = LINK_N_MAX,
-    parameter int OUT_LAT_T = TERM_OUT_LAT
+    parameter int OUT_LAT_T = out_lat(N_MAX)
 ) (
     input logic              clk,
     // verilator lint_off SYNCASYNCNET
@@ -45,7 +45,7 @@ module pz_lat_top_chk
     int block_time;
     int interleave;
     if (BUILD == BUILD_LINK) begin
-      return FMT_LAT + 8 * eng_lat(LINK_N_MAX) + 8 * tp_lat(LINK_N_MAX) + OUT_LAT;
+      return FMT_LAT + 8 * eng_lat(N_MAX) + 8 * tp_lat(N_MAX) + out_lat(N_MAX);
     end
     block_time = LANES * line_beats(block_cfg.row) * line_beats(block_cfg.col);
     interleave = block_time == LANES ? 3 : 2;

@@ -229,7 +229,7 @@ module fv_lat_seq
   // the transpose in front of stage k starts RD_LAT cycles before that beat,
   // for the block that the previous stage began writing L_ENG cycles after
   // its own first beat. The output stage gets the descriptor at OUT_OFFSET.
-  localparam int RD_LAT = LINK_TP_RD_LAT;
+  localparam int RD_LAT = tp_rd_lat(N_MAX);
 
   logic [STAGES-1:0] held_ok;
   logic [STAGES-1:0] fire_ok;
