@@ -115,7 +115,7 @@ module tb_out_lead #(
   block_t blocks[$];
 
   initial begin
-    int e0 = GAP;
+    automatic int e0 = GAP;
     for (int col_code = 0; col_code < CODES; col_code++)
     for (int s1 = 0; s1 < code_k_of(col_code); s1++)
     for (int row_code = 0; row_code < CODES; row_code++)
