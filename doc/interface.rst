@@ -208,7 +208,7 @@ Offset   Name          Access  Reset         Contents
 0x014    CODE          RW      0x00000000    [1:0] row code, [15:8] s2, [17:16] column code, [31:24] s1
 0x018    DECODE        RW      0x00000402    [1:0] patterns, [4] rule, [11:8] iterations,
                                              [16] constant delay
-0x01C    TOTAL         RW      0x000011CA    [19:0] programmed total, cycles (reset 4,554)
+0x01C    TOTAL         RW      see below     [19:0] programmed total, cycles
 0x020    ENC_CODE      RW      0x00000000    encoder codes, same layout as CODE (link)
 0x040    HI0 to HI15   RW      section 4.2   at 0x040 + 4i: [4:0] alpha, [13:8] beta, [21:16] gamma
 0x080    BLOCKS        RC      0x00000000    blocks whose input completed
@@ -230,20 +230,34 @@ competitor rule and 1 the simplified rule. The link build reads HI0 to HI7 and
 ignores the iteration field. The terminal build reads HI0 to HI15, one set per
 pass.
 
-LATENCY and ACTIVE_TOTAL reset to L_LINK = 4,554 in the link build. In the
-terminal build they reset to L_TERM of the reset configuration,
-2,762 + L_OUT_T cycles, and follow a configuration applied at a block start
-from the sixth cycle after that start. Fields not listed read zero and
-ignore writes. STATUS[3] is IRQ_STATUS[7] seen through STATUS, so it is
-cleared only through IRQ_STATUS.
+Fields not listed read zero and ignore writes. STATUS[3] is IRQ_STATUS[7]
+seen through STATUS, so it is cleared only through IRQ_STATUS.
+
+In the link build TOTAL, LATENCY and ACTIVE_TOTAL reset to L_LINK, which
+follows the top's N_MAX (Penzance-TPC specification, section 6.2) as the
+table below gives. In the terminal build TOTAL resets to
+4,554 (0x000011CA) at every N_MAX, and LATENCY and ACTIVE_TOTAL reset to
+L_TERM of the reset configuration, 2,762 + L_OUT_T cycles (3,101 at
+N_MAX = 256), and follow a configuration applied at a block start from the
+sixth cycle after that start.
+
+The link build's reset values at each N_MAX are listed below.
+
+=====  ======  ==========
+N_MAX  L_LINK  Reset word
+=====  ======  ==========
+32     563     0x00000233
+64     1,384   0x00000568
+128    4,554   0x000011CA
+=====  ======  ==========
 
 4.2 Reset values
 ----------------
 
 The configuration resets to the (32,26) product code without shortening,
-16 patterns, the competitor rule, 4 iterations, constant delay off, total
-4,554 and encoder (32,26) without shortening, in both builds. The
-half-iteration parameters reset to the values below.
+16 patterns, the competitor rule, 4 iterations, constant delay off, the
+total of section 4.1 and encoder (32,26) without shortening, in both
+builds. The half-iteration parameters reset to the values below.
 
 =====  =====  =====  =====  ============
 HI     alpha  beta   gamma  Word
@@ -268,7 +282,7 @@ COMMIT       both codes at most N_MAX (128 link, 256 terminal), s1 and s2 at mos
              k - 1, patterns not 3, in the terminal build iterations 1 to 8, and
              with constant delay on, L <= TOTAL <= L + P_MAX, where L is L_LINK or
              L_TERM of the shadow and P_MAX is 1,024 (link) or 65,536 (terminal)
-ENC_COMMIT   link build only: both encoder codes at most (128,120), s1 and s2 at
+ENC_COMMIT   link build only: both encoder codes at most N_MAX, s1 and s2 at
              most k - 1
 ===========  ======================================================================
 

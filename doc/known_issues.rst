@@ -31,17 +31,15 @@ known data corruption or a hang.
        when B_MAX = 1. The latency proof therefore runs the engine at
        N_MAX = 64 on lines of one beat, and no link top is built at
        N_MAX = 32.
-   * - Reduced-size link tops
-     - The latency controller takes L_LINK of the full build whatever the
-       top's N_MAX, while the release buffer depth follows the top's sizes.
-       A link top built smaller than (128,120) and fed with traffic could
-       overrun its release buffer. This was found by reading the RTL and was
-       not run. The shipped builds are not affected.
    * - Output transpose at N_MAX = 32
      - At N_MAX = 32, the size at which make pnr lays out the output
        transpose, the write queue of one entry can be read one place past
        its end, which gives x in the reference of the equivalence check.
        The check treats that x as free. The shipped sizes are not affected.
+       The packing lead test at this size (out_lead_32) does not build,
+       because lint turns the queue's zero-width index into an error. Its
+       leads were measured with that warning waived and again on the
+       queue of two entries, with the same result.
    * - Transpose proof scope
      - The slot counter and bank port registers of ``pz_tmem``, the RAM
        wrapper and the reorder buffer's data path at N_MAX = 128 and 256 are

@@ -42,6 +42,9 @@ P_MAX           1024    65536     largest constant-delay pad
 HI              8       16        half-iteration parameter sets
 ==============  ======  ========  ==========================================
 
+Both tops take N_MAX as a parameter, and every latency constant and store
+size of a top follows from its own N_MAX (sections 6.2, 7.2, 8.5 and 8.7).
+
 2 Codes and formats
 ===================
 
@@ -414,23 +417,37 @@ For a block whose first beat is accepted at cycle t0:
 * Ek gives beat q at s_k + L_ENG + q, and Tk writes it.
 * Tk gives read beat q at s_k + L_ENG + L_TP + q = s_(k+1) + q.
 * The output transpose starts its read at s_8 + L_ENG + L_TP.
-* The first m_axis beat is due L_OUT = 168 cycles after that read starts.
+* The first m_axis beat is due L_OUT cycles after that read starts
+  (section 8.5).
 
 The natural latency, from the first accepted input beat to the first output
 beat with the sink ready, is therefore the same for every code:
 
   L_LINK = L_FMT + 8*L_ENG + 8*L_TP + L_OUT
-         = 2 + 8*28 + 8*520 + 168 = 4,554 cycles.
+         = 2 + 8*28 + 8*520 + 168 = 4,554 cycles at N_MAX = 128.
 
 This meets the requirement of at most 5,000 cycles for (128,120) at four
 iterations with 446 cycles of margin. L_OUT must cover more than the first
 beat. The reader delivers one row word per cycle, and rows whose
 information bits fill only part of their words give fewer than one packed
-beat per read. Every beat j of a frame must still be packed by due + j. The
-worst case is the (128,120) column code with s1 = 1 and the (128,120) row
-code with s2 = 31 (89 information bits over four words per row), whose last
-beat is packed 160 cycles after the read starts. L_OUT = 168 adds the
-release and FIFO pipeline.
+beat per read. Every beat j of a frame must still be packed by due + j. At
+N_MAX = 128 the worst case is the (128,120) column code with s1 = 1 and the
+(128,120) row code with s2 = 31 (89 information bits over four words per
+row), whose last beat is packed 160 cycles after the read starts.
+L_OUT = 168 adds the release and FIFO pipeline.
+
+A link top built at a smaller N_MAX takes every term of the formula from its
+own size, with L_ENG = B_MAX + 24, L_TP = T_MAX + 8 and L_OUT from section
+8.5. The terms of each size are given below. P_MAX is 1,024 at every size,
+and TOTAL, LATENCY and ACTIVE_TOTAL reset to the size's own L_LINK.
+
+=====  =====  =====  =====  =====  ======
+N_MAX  B_MAX  L_ENG  L_TP   L_OUT  L_LINK
+=====  =====  =====  =====  =====  ======
+32     1      25     40     41     563
+64     2      26     136    86     1,384
+128    4      28     520    168    4,554
+=====  =====  =====  =====  =====  ======
 
 6.3 Descriptors and configuration snapshot
 ------------------------------------------
@@ -440,7 +457,8 @@ start-of-block. When a block's input completes, it stores a descriptor
 (``blk_desc_t``: sequence number, start cycle, configuration snapshot and
 tag). Aborted blocks get no descriptor, so only complete blocks, each at
 least 32 cycles long, occupy the store. The store holds
-ceil((L_LINK + P_MAX)/32) + 1 = 176 descriptors or more. Every later stage
+ceil((L_LINK + P_MAX)/32) + 1 descriptors or more, which is 176 at
+N_MAX = 128. Every later stage
 reads the descriptor at its own start and runs the block with that
 snapshot, so back-to-back blocks can differ in any field.
 
@@ -460,13 +478,13 @@ that starts at t0:
 1. The latency controller gives the block due = t0 + L in its start cycle.
 2. The holder of stage k fires for the block it holds in cycle s_k - 1,
    so Ek takes the block's first beat at s_k. The read of T(k-1) starts
-   LINK_TP_RD_LAT cycles before that beat, for the block whose first write
+   RD_LAT cycles before that beat, for the block whose first write
    was L_ENG cycles after its first beat at stage k - 1. The output stage
    gets the descriptor and due at s_8 + L_ENG.
 3. An engine gives every beat it keeps exactly L_ENG cycles after it
    entered, whatever its data, and drops the beats of an aborted block.
 4. A transpose gives read beat q exactly RD_LAT + q cycles after its read
-   start (section 15.5), with RD_LAT = LINK_TP_RD_LAT in the link build.
+   start (section 15.5), with RD_LAT = B_MAX + 4 (section 7.1).
    The transpose memory's own bounded proof checks this at 32-by-32 codes.
 5. The reader starts L_TP cycles after the block's first E8 beat, and the
    packer delivers beat j by due + j - 2, because L_OUT exceeds the largest
@@ -585,15 +603,16 @@ Read beat q' of a block leaves exactly RD_LAT + q' cycles after its read
 start. The data of the first access reaches the reorder buffer three or four
 cycles after the start, access b' of a pair comes 2b' cycles after the
 first, and beat b' of line x is due at RD_LAT + b', so the read lead must be
-at least B_MAX + 4. It is a parameter of the unit, set by each top as listed
-below (the terminal depth is the package constant TERM_TP_DEPTH).
+at least B_MAX + 4. Both builds read at RD_LAT = B_MAX + 4. RD_LAT and DEPTH
+are parameters of the unit, which each top derives from its own N_MAX
+(section 7.2). The values of the shipped builds are listed below.
 
-========  =====  ======  =====  ==============
-Build     B_MAX  RD_LAT  DEPTH  Read lead name
-========  =====  ======  =====  ==============
-link      4      8       576    LINK_TP_RD_LAT
-terminal  8      12      3,072  TERM_TP_RD_LAT
-========  =====  ======  =====  ==============
+========  =====  ======  =====
+Build     B_MAX  RD_LAT  DEPTH
+========  =====  ======  =====
+link      4      8       576
+terminal  8      12      3,072
+========  =====  ======  =====
 
 The memory does not depend on the write-to-read delay. With d the number of
 cycles from the block's first write beat (``rd_w0``) to its read start, a
@@ -627,9 +646,13 @@ memories                                  7           1
 bits in all memories                      2,838,528   2,162,688
 ========================================  ==========  ==============
 
-The terminal build's schedule rule (section 13.7), that a pass is read back
-at most K*T - L_ENG + T cycles after its first write, asks for more than
-3,056 words. DEPTH = 3,072 meets it as the next multiple of 256 words. The
+The link DEPTH is the smallest multiple of 64 words above
+(L_TP + T_MAX)/2, which at N_MAX = 128 is 576, 72 words above the bound of
+section 7.1. A link top of N_MAX = 32 or 64 therefore has DEPTH 64 or 192 and RD_LAT 5 or
+6, and reads at d = L_TP - RD_LAT = 35 or 130. The terminal build's schedule
+rule (section 13.7), that a pass is read back at most K*T - L_ENG + T cycles
+after its first write, asks for more than 3,056 words. The terminal DEPTH is
+the smallest multiple of 256 words above half that span, which is 3,072. The
 address arithmetic needs no particular depth. A read address is the block's
 base plus an offset below T_MAX/2 and wraps with one compare, which needs
 only 2*DEPTH >= T_MAX + 2*B_MAX.
@@ -891,22 +914,37 @@ than one beat per word, so the lead grows with the row count and with
 partial words.
 
 The least L_OUT is the largest packing lead plus three, one for the read
-cycle of the first read and two for the release. Each build adds eight
-cycles of margin to the largest lead plus two, as the table below shows.
-The leads were computed for every code pair and every shortening of the
-build.
+cycle of the first read and two for the release. Every size adds eight
+cycles of margin to the largest lead plus two, so L_OUT is the largest lead
+plus ten. The leads depend only on N_MAX, because the output stage is the
+same unit in both builds, and are given for each size below.
 
-========  ==============================  ============  ===========  ======
-Build     Largest lead, at                Lead          Least L_OUT  L_OUT
-========  ==============================  ============  ===========  ======
-link      (128,120), s1 = 1, s2 = 31      158           161          168
-terminal  (256,247), s1 = 1, s2 = 31      329           332          339
-========  ==============================  ============  ===========  ======
+=====  ========  ==============================  ====  ===========  =====
+N_MAX  Build     Largest lead, at                Lead  Least L_OUT  L_OUT
+=====  ========  ==============================  ====  ===========  =====
+32     link      (32,26), s1 = 0, s2 = 25        31    34           41
+64     link      (64,57), s1 = 1, s2 = 31        76    79           86
+128    link      (128,120), s1 = 1, s2 = 31      158   161          168
+256    terminal  (256,247), s1 = 1, s2 = 31      329   332          339
+=====  ========  ==============================  ====  ===========  =====
 
-In both builds the worst case has the largest row and column code, one
+From N_MAX = 64 up, the worst case has the largest row and column code, one
 shortened row, so that the reads start at the top grid row, and 31 shortened
 positions, so that each row's information bits spread over every word of
-the row. The terminal figure is the package constant TERM_OUT_LAT.
+the row. At N_MAX = 32 a row is one word, and the worst case is the most
+shortened row (s2 = 25), whose rows hold one information bit each.
+
+The leads were measured by the testbench ``tb_out_lead``, which runs the
+output stage at one N_MAX on every column code, s1, row code and s2 of that
+size, back to back with the sink ready. That is 676, 6,889, 41,209 and
+202,500 blocks at N_MAX = 32, 64, 128 and 256. For every packed beat it
+takes the cycle in which the beat leaves the packer, less the cycle of its
+block's first bank read and less j, and it checks every beat against
+due + j - 2 at the L_OUT of the table. The runs at N_MAX = 32 and 64 are in
+``make test`` (out_lead_32 and out_lead_64). The runs at 128 and 256 take
+about one and ten minutes and were made by hand, with the package's L_OUT.
+The package function ``out_lat`` holds the L_OUT column, and every top takes
+the value of its own N_MAX.
 
 8.6 Overrun
 -----------
@@ -936,8 +974,9 @@ the block queue from its final check to its due cycle, at most
 L_TP + L_OUT + P_MAX cycles, and blocks are at least 32 cycles apart, or 64
 on average in the terminal build. The reader queue holds the blocks of one
 L_TP window. Every size is a parameter of ``pz_out_stage`` with the link
-value as its default, and the terminal top passes the package constants
-TERM_OUT_BEATS and TERM_OUT_BLOCKS. The sizes of each build are listed below.
+value at the stage's own N_MAX as its default, and the terminal top passes
+the package's terminal sizes at its N_MAX. The sizes of each build are
+listed below.
 
 ================  ==================================================  ======  ========
 Store             Entries                                             Link    Terminal
@@ -950,6 +989,17 @@ reader queue      L_TP/32 + 2                                         18      66
 header queue      64                                                  64      64
 output FIFO       64                                                  64      64
 ================  ==================================================  ======  ========
+
+A link top of smaller N_MAX takes the link rules with its own L_TP and L_OUT
+(section 6.2), as listed below.
+
+================  ==========  ==========  ===========
+Store             N_MAX = 32  N_MAX = 64  N_MAX = 128
+================  ==========  ==========  ===========
+release buffer    1,129       1,174       1,256
+block queue       36          40          55
+reader queue      3           6           18
+================  ==========  ==========  ===========
 
 A store larger than 4,096 bits sits on macros behind the RAM wrapper, and
 the output transpose takes macros above 1,024 bits (section 8.3). A queue in
@@ -1103,7 +1153,7 @@ latency L of the shadow configuration, L <= L_TOTAL <= L + P_MAX.
 =========  ==================================================  =========
 Build      L                                                   P_MAX
 =========  ==================================================  =========
-link       L_LINK = 4,554, the same for every configuration    1,024
+link       L_LINK (section 6.2), for every configuration       1,024
 terminal   L_TERM = 2 + (2I - 1)*K*T + 32 + 2,056 + L_OUT_T    65,536
 =========  ==================================================  =========
 
@@ -1165,8 +1215,9 @@ unit sized by parameter.
 
 Units shared with the link build are the same files. Build-dependent values
 (N_MAX, the transpose read lead and depth, the output lead L_OUT_T and
-P_MAX) are parameters that each top sets, so no unit reads a constant that
-belongs to one build only.
+P_MAX) are parameters that each top derives from its own N_MAX through
+package functions, so no unit reads a constant that belongs to one build or
+one size only.
 
 13.2 Slots and interleave
 -------------------------
@@ -1629,8 +1680,8 @@ after ``blk_start``, with ``blk_due`` = t0 + L_TOTAL, or t0 + L_TERM with
 constant delay off, where t0 is ``now`` in the cycle of ``blk_start``.
 Block starts must be at least 8 cycles apart, which every terminal slot
 (T >= 32) meets. The parameters are BUILD, N_MAX, P_MAX and OUT_LAT_T
-(L_OUT_T), which the terminal top sets to TERM_N_MAX, TERM_P_MAX and
-TERM_OUT_LAT.
+(L_OUT_T). Each top passes its own N_MAX and P_MAX, and the terminal top
+passes the L_OUT of its N_MAX (section 8.5) as OUT_LAT_T.
 
 15.4 Sequencer
 --------------
@@ -1640,15 +1691,16 @@ TERM_OUT_LAT.
 that enters Ek (valid, sol, eol, beat and context, with the void-line flag of
 the current line). For each transpose Tk (1 to 7) it gives the write
 start-of-block and shape in the cycle of Ek's first output beat of the block,
-and the read start command L_TP - 8 cycles after the block's first write,
-8 being the link build's read lead. For the output stage it gives the block's descriptor and due cycle in
+and the read start command L_TP - RD_LAT cycles after the block's first
+write, RD_LAT = B_MAX + 4 being the read lead (8 at N_MAX = 128). For the
+output stage it gives the block's descriptor and due cycle in
 the cycle of E8's first output beat of the block.
 
 15.5 Transpose memory
 ---------------------
 
 ``pz_tmem`` is sized by the parameters below. Each top sets them, with
-N_MAX, DEPTH and RD_LAT as in section 7.1.
+N_MAX, DEPTH and RD_LAT as in sections 7.1 and 7.2.
 
 ==========  ===============  ============================================
 Parameter   Default          Meaning
@@ -1713,10 +1765,10 @@ each block, and drives ``m_axis``. Its parameters are listed below.
 Parameter    Link default                         Terminal top passes
 ===========  ===================================  ==============================
 N_MAX        LINK_N_MAX (128)                     TERM_N_MAX (256)
-L_OUT        LINK_OUT_LAT (168)                   TERM_OUT_LAT (339)
+L_OUT        L_OUT of N_MAX, section 8.5 (168)    L_OUT of N_MAX (339)
 P_MAX        LINK_P_MAX (1,024)                   TERM_P_MAX (65,536)
-BEAT_DEPTH   L_OUT + P_MAX + 64                   TERM_OUT_BEATS (38,121)
-BLOCK_DEPTH  (L_TP + L_OUT + P_MAX)/32 + 2        TERM_OUT_BLOCKS (1,097)
+BEAT_DEPTH   L_OUT + P_MAX + 64                   section 8.7 (38,121)
+BLOCK_DEPTH  (L_TP + L_OUT + P_MAX)/32 + 2        section 8.7 (1,097)
 FIFO_DEPTH   64                                   64
 MACRO_BITS   4,096                                4,096
 ===========  ===================================  ==============================

@@ -122,12 +122,17 @@
  * ===========================================================================
  */
 
+/* L_LINK of the shipped link build (N_MAX = 128) and of reduced link tops,
+ * whose TOTAL, LATENCY and ACTIVE_TOTAL reset to their own figure */
 #define PZ_LINK_LATENCY         4554u
+#define PZ_LINK_LATENCY_N64     1384u
+#define PZ_LINK_LATENCY_N32     563u
 #define PZ_LINK_PAD_MAX         1024u
 #define PZ_TERM_PAD_MAX         65536u
 #define PZ_TERM_ITERATIONS_MAX  8u
 
-/* L_TERM = PZ_TERM_LATENCY_BASE + (2I - 1)*K*T + L_OUT_T, cycles */
+/* L_TERM = PZ_TERM_LATENCY_BASE + (2I - 1)*K*T + L_OUT_T, cycles, at
+ * N_MAX = 256 */
 #define PZ_TERM_LATENCY_BASE    2090u
 
 /* a COMMIT after a change of a checked field completes no earlier than this
