@@ -124,7 +124,6 @@ package pz_pkg;
   localparam int FMT_LAT        = 2;    // s_axis beat to engine E1 input
   localparam int ENG_PIPE       = 24;   // engine stages after the line's last beat
   localparam int TP_EXTRA       = 8;    // transpose delay beyond T_MAX
-  localparam int OUT_MARGIN     = 10;   // L_OUT beyond the largest packing lead
   localparam int LINK_P_MAX     = 1024;
   localparam int TERM_P_MAX     = 65536;
   localparam int LRP_LAT        = 4;    // selector, eol beat to result
@@ -156,20 +155,21 @@ package pz_pkg;
     return (span / 512 + 1) * 256;
   endfunction
 
-  // Largest packing lead over every code pair and shortening of a build,
-  // measured on the output stage (tb_out_lead).
-  function automatic int out_lead(int n_max);
-    case (n_max)
-      32:      return 31;
-      64:      return 76;
-      128:     return 158;
-      default: return 329;
-    endcase
-  endfunction
+  // Output latency of each size, first m_axis beat after the output transpose
+  // read start. Each is the largest packing lead over every code pair and
+  // shortening of the size, as tb_out_lead measures it, plus ten.
+  localparam int OUT_LAT_32     = 41;
+  localparam int OUT_LAT_64     = 86;
+  localparam int LINK_OUT_LAT   = 168;
+  localparam int TERM_OUT_LAT   = 339;
 
-  // first m_axis beat after the output transpose read start
   function automatic int out_lat(int n_max);
-    return out_lead(n_max) + OUT_MARGIN;
+    case (n_max)
+      32:      return OUT_LAT_32;
+      64:      return OUT_LAT_64;
+      128:     return LINK_OUT_LAT;
+      default: return TERM_OUT_LAT;
+    endcase
   endfunction
 
   // natural latency of the link build, first s_axis beat to first m_axis beat
@@ -177,7 +177,7 @@ package pz_pkg;
     return FMT_LAT + 8 * eng_lat(n_max) + 8 * tp_lat(n_max) + out_lat(n_max);
   endfunction
 
-  localparam int OUT_LAT        = out_lat(LINK_N_MAX);
+  localparam int OUT_LAT        = LINK_OUT_LAT;
   localparam int LINK_TP_RD_LAT = tp_rd_lat(LINK_N_MAX);
   localparam int TERM_TP_RD_LAT = tp_rd_lat(TERM_N_MAX);
   localparam int TERM_TP_DEPTH  = term_tp_depth(TERM_N_MAX);
@@ -365,8 +365,6 @@ package pz_pkg;
     return (tp_lat(n_max) + out_lat(n_max) + TERM_P_MAX + t_max(n_max)) / (2 * LANES) + 4;
   endfunction
 
-  localparam int LINK_OUT_LAT    = out_lat(LINK_N_MAX);
-  localparam int TERM_OUT_LAT    = out_lat(TERM_N_MAX);
   localparam int LINK_OUT_BEATS  = link_out_beats(LINK_N_MAX);
   localparam int TERM_OUT_BEATS  = term_out_beats(TERM_N_MAX);
   localparam int LINK_OUT_BLOCKS = link_out_blocks(LINK_N_MAX);
