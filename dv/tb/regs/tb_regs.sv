@@ -3,15 +3,24 @@
 // =============================================================================
 
 module tb_regs #(
-    parameter int BUILD = 1
+    parameter int BUILD = 1,
+    // a link register block of smaller N_MAX, 0 for the shipped size
+    parameter int N_MAX = 0
 );
   import pz_pkg::*;
 
   localparam int HALF = 5;
   localparam bit LINK = BUILD == 1;
-  localparam string NAME = LINK ? "regs" : "regs_term";
-  localparam int L_LINK = 4554;
-  localparam int N_LIMIT = LINK ? 128 : 256;
+  localparam bit REDUCED = N_MAX != 0;
+  localparam int N_LIMIT = REDUCED ? N_MAX : LINK ? 128 : 256;
+  localparam string NAME = N_MAX == 32 ? "regs_32" : N_MAX == 64 ? "regs_64" : LINK ? "regs" : "regs_term";
+
+  // L_LINK = L_FMT + 8*L_ENG + 8*L_TP + L_OUT with B = N_MAX/32, L_ENG = B + 24,
+  // L_TP = 32*B*B + 8 and L_OUT of each size as the specification lists it
+  localparam int B_LINK = N_LIMIT / 32;
+  localparam int L_OUT_LINK = N_LIMIT == 32 ? 41 : N_LIMIT == 64 ? 86 : 168;
+  localparam int L_LINK = LINK ? 2 + 8 * (B_LINK + 24) + 8 * (32 * B_LINK * B_LINK + 8) + L_OUT_LINK
+                               : 4554;
   localparam int P_MAX = LINK ? 1024 : 65536;
   localparam int ITER_LIMIT = 8;
 
@@ -1064,6 +1073,77 @@ module tb_regs #(
   endtask
 
   // ===========================================================================
+  // Reduced link size
+  // ===========================================================================
+
+  // Codes up to N_MAX are accepted and longer ones refused, in both commits,
+  // and the total range and the latency reads follow the size's own L_LINK.
+  task automatic reduced_size();
+    int top;
+    int k_top;
+    top   = $clog2(N_MAX / 32);
+    k_top = (32 << top) - 6 - top;
+
+    // refused commits
+    for (int i = 0; i < 4; i++) begin
+      write(IRQ_STATUS, IRQ_MASK);
+      irq_status = 0;
+      case (i)
+        0: set_code(top + 1, 0, 0, 0);
+        1: set_code(0, 0, top + 1, 0);
+        2: set_delay(1, L_LINK - 1);
+        default: set_delay(1, L_LINK + P_MAX + 1);
+      endcase
+      commit();
+      read(IRQ_STATUS, 32'h04);
+      read(STATUS, status_word());
+      check_cfg_blk(0, "after a refused commit");
+      set_code(0, 0, 0, 0);
+      set_delay(0, L_LINK);
+    end
+
+    // the largest code and both ends of the total range
+    set_code(top, k_top - 1, top, k_top - 1);
+    set_delay(1, L_LINK);
+    commit();
+    read(STATUS, status_word());
+    check_cfg_blk(1, "after a commit at the limits");
+    start_block(1);
+    read(LATENCY, L_LINK);
+    read(ACTIVE_TOTAL, L_LINK);
+    set_delay(1, L_LINK + P_MAX);
+    commit();
+    start_block(1);
+    read(ACTIVE_TOTAL, L_LINK + P_MAX);
+
+    // back to the natural latency after an idle gap as long as the drop
+    set_delay(0, L_LINK);
+    commit();
+    idle(P_MAX);
+    start_block(1);
+    read(ACTIVE_TOTAL, L_LINK);
+
+    // encoder codes
+    write(IRQ_STATUS, IRQ_MASK);
+    irq_status = 0;
+    write_shadow(ENC_CODE, {8'd0, 6'd0, 2'(top + 1), 8'd0, 6'd0, 2'd0});
+    enc_commit();
+    read(IRQ_STATUS, irq_status);
+    write_shadow(ENC_CODE, {8'(k_top - 1), 6'd0, 2'(top), 8'(k_top - 1), 6'd0, 2'(top)});
+    enc_commit();
+    check_cfg_blk(0, "encoder commit of the largest code");
+    enc_start();
+    read_all();
+    idle(2);
+  endtask
+
+  task automatic finish_run();
+    if (errors == 0 && checks > 0) $display("PASS %s checks=%0d", NAME, checks);
+    else $display("FAIL %s errors=%0d checks=%0d", NAME, errors, checks);
+    $finish;
+  endtask
+
+  // ===========================================================================
   // Scenarios
   // ===========================================================================
 
@@ -1093,6 +1173,11 @@ module tb_regs #(
     // every reset value, and cfg_blk out of reset
     read_all();
     check_cfg_blk(0, "after reset");
+
+    if (REDUCED) begin
+      reduced_size();
+      finish_run();
+    end
 
     // unmapped addresses
     foreach (UNMAPPED_ADDR[i]) begin
@@ -1578,9 +1663,7 @@ module tb_regs #(
     check_cfg_blk(0, "after the second reset");
 
     idle(2);
-    if (errors == 0 && checks > 0) $display("PASS %s checks=%0d", NAME, checks);
-    else $display("FAIL %s errors=%0d checks=%0d", NAME, errors, checks);
-    $finish;
+    finish_run();
   end
 
   initial begin
