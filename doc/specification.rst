@@ -458,9 +458,22 @@ start-of-block. When a block's input completes, it stores a descriptor
 tag). Aborted blocks get no descriptor, so only complete blocks, each at
 least 32 cycles long, occupy the store. The store holds
 ceil((L_LINK + P_MAX)/32) + 1 descriptors or more, which is 176 at
-N_MAX = 128. Every later stage
-reads the descriptor at its own start and runs the block with that
-snapshot, so back-to-back blocks can differ in any field.
+N_MAX = 128. Every later stage reads the descriptor at its own start and
+runs the block with that snapshot, so back-to-back blocks can differ in any
+field.
+
+Each of E2 to E8 and the output stage has a holder for the next block it
+runs, and loads that holder from the store's single port after it fires the
+block before. A write of a completed block takes the port first. A read
+granted in cycle g fills the holder in cycle g + 2. The output holder fires
+at s_8 + L_ENG - 1 and must hold the next block when E8 fires it at
+s_8' - 1, so with blocks 32 cycles apart its read must be granted within
+30 - L_ENG cycles (two at N_MAX = 128, four at 64). It therefore reads
+first whenever E8's holder has already read its entry, and then only a
+write, which comes at most once in 32 cycles, can delay it. Otherwise the
+lowest stage reads first, which keeps every holder at or ahead of the
+output holder. A stage holder has 30 cycles for its read, in which the
+other seven readers and one write can come before it at most once each.
 
 6.4 Latency proof
 -----------------

@@ -68,16 +68,26 @@ module pz_seq_store
 
   // The write of a completed block has the port, because the open descriptor
   // may be replaced in the next cycle. Reads wait one cycle behind it.
+  // The last reader frees its holder only a few cycles before it must hold
+  // the next entry, so it goes first once the reader before it has passed
+  // that entry. Otherwise the lowest reader goes first, which keeps them in
+  // order.
+  logic last_first;
+
   always_comb begin
     grant   = '0;
     rd_addr = '0;
     for (int r = 0; r < READERS; r++) begin
       request[r] = rd_want[r] && !rd_load[r] && rd_ptr[r] != wr_ptr;
     end
+    last_first = request[READERS-1] && rd_ptr[READERS-1] != rd_ptr[READERS-2];
     for (int r = READERS - 1; r >= 0; r--) begin
       if (request[r] && !wr_valid) begin
         grant = READERS'(1) << r;
       end
+    end
+    if (last_first && !wr_valid) begin
+      grant = READERS'(1) << (READERS - 1);
     end
     for (int r = 0; r < READERS; r++) begin
       if (grant[r]) begin
