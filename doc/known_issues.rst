@@ -30,12 +30,6 @@ known data corruption or a hang.
        transpose, whose write queue pointers have zero width at that size,
        and reports casts to the same type in the transpose memory, the
        output transpose and the encoder.
-   * - Reduced-size link tops
-     - The latency controller takes L_LINK of the full build whatever the
-       top's N_MAX, while the release buffer depth follows the top's sizes.
-       A link top built smaller than (128,120) and fed with traffic could
-       overrun its release buffer. This was found by reading the RTL and was
-       not run. The shipped builds are not affected.
    * - Transpose proof scope
      - The slot counter and bank port registers of ``pz_tmem``, the RAM
        wrapper and the reorder buffer's data path at N_MAX = 128 and 256 are
