@@ -24,7 +24,7 @@ MODULES   := $(shell sed -n -E 's/^\s*module\s+(\w+).*/\1/p' $(LINK_FILES))
 LINK_TOPS := $(strip $(if $(filter pz_link_top,$(MODULES)),pz_link_top,\
                $(foreach m,$(MODULES),$(if $(shell grep -l -E '^\s*$(m)(\s|\#|$$)' $(LINK_FILES)),,$(m)))))
 
-.PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw coverage accuracy formal synth synth-term pnr gatelevel clean
+.PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw coverage accuracy formal synth synth-term pnr gatelevel gate-fault clean
 
 # Coverage reads the data that test leaves. The test summary closes the run,
 # so it is the last line CI reads.
@@ -231,6 +231,31 @@ gatelevel:
 	  rtl/pz_pkg.sv dv/tb/term_top/tb_term_top.sv > $(GATE_DIR)/files.f
 	set -o pipefail; $(call GATE_SIM,$(GATE_DIR)/files.f,tb_term_top,20,+vectors=$(VECTORS)/term/$(GATE_CASE)) \
 	  2>&1 | tee $(GATE_DIR)/sim.log
+
+# Planted fault for the gate-level check, a deliberate test bug in a copy of
+# the netlist. One flop behind GATE_FAULT_PORT loses its reset, and the
+# target passes only if the reset case then fails on an unknown output.
+GATE_FAULT_DIR  := $(PNR_DIR)/gate-fault
+GATE_FAULT_PORT ?= m_axis_tvalid
+
+gate-fault:
+	test -s $(GATE_DIR)/syn/pz_term_top.v || $(MAKE) --no-print-directory gatelevel
+	rm -rf $(GATE_FAULT_DIR) && mkdir -p $(GATE_FAULT_DIR)
+	$(PYTHON) dv/tests/gen_term.py --out $(VECTORS)/term $(GATE_CASE)
+	$(PYTHON) dv/gate/plant_reset.py --port $(GATE_FAULT_PORT) $(GATE_DIR)/syn/pz_term_top.v \
+	  $(GATE_FAULT_DIR)/pz_term_top.v | tee $(GATE_FAULT_DIR)/plant.log
+	sed 's#$(GATE_DIR)/syn/pz_term_top.v#$(GATE_FAULT_DIR)/pz_term_top.v#' $(GATE_DIR)/files.f \
+	  > $(GATE_FAULT_DIR)/files.f
+	$(call GATE_SIM,$(GATE_FAULT_DIR)/files.f,tb_term_top,20,+vectors=$(VECTORS)/term/$(GATE_CASE)) \
+	  > $(GATE_FAULT_DIR)/sim.log 2>&1; echo $$? > $(GATE_FAULT_DIR)/exit
+	@grep -m 1 'ERROR: tb_term_top' $(GATE_FAULT_DIR)/sim.log | sed 's/^/  /' || true
+	@grep -m 1 'a_outputs_known' $(GATE_FAULT_DIR)/sim.log | sed 's/^ */  /' || true
+	@if test "$$(cat $(GATE_FAULT_DIR)/exit)" != 0 && ! grep -q '^PASS' $(GATE_FAULT_DIR)/sim.log \
+	  && grep -q 'a_outputs_known' $(GATE_FAULT_DIR)/sim.log; then \
+	  echo "gate-fault: the reset check fails on the planted fault, as it must"; \
+	else \
+	  echo "gate-fault: FAIL, the reset check missed the planted fault"; false; \
+	fi
 
 clean:
 	rm -rf $(BUILD)/tests $(BUILD)/mutants $(VECTORS)

@@ -85,10 +85,6 @@ known data corruption or a hang.
        Removal is left untimed at unit edges, where an ideal-clock input
        delay misses every removal check by the clock tree's latency, and
        must be checked at the integrating top.
-   * - Gate-level reset check
-     - The gate-level test checks that every control output is known after
-       reset from unknown state, but no fault was planted to show that the
-       check can fail.
    * - Terminal sequencer size
      - ``pz_term_seq`` holds about 590 lines of logic in one file, close to
        the team's split limit.

@@ -128,3 +128,51 @@ with its reason. The testbenches, checkers and proof harnesses are left
 out, and so are Verilator's own library classes, the simulation models of
 the macros, the assertion sections of the RTL and the functions that run
 only at elaboration.
+
+4 Gate level
+============
+
+``make gatelevel`` synthesizes the terminal top at full size and runs its
+reset case on the netlist in the simulator, with zero delay and every flop
+and memory starting unknown. The testbench checks that every control output
+(``s_axis_tready``, ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq``)
+is low in reset and known in every cycle after reset release.
+
+``make gate-fault`` shows that this check can fail. It copies the netlist to
+build/pnr/gate-fault and plants a deliberate test bug in the copy. The flop
+nearest ``m_axis_tvalid`` whose next state depends on its own output is
+replaced by the same flop without reset. A flop without such a loop takes a
+known value on the first clock edge in reset, so its missing reset could not
+be seen at the ports, and it is never chosen. The target synthesizes first
+when no netlist is present, and it passes only when the reset case then
+fails on an unknown output. ``GATE_FAULT_PORT`` names another control
+output.
+
+The runs of this release are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Run
+     - Planted
+     - Result
+   * - ``make gatelevel``
+     - nothing
+     - passes, 7,158 checks
+   * - ``make gate-fault``
+     - reset of ``u_out_stage.u_fifo.count[6]`` removed, two cells from
+       ``m_axis_tvalid``
+     - fails as it must, with "m_axis_tvalid unknown" in every cycle from
+       the first one after reset, and the outputs-known assertion
+   * - ``make gate-fault GATE_FAULT_PORT=s_axis_tready``
+     - reset of ``u_in_fmt.in_block_q`` removed, one cell from
+       ``s_axis_tready``
+     - the case fails on ``s_axis_tready`` high after the reset in
+       mid-block (cycle 667), but the output is known from reset on, so
+       the target reports a miss
+
+The second planted flop loads a known value during the opening reset
+because its input does not depend on it while ``s_axis_tvalid`` is low.
+Only the reset in mid-block exposes it, through the ready check of the
+case.
