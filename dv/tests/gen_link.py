@@ -52,8 +52,8 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from pzmodel import channel, decoder, encoder, grid, timing  # noqa: E402
-from pzmodel.config import (HI_RESET, L_LINK, P_MAX, PATTERN_FIELD, R_MAX,  # noqa: E402
-                            BlockConfig, code_k)
+from pzmodel.config import (HI_RESET, LINK, L_LINK, PATTERN_FIELD, R_MAX,  # noqa: E402
+                            BlockConfig, LinkBuild, code_k)
 
 # -----------------------------------------------------------------------------
 # Registers
@@ -73,7 +73,6 @@ IRQ_ENC_DONE, IRQ_ENC_ERROR, IRQ_ENC_DISCARD = 64, 128, 256
 IRQ_ALL = 0x1FF
 STATUS_ENC_ERROR = 8
 BUILD_LINK = 1
-LINK_N_CODES = (0, 1, 2)
 
 RESET_DECODE = PATTERN_FIELD[16] | 4 << 8
 
@@ -99,11 +98,12 @@ class Registers:
     section 9.3).
     """
 
-    def __init__(self):
+    def __init__(self, build=LINK):
+        self.build = build
         self.reset()
 
     def reset(self):
-        self.shadow = {CODE: 0, DECODE: RESET_DECODE, TOTAL: L_LINK}
+        self.shadow = {CODE: 0, DECODE: RESET_DECODE, TOTAL: self.build.l_link}
         for index, values in enumerate(HI_RESET):
             self.shadow[HI + 4 * index] = hi_word(*values)
         self.pending = None
@@ -138,8 +138,10 @@ class Registers:
             self.enc_shadow = value
         if addr == CTRL and value & COMMIT:
             fields = self.config()
-            in_range = L_LINK <= fields["total"] <= L_LINK + P_MAX
-            valid = (fields["row_code"] in LINK_N_CODES and fields["col_code"] in LINK_N_CODES
+            natural = self.build.l_link
+            in_range = natural <= fields["total"] <= natural + self.build.p_max
+            codes = self.build.codes
+            valid = (fields["row_code"] in codes and fields["col_code"] in codes
                      and fields["patterns"] is not None
                      and (in_range or not fields["const_delay"])
                      and fields["row_short"] <= code_k(fields["row_code"]) - 1
@@ -151,9 +153,8 @@ class Registers:
         elif addr in self.shadow:
             self.shadow[addr] = value
 
-    @staticmethod
-    def in_force(fields):
-        return fields["total"] if fields["const_delay"] else L_LINK
+    def in_force(self, fields):
+        return fields["total"] if fields["const_delay"] else self.build.l_link
 
     def busy(self, cycle):
         """An accepted beat inside a block."""
@@ -178,7 +179,7 @@ class Registers:
             self.pending = None
             self.index = (self.index + 1) % 256
             self.applied += 1
-        return BlockConfig(cfg_index=self.index, **self.active)
+        return BlockConfig(cfg_index=self.index, n_max=self.build.n_max, **self.active)
 
     def enc_start(self):
         """Setting of an encoder block accepted in this cycle, before its writes."""
@@ -195,8 +196,9 @@ class Registers:
 class Trace:
     """Per-cycle stimulus with the blocks and register accesses it carries."""
 
-    def __init__(self, rng):
+    def __init__(self, rng, build=LINK):
         self.rng = rng
+        self.build = build
         self.length = 0
         self.rst = {}
         self.valid = {}
@@ -378,7 +380,7 @@ class Result:
 
 def solve(trace):
     """Configurations, framing, decoding and release of a trace."""
-    registers = Registers()
+    registers = Registers(trace.build)
     writes = {}
     for cycle, addr, value in sorted(trace.writes):
         writes.setdefault(cycle, []).append((addr, value))
@@ -555,7 +557,7 @@ def closing_reads(trace, result, cycle):
     if result.abort_tag is not None:
         cycle = trace.apb_read(cycle, ABORT_TAG_LO, result.abort_tag & 0xFFFFFFFF)
         cycle = trace.apb_read(cycle, ABORT_TAG_HI, result.abort_tag >> 32)
-    cycle = trace.apb_read(cycle, LATENCY, L_LINK, 0xFFFFF)
+    cycle = trace.apb_read(cycle, LATENCY, trace.build.l_link, 0xFFFFF)
     cycle = trace.apb_read(cycle, ACTIVE_TOTAL, result.active_total, 0xFFFFF)
     cycle = trace.apb_read(cycle, ID, BUILD_LINK << 16, 0xFFFF0000)
     cycle = trace.apb_read(cycle, STATUS, result.status, 0xFF0F)
@@ -578,6 +580,11 @@ L_ENC = 8          # start accepted by an idle encoder to its first grid beat
 OPEN_RESET = 5
 SMALL = BlockConfig()
 LARGE = BlockConfig(row_code=2, col_code=2)
+
+
+def reset_config(trace):
+    """Reset configuration of the trace's build size."""
+    return BlockConfig(n_max=trace.build.n_max)
 
 
 def random_hi(rng, alpha=(0, 31), beta=(0, 63), gamma=(0, 63)):
@@ -610,19 +617,21 @@ def case_b2b(trace, spec, rng):
 
 
 def pushes_of(trace, cfg_frame_beats, starts):
-    return sorted(start + L_LINK + beat for start in starts for beat in range(cfg_frame_beats))
+    return sorted(start + trace.build.l_link + beat for start in starts
+                  for beat in range(cfg_frame_beats))
 
 
 def case_backpressure(trace, spec, rng):
     """Random sink ready, an absorbed 64-beat stall, and cuts at chosen beats."""
     cycle = opening(trace)
     start = cycle + 20
-    beats = SMALL.frame_beats
+    small = reset_config(trace)
+    beats = small.frame_beats
 
     # random ready
     starts = [start + 32 * index for index in range(spec["random_blocks"])]
     for block_start in starts:
-        trace.block(block_start, SMALL, spec["ebn0_db"])
+        trace.block(block_start, small, spec["ebn0_db"])
     pushes = pushes_of(trace, beats, starts)
     for c in range(pushes[0], pushes[-1] + 200):
         if rng.random() > spec["ready_chance"]:
@@ -633,7 +642,7 @@ def case_backpressure(trace, spec, rng):
     for kind, where in plans:
         starts = [start + 32 * index for index in range(5)]
         for block_start in starts:
-            trace.block(block_start, SMALL, spec["ebn0_db"])
+            trace.block(block_start, small, spec["ebn0_db"])
         pushes = pushes_of(trace, beats, starts)
         if kind == "absorbed":
             # 64 beats held, the last of them a frame's last beat, then one pop
@@ -853,7 +862,8 @@ def case_mixed(trace, spec, rng):
     """Back-to-back blocks that change code, shortening and parameters each time."""
     cycle = opening(trace)
     first = cycle + 60
-    pairs = [(row, col) for row in LINK_N_CODES for col in LINK_N_CODES]
+    codes = trace.build.codes
+    pairs = [(row, col) for row in codes for col in codes]
     order = euler_order(pairs)
     shortening = {int(code): values for code, values in spec["shortening"].items()}
     turn = {code: 0 for code in shortening}
@@ -873,7 +883,8 @@ def case_mixed(trace, spec, rng):
         patterns = int(rng.choice([value for value in (4, 8, 16) if value != patterns]))
         rule = 1 - rule
         configs.append(BlockConfig(row_code=row, col_code=col, row_short=s2, col_short=s1,
-                                   patterns=patterns, rule=rule, hi=random_hi(rng, **spec["hi"])))
+                                   patterns=patterns, rule=rule, hi=random_hi(rng, **spec["hi"]),
+                                   n_max=trace.build.n_max))
 
     start = first
     snrs = spec["snr_db"]
@@ -888,25 +899,27 @@ def case_mixed(trace, spec, rng):
 
 def check_mixed(trace, result):
     configs = trace.mixed_configs
+    codes = trace.build.codes
     shapes = {(cfg.row_code, cfg.col_code) for cfg in configs}
     moves = {((a.row_code, a.col_code), (b.row_code, b.col_code))
              for a, b in zip(configs, configs[1:])}
-    if len(shapes) != 9 or len(moves) != 72:
+    if len(shapes) != len(codes) ** 2 or len(moves) != len(shapes) * (len(shapes) - 1):
         raise SystemExit("the mixed case misses a code pair or a change between two of them")
     for a, b in zip(configs, configs[1:]):
         if ((a.row_code, a.col_code, a.s2, a.s1, a.patterns, a.rule)
                 == (b.row_code, b.col_code, b.s2, b.s1, b.patterns, b.rule)):
             raise SystemExit("two blocks in a row share a configuration")
-    for code in LINK_N_CODES:
+    for code in codes:
         shorts = {cfg.s2 for cfg in configs if cfg.row_code == code}
         shorts |= {cfg.s1 for cfg in configs if cfg.col_code == code}
         if code_k(code) - 1 not in shorts:
             raise SystemExit(f"code {code} never runs at maximum shortening")
-    crossings = {cfg.br for cfg in configs if cfg.row_code == 2 and cfg.s2 > 0}
-    if not {1, 2, 3} <= crossings:
-        raise SystemExit("(128,120) rows do not cross every 32 boundary under shortening")
+    largest = codes[-1]
+    crossings = {cfg.br for cfg in configs if cfg.row_code == largest and cfg.s2 > 0}
+    if not set(range(1, trace.build.b_max)) <= crossings:
+        raise SystemExit("rows of the largest code do not cross every 32 boundary under shortening")
     for frame in result.frames:
-        if frame.first != frame.block.start + L_LINK or frame.cut:
+        if frame.first != frame.block.start + trace.build.l_link or frame.cut:
             raise SystemExit(f"frame of block {frame.block.seq} is not released at t0 + L_LINK")
         if frame.cycles != list(range(frame.first, frame.first + frame.beats)):
             raise SystemExit(f"frame of block {frame.block.seq} has a gap")
@@ -959,18 +972,19 @@ def case_const_delay(trace, spec, rng):
         cycle = trace.block(start, cfg, ebn0)
         blocks.append((start, cfg))
 
-    natural = SMALL
-    enter = SMALL.with_(const_delay=True, total=L_LINK + offsets["entered"])
-    raised = enter.with_(total=L_LINK + offsets["raised"])
-    lowered = enter.with_(total=L_LINK + offsets["lowered"])
-    replaced = enter.with_(total=L_LINK + offsets["replaced"])
-    between = enter.with_(total=L_LINK + offsets["between"])
-    wrong_high = enter.with_(total=L_LINK + P_MAX + 1)
-    wrong_low = enter.with_(total=L_LINK - 1)
+    natural = reset_config(trace)
+    base = natural.natural
+    enter = natural.with_(const_delay=True, total=base + offsets["entered"])
+    raised = enter.with_(total=base + offsets["raised"])
+    lowered = enter.with_(total=base + offsets["lowered"])
+    replaced = enter.with_(total=base + offsets["replaced"])
+    between = enter.with_(total=base + offsets["between"])
+    wrong_high = enter.with_(total=base + trace.build.p_max + 1)
+    wrong_low = enter.with_(total=base - 1)
 
     # enter at the lowest total
     send(natural)
-    send(natural, commit(enter) + [("gap", 4), status(1, 0), in_force(L_LINK)])
+    send(natural, commit(enter) + [("gap", 4), status(1, 0), in_force(base)])
     send(enter, [("gap", 8), status(0, 1), in_force(enter.total)])
     send(enter)
 
@@ -1016,7 +1030,7 @@ def case_const_delay(trace, spec, rng):
     for _ in range(spec["pending_blocks"]):
         send(replaced)
     send(replaced, [("gap", 8), status(1, 1)])
-    send(natural, [("gap", 8), status(0, 0), in_force(L_LINK)], gap=replaced.total - L_LINK)
+    send(natural, [("gap", 8), status(0, 0), in_force(base)], gap=replaced.total - base)
     for _ in range(3):
         send(natural)
     trace.const_plan = blocks
@@ -1261,14 +1275,15 @@ def write(trace, result, folder, name):
             out.write(f"{data:08x} {first:x} {last:x} {loop:x} {follow:x} {word:08x}\n")
 
 
-def build(name, spec):
+def build(name, spec, size=LINK):
     rng = channel.generator(spec["seed"])
-    trace = Trace(rng)
-    end = CASES[name](trace, spec, rng)
+    trace = Trace(rng, size)
+    kind = spec.get("case", name)
+    end = CASES[kind](trace, spec, rng)
     trace.grow(end)
     result = solve(trace)
-    if name in CHECKS:
-        CHECKS[name](trace, result)
+    if kind in CHECKS:
+        CHECKS[kind](trace, result)
     last_due = max((block.due for block in [f.block for f in result.frames]), default=0)
     final = closing_reads(trace, result, max(end, last_due + 70))
     trace.grow(final)
@@ -1281,14 +1296,18 @@ def build(name, spec):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--cases", default=str(Path(__file__).parent / "cases" / "link.json"))
+    parser.add_argument("--n-max", type=int, default=LINK.n_max, help="N_MAX of the link top")
+    parser.add_argument("--cases", help="case file, cases/link.json or cases/link_n<N_MAX>.json")
     parser.add_argument("--out", required=True, help="folder of the case files")
     parser.add_argument("names", nargs="*", help="cases to write (all by default)")
     args = parser.parse_args()
 
-    specs = json.loads(Path(args.cases).read_text())
+    size = LinkBuild(args.n_max)
+    suffix = "" if size == LINK else f"_n{size.n_max}"
+    cases = args.cases or str(Path(__file__).parent / "cases" / f"link{suffix}.json")
+    specs = json.loads(Path(cases).read_text())
     for name in args.names or list(specs):
-        trace, result = build(name, specs[name])
+        trace, result = build(name, specs[name], size)
         write(trace, result, Path(args.out), name)
         passed = sum(int(r.passed) for r in result.decoded.values())
         print(f"{args.out}/{name}: {trace.length} cycles, {len(result.decoded)} complete blocks "

@@ -7,7 +7,8 @@ line contexts (``eng_ctx_t``) and the link build's timing constants.
 ``BlockConfig(row_code=1, col_code=1, row_short=0, col_short=0)`` describes a
 (64,57) product code. Codes are given by their index in the specification's
 code table (0 for (32,26) to 3 for (256,247)). ``patterns`` is 4, 8 or 16 and
-``rule`` is ``RULE_COMPETITOR`` (0) or ``RULE_SIMPLIFIED`` (1).
+``rule`` is ``RULE_COMPETITOR`` (0) or ``RULE_SIMPLIFIED`` (1). ``n_max`` is
+the size of the link top that runs the block, which sets its natural latency.
 """
 
 from dataclasses import dataclass, field, replace
@@ -38,16 +39,69 @@ PATTERN_FIELD = {4: 0, 8: 1, 16: 2}
 # -----------------------------------------------------------------------------
 
 LINK_N_MAX = 128
-B_MAX      = LINK_N_MAX // LANES
-T_MAX      = LANES * B_MAX * B_MAX
 L_FMT      = 2
-L_ENG      = B_MAX + 24
-L_TP       = T_MAX + 8
-L_OUT      = 168
-L_LINK     = L_FMT + 8 * L_ENG + 8 * L_TP + L_OUT
 P_MAX      = 1024
 FIFO_DEPTH = 64
 HALF_ITERATIONS = 8
+
+# L_OUT of each build size, the largest packing lead of its codes plus ten
+LINK_OUT_LATENCY = {
+    64:  None,
+    128: 168,
+}
+
+
+@dataclass(frozen=True)
+class LinkBuild:
+    """Sizes and latency constants of a link top built at ``n_max``."""
+
+    n_max: int = LINK_N_MAX
+
+    def __post_init__(self):
+        if LINK_OUT_LATENCY.get(self.n_max) is None:
+            raise ValueError(f"no link build size is given for N_MAX = {self.n_max}")
+
+    @property
+    def b_max(self):
+        return self.n_max // LANES
+
+    @property
+    def t_max(self):
+        return LANES * self.b_max * self.b_max
+
+    @property
+    def l_eng(self):
+        return self.b_max + 24
+
+    @property
+    def l_tp(self):
+        return self.t_max + 8
+
+    @property
+    def l_out(self):
+        return LINK_OUT_LATENCY[self.n_max]
+
+    @property
+    def l_link(self):
+        return L_FMT + HALF_ITERATIONS * (self.l_eng + self.l_tp) + self.l_out
+
+    @property
+    def p_max(self):
+        return P_MAX
+
+    @property
+    def codes(self):
+        """Code indices up to N_MAX."""
+        return tuple(code for code in range(4) if code_n(code) <= self.n_max)
+
+
+LINK   = LinkBuild()
+B_MAX  = LINK.b_max
+T_MAX  = LINK.t_max
+L_ENG  = LINK.l_eng
+L_TP   = LINK.l_tp
+L_OUT  = LINK.l_out
+L_LINK = LINK.l_link
 
 # -----------------------------------------------------------------------------
 # Half-iteration parameters
@@ -99,9 +153,12 @@ class BlockConfig:
     hi:          tuple = field(default=HI_RESET)
     cfg_index:   int = 0
     const_delay: bool = False
-    total:       int = L_LINK
+    total:       int = None
+    n_max:       int = LINK_N_MAX
 
     def __post_init__(self):
+        if self.total is None:
+            object.__setattr__(self, "total", self.natural)
         for code, short in ((self.row_code, self.row_short), (self.col_code, self.col_short)):
             if code not in (0, 1, 2, 3):
                 raise ValueError(f"code {code} is not 0 to 3")
@@ -169,8 +226,12 @@ class BlockConfig:
 
     # Latency
     @property
+    def natural(self):
+        return LinkBuild(self.n_max).l_link
+
+    @property
     def latency(self):
-        return self.total if self.const_delay else L_LINK
+        return self.total if self.const_delay else self.natural
 
     def with_(self, **changes):
         return replace(self, **changes)

@@ -13,12 +13,12 @@ it completed or was aborted (and in which cycle).
 ``release(blocks, ready)`` runs the release buffer and the 64-entry output
 FIFO against an ``m_axis_tready`` trace and gives, for every complete block,
 the cycle of each transferred beat and whether the frame was cut or dropped.
-Beat i of a block is released at ``due + i`` with ``due = t0 + L_LINK`` (or
-``t0 + L_TOTAL`` in constant-delay mode), and is cut when the FIFO already
-holds 64 beats at the start of that cycle, which is the specification's
-rule of a release that finds 64 beats held and none leaving one cycle
-earlier. ``port_beats(frame, beats)``
-joins a frame's timing with the decoder's frame beats.
+Beat i of a block is released at ``due + i`` with ``due = t0 + L_LINK`` of
+the block's build size (or ``t0 + L_TOTAL`` in constant-delay mode), and is
+cut when the FIFO already holds 64 beats at the start of that cycle, which
+is the specification's rule of a release that finds 64 beats held and none
+leaving one cycle earlier. ``port_beats(frame, beats)`` joins a frame's
+timing with the decoder's frame beats.
 """
 
 from dataclasses import dataclass, field
@@ -202,8 +202,8 @@ def due_cycle(start, cfg):
 
 
 def natural_latency(cfg=None):
-    """L_LINK, the same for every configuration of the link build."""
-    return L_LINK
+    """L_LINK of the block's build size, the same for every configuration."""
+    return L_LINK if cfg is None else cfg.natural
 
 
 def block_beats(cfg):

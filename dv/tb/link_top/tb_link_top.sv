@@ -2,8 +2,12 @@
 // tb_link_top.sv : link build top against model frames
 // =============================================================================
 
-module tb_link_top;
+module tb_link_top
   import pz_pkg::*;
+#(
+    parameter int    N_MAX = LINK_N_MAX,
+    parameter string NAME  = "link_top"
+);
 
   localparam int L_LINK     = link_latency();
   localparam int S_DATA_W   = LANES * R_W;
@@ -56,7 +60,9 @@ module tb_link_top;
   logic                    m_axis_code_tuser;
   logic                    m_axis_code_tlast;
 
-  pz_link_top u_dut (
+  pz_link_top #(
+      .N_MAX(N_MAX)
+  ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_axis_tvalid(s_axis_tvalid),
@@ -95,7 +101,7 @@ module tb_link_top;
   code_cfg_t chk_col;
 
   pz_enc_syndrome_chk #(
-      .N_MAX(LINK_N_MAX)
+      .N_MAX(N_MAX)
   ) u_syndrome_chk (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -587,7 +593,7 @@ module tb_link_top;
              code_beats, loop_used, idle_starts);
     if (transfers == 0 || apb_checks == 0) $fatal(1, "tb_link_top: the case checked nothing");
     if (errors != 0) $fatal(1, "tb_link_top: %0d errors", errors);
-    $display("PASS link_top checks=%0d", checks);
+    $display("PASS %s checks=%0d", NAME, checks);
     $finish;
   end
 
