@@ -88,6 +88,7 @@ vectors:
 	$(PYTHON) dv/tests/gen_engine.py --out $(VECTORS)/hi_engine.vec
 	$(PYTHON) dv/tests/gen_engine.py --n-max 256 --out $(VECTORS)/hi_engine_256.vec
 	$(PYTHON) dv/tests/gen_link.py --out $(VECTORS)/link
+	$(PYTHON) dv/tests/gen_link.py --n-max 64 --out $(VECTORS)/link_n64
 	$(PYTHON) dv/tests/gen_term.py --out $(VECTORS)/term
 	$(PYTHON) dv/tests/gen_enc.py --out $(VECTORS)/enc
 

@@ -52,8 +52,9 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from pzmodel import channel, decoder, encoder, grid, timing  # noqa: E402
-from pzmodel.config import (HI_RESET, LINK, L_LINK, PATTERN_FIELD, R_MAX,  # noqa: E402
-                            BlockConfig, LinkBuild, code_k)
+from pzmodel.config import (HI_RESET, L_LINK, P_MAX, PATTERN_FIELD, R_MAX,  # noqa: E402
+                            BlockConfig, code_k)
+from pzmodel.config import LINK, LinkBuild  # noqa: E402
 
 # -----------------------------------------------------------------------------
 # Registers
@@ -139,7 +140,7 @@ class Registers:
         if addr == CTRL and value & COMMIT:
             fields = self.config()
             natural = self.build.l_link
-            in_range = natural <= fields["total"] <= natural + self.build.p_max
+            in_range = natural <= fields["total"] <= natural + P_MAX
             codes = self.build.codes
             valid = (fields["row_code"] in codes and fields["col_code"] in codes
                      and fields["patterns"] is not None
@@ -979,7 +980,7 @@ def case_const_delay(trace, spec, rng):
     lowered = enter.with_(total=base + offsets["lowered"])
     replaced = enter.with_(total=base + offsets["replaced"])
     between = enter.with_(total=base + offsets["between"])
-    wrong_high = enter.with_(total=base + trace.build.p_max + 1)
+    wrong_high = enter.with_(total=base + P_MAX + 1)
     wrong_low = enter.with_(total=base - 1)
 
     # enter at the lowest total

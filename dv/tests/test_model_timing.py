@@ -11,7 +11,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from pzmodel import decoder, timing  # noqa: E402
-from pzmodel.config import L_LINK, BlockConfig  # noqa: E402
+from pzmodel.config import L_LINK, BlockConfig, LinkBuild  # noqa: E402
 
 SMALL = BlockConfig()
 LARGE = BlockConfig(row_code=2, col_code=2)
@@ -30,6 +30,18 @@ def trace(pieces, length=None):
 
 def test_latency_constant():
     assert L_LINK == 2 + 8 * 28 + 8 * 520 + 168 == 4554
+
+
+def test_build_sizes():
+    full, reduced = LinkBuild(128), LinkBuild(64)
+    assert (full.b_max, full.t_max, full.l_eng, full.l_tp, full.l_link) == (4, 512, 28, 520, 4554)
+    assert (reduced.b_max, reduced.t_max, reduced.l_eng, reduced.l_tp) == (2, 128, 26, 136)
+    assert reduced.l_link == 2 + 8 * 26 + 8 * 136 + 86 == 1384
+    assert full.codes == (0, 1, 2) and reduced.codes == (0, 1)
+    assert BlockConfig(n_max=64).latency == BlockConfig(n_max=64).total == 1384
+    assert BlockConfig(n_max=64, const_delay=True, total=2000).latency == 2000
+    with pytest.raises(ValueError):
+        LinkBuild(96)
 
 
 def test_frame_sizes():

@@ -46,7 +46,7 @@ HALF_ITERATIONS = 8
 
 # L_OUT of each build size, the largest packing lead of its codes plus ten
 LINK_OUT_LATENCY = {
-    64:  None,
+    64:  86,
     128: 168,
 }
 
