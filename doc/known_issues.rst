@@ -88,6 +88,13 @@ known data corruption or a hang.
    * - Terminal sequencer size
      - ``pz_term_seq`` holds about 590 lines of logic in one file, close to
        the team's split limit.
+   * - Link top tests at N_MAX = 64
+     - ``link64_b2b``, ``link64_const_delay`` and ``link64_backpressure``
+       fail, because the link top built at N_MAX = 64 takes the full
+       build's latency. LATENCY reads 4,554 instead of 1,384, every frame
+       leaves 3,170 cycles late, a COMMIT of a total from 1,384 to 4,553 is
+       refused, and the sequencer's held-output assertion fails in the
+       constant-delay case.
 
 2 Timing
 ========

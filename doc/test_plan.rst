@@ -129,7 +129,41 @@ out, and so are Verilator's own library classes, the simulation models of
 the macros, the assertion sections of the RTL and the functions that run
 only at elaboration.
 
-4 Gate level
+4 Reduced-size link top
+=======================
+
+A link top can be built below (128,120), and its latency constants then
+follow its own N_MAX. The link top testbench takes N_MAX as a parameter,
+and ``tb_link_top_n64`` runs it at N_MAX = 64, where the top holds the
+codes (32,26) and (64,57). The model takes B_MAX, T_MAX, L_ENG, L_TP, L_OUT,
+the natural latency and P_MAX of the size from the Penzance-TPC
+specification, section 6.2, and writes the cases of
+``dv/tests/cases/link_n64.json``. Every output beat is checked against the
+model to the cycle, so a frame that leaves one cycle early or late fails.
+
+The tests at N_MAX = 64 are listed below.
+
+======================  ============================================================
+Test                    Stimulus
+======================  ============================================================
+link64_b2b              back-to-back blocks over every change between the four
+                        code pairs, with new shortening up to k - 1, pattern count,
+                        rule and parameters on every block
+link64_const_delay      constant-delay mode entered, raised to L_LINK + P_MAX with
+                        a code change on every block, refused totals, a lowered
+                        total held over back-to-back blocks, and the mode left
+link64_backpressure     random sink ready, a 64-beat stall absorbed, and stalls that
+                        drop a frame at its first beat and cut frames at the
+                        middle and last beat
+======================  ============================================================
+
+On this release's RTL the three tests fail, as the known-issues list
+records. The N_MAX = 64 top takes the full build's latency, so LATENCY
+reads 4,554 instead of 1,384, the first frame of the backpressure case
+leaves in cycle 4,582 instead of 1,412, and the constant-delay case sees
+its commits refused.
+
+5 Gate level
 ============
 
 ``make gatelevel`` synthesizes the terminal top at full size and runs its
