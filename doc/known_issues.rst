@@ -92,9 +92,14 @@ known data corruption or a hang.
      - ``link64_b2b``, ``link64_const_delay`` and ``link64_backpressure``
        fail, because the link top built at N_MAX = 64 takes the full
        build's latency. LATENCY reads 4,554 instead of 1,384, every frame
-       leaves 3,170 cycles late, a COMMIT of a total from 1,384 to 4,553 is
-       refused, and the sequencer's held-output assertion fails in the
-       constant-delay case.
+       leaves 3,170 cycles late, and a COMMIT of a total from 1,384 to
+       4,553 is refused.
+   * - Sequencer assertion at N_MAX = 64
+     - In ``link64_const_delay`` the sequencer's held-output assertion
+       (``a_out_held``) fails in cycle 1,268, whatever the latency
+       constants. Input timing alone reproduces it: 23 blocks of the
+       (32,26) product code whose starts leave idle gaps of 96, 96 and 299
+       cycles. The test's frames are correct up to that cycle.
 
 2 Timing
 ========

@@ -157,11 +157,22 @@ link64_backpressure     random sink ready, a 64-beat stall absorbed, and stalls 
                         middle and last beat
 ======================  ============================================================
 
-On this release's RTL the three tests fail, as the known-issues list
-records. The N_MAX = 64 top takes the full build's latency, so LATENCY
-reads 4,554 instead of 1,384, the first frame of the backpressure case
-leaves in cycle 4,582 instead of 1,412, and the constant-delay case sees
-its commits refused.
+The runs so far are listed below, each in Verilator and in the simulator.
+The second column is the RTL of this release, and the third is that RTL
+with the change that derives every latency constant of a top from its own
+N_MAX, which is not yet part of this release.
+
+======================  ==================================  ==================================
+Test                    Release RTL                         Latency constants from N_MAX
+======================  ==================================  ==================================
+link64_b2b              fails, no frame in the case's       passes, measured latency 1,384
+                        2,109 cycles, LATENCY reads 4,554
+link64_const_delay      fails, commits of totals below      frames correct, fails on the
+                        4,554 refused                       sequencer assertion of the
+                                                            known-issues list
+link64_backpressure     fails, first frame in cycle 4,582   passes, measured latency 1,384
+                        instead of 1,412
+======================  ==================================  ==================================
 
 5 Gate level
 ============
