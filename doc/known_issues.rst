@@ -96,10 +96,12 @@ known data corruption or a hang.
        4,553 is refused.
    * - Sequencer assertion at N_MAX = 64
      - In ``link64_const_delay`` the sequencer's held-output assertion
-       (``a_out_held``) fails in cycle 1,268, whatever the latency
-       constants. Input timing alone reproduces it: 23 blocks of the
+       (``a_out_held``) fails in cycle 1,332, whatever the latency
+       constants. Input timing alone reproduces it with 23 blocks of the
        (32,26) product code whose starts leave idle gaps of 96, 96 and 299
-       cycles. The test's frames are correct up to that cycle.
+       cycles. In both the assertion fails five cycles after the second
+       block that follows the long gap, and every frame checked before it
+       is correct.
 
 2 Timing
 ========

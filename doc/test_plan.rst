@@ -150,8 +150,9 @@ link64_b2b              back-to-back blocks over every change between the four
                         code pairs, with new shortening up to k - 1, pattern count,
                         rule and parameters on every block
 link64_const_delay      constant-delay mode entered, raised to L_LINK + P_MAX with
-                        a code change on every block, refused totals, a lowered
-                        total held over back-to-back blocks, and the mode left
+                        a code change on every block, refused totals and codes
+                        above N_MAX, a lowered total held over back-to-back
+                        blocks, and the mode left
 link64_backpressure     random sink ready, a 64-beat stall absorbed, and stalls that
                         drop a frame at its first beat and cut frames at the
                         middle and last beat

@@ -131,7 +131,8 @@ class Registers:
 
     def write(self, addr, value):
         if addr == CTRL and value & ENC_COMMIT:
-            if encoder.word_valid(self.enc_shadow):
+            codes = (self.enc_shadow & 3, self.enc_shadow >> 16 & 3)
+            if encoder.word_valid(self.enc_shadow) and set(codes) <= set(self.build.codes):
                 self.enc_pending = self.enc_shadow
             else:
                 self.refused += 1
@@ -1006,6 +1007,11 @@ def case_const_delay(trace, spec, rng):
                                                     IRQ_CFG_ERROR)])
     trace.expect_irq(cycle - 4, True)
     send(raised, commit(wrong_low) + [("gap", 4), status(0, 1), in_force(raised.total)])
+
+    # codes longer than the build's N_MAX, refused
+    for word in spec.get("refused_codes", []):
+        send(raised, [("write", CODE, word), ("write", CTRL, COMMIT), ("gap", 4), status(0, 1),
+                      ("write", CODE, code_word(raised))])
     send(raised, [("write", IRQ_ENABLE, IRQ_ALL)])
 
     # lower by d: pending through back-to-back blocks, a refused commit and
