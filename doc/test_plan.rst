@@ -194,7 +194,7 @@ when no netlist is present, and it passes only when the reset case then
 fails on an unknown output. ``GATE_FAULT_PORT`` names another control
 output.
 
-The runs of this release are listed below.
+The runs made for this release are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -209,8 +209,11 @@ The runs of this release are listed below.
    * - ``make gate-fault``
      - reset of ``u_out_stage.u_fifo.count[6]`` removed, two cells from
        ``m_axis_tvalid``
-     - fails as it must, with "m_axis_tvalid unknown" in every cycle from
-       the first one after reset, and the outputs-known assertion
+     - the case fails as it must. Its first message is ``ERROR:
+       tb_term_top: cycle 5: m_axis_tvalid unknown``, in the first cycle
+       after the opening reset. The quiet-in-reset assertion fails in every
+       cycle of reset and the outputs-known assertion in every cycle after
+       it, and no frame leaves.
    * - ``make gate-fault GATE_FAULT_PORT=s_axis_tready``
      - reset of ``u_in_fmt.in_block_q`` removed, one cell from
        ``s_axis_tready``
