@@ -96,8 +96,8 @@ known data corruption or a hang.
        4,553 is refused.
    * - Sequencer assertion at N_MAX = 64
      - In ``link64_const_delay`` the sequencer's held-output assertion
-       (``a_out_held``) fails in cycle 1,332, whatever the latency
-       constants. Input timing alone reproduces it with 23 blocks of the
+       (``a_out_held``) fails in cycle 1,332, also when the latency
+       constants follow N_MAX. Input timing alone reproduces it with 23 blocks of the
        (32,26) product code whose starts leave idle gaps of 96, 96 and 299
        cycles. In both the assertion fails five cycles after the second
        block that follows the long gap, and every frame checked before it

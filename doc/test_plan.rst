@@ -159,21 +159,22 @@ link64_backpressure     random sink ready, a 64-beat stall absorbed, and stalls 
 ======================  ============================================================
 
 The runs so far are listed below, each in Verilator and in the simulator.
-The second column is the RTL of this release, and the third is that RTL
-with the change that derives every latency constant of a top from its own
-N_MAX, which is not yet part of this release.
+The second column is the RTL of this release. The third adds the two RTL
+changes that are not yet part of it, which derive every latency constant of
+a top from its own N_MAX and let the sequencer's output holder read the
+descriptor store first.
 
-======================  ==================================  ==================================
-Test                    Release RTL                         Latency constants from N_MAX
-======================  ==================================  ==================================
-link64_b2b              fails, no frame in the case's       passes, measured latency 1,384
-                        2,109 cycles, LATENCY reads 4,554
-link64_const_delay      fails, commits of totals below      frames correct, fails on the
-                        4,554 refused                       sequencer assertion of the
-                                                            known-issues list
-link64_backpressure     fails, first frame in cycle 4,582   passes, measured latency 1,384
-                        instead of 1,412
-======================  ==================================  ==================================
+======================  ==================================  ================================
+Test                    Release RTL                         With both changes
+======================  ==================================  ================================
+link64_b2b              fails, no frame in the case's       passes, 332 checks, measured
+                        2,109 cycles, LATENCY reads 4,554   latency 1,384
+link64_const_delay      fails, commits of totals below      passes, 1,089 checks, measured
+                        4,554 refused, sequencer            latency 1,384
+                        assertion in cycle 1,332
+link64_backpressure     fails, first frame in cycle 4,582   passes, 643 checks, measured
+                        instead of 1,412                    latency 1,384
+======================  ==================================  ================================
 
 5 Gate level
 ============
