@@ -95,7 +95,7 @@ module pz_enc
 
   // information positions of a line, k - s
   function automatic logic [FACTOR_W-1:0] info_len(code_cfg_t code_cfg);
-    return FACTOR_W'(code_k(code_cfg.code)) - FACTOR_W'(code_cfg.short_len);
+    return FACTOR_W'(code_k(code_cfg.code) - int'(code_cfg.short_len));
   endfunction
 
   // a block of a by b information bits fits one word
@@ -302,7 +302,7 @@ module pz_enc
 
   function automatic beat_t beat_at(shape_t shape, logic [ROW_W-1:0] row, logic [BIDX_W-1:0] beat);
     beat_t result;
-    if (row < ROW_W'(shape.info_row)) begin
+    if (int'(row) < int'(shape.info_row)) begin
       result.kind = KIND_ZERO;
     end else if (row < shape.parity_row) begin
       result.kind = KIND_INFO;
@@ -315,7 +315,7 @@ module pz_enc
     result.row_last   = beat == shape.beats_m1;
     result.block_last = result.row_last && row == shape.last_row;
     result.info_last  = result.kind == KIND_INFO && result.row_last && row == shape.info_end_row;
-    result.col_first  = row == ROW_W'(shape.info_row);
+    result.col_first  = int'(row) == int'(shape.info_row);
     result.sob        = row == '0 && beat == '0;
     result.lo         = result.row_first ? shape.lo_first : '0;
     result.hi         = result.row_last ? shape.hi_last : (LANE_W + 1)'(LANES);

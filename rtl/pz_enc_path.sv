@@ -48,9 +48,9 @@ module pz_enc_path
 
   function automatic logic [PAR_W-1:0] code_poly(int code);
     case (code)
-      0:       return PAR_W'(POLY_M5);
-      1:       return PAR_W'(POLY_M6);
-      default: return PAR_W'(POLY_M7);
+      0:       return POLY_M5[PAR_W-1:0];
+      1:       return POLY_M6[PAR_W-1:0];
+      default: return POLY_M7[PAR_W-1:0];
     endcase
   endfunction
 

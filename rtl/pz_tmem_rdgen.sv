@@ -118,7 +118,7 @@ module pz_tmem_rdgen
         end
       end else begin
         beat     <= beat + 1'b1;
-        row_addr <= row_addr + SUM_W'({beat_step, 4'h0});
+        row_addr <= row_addr + SUM_W'(PAIRS * int'(beat_step));
       end
     end
   end
@@ -140,8 +140,8 @@ module pz_tmem_rdgen
   assign issue_rot      = x[LANE_W-1:0];
   assign issue_beat     = beat;
   assign issue_eol      = beat_end;
-  assign issue_due_even = lead - DUE_W'(beat);
-  assign issue_due_odd  = lead - DUE_W'(beat) + DUE_W'(rb_m1) + 1'b1;
+  assign issue_due_even = DUE_W'(int'(lead) - int'(beat));
+  assign issue_due_odd  = DUE_W'(int'(lead) - int'(beat) + int'(rb_m1) + 1);
 
   // ===========================================================================
   // Assertions

@@ -109,9 +109,9 @@ module pz_tmem_reorder
   logic  [SLOT_W-1:0] odd_slot;
 
   function automatic logic [SLOT_W-1:0] slot_after(logic [SLOT_W-1:0] ptr, logic [DUE_W-1:0] due);
-    logic [SLOT_W:0] sum;
-    sum = (SLOT_W + 1)'(ptr) + (SLOT_W + 1)'(due);
-    return sum >= (SLOT_W + 1)'(SLOTS) ? SLOT_W'(sum - (SLOT_W + 1)'(SLOTS)) : SLOT_W'(sum);
+    int sum;
+    sum = int'(ptr) + int'(due);
+    return SLOT_W'(sum >= SLOTS ? sum - SLOTS : sum);
   endfunction
 
   assign even_slot = slot_after(out_ptr, fetched.due_even);

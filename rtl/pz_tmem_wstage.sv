@@ -175,7 +175,11 @@ module pz_tmem_wstage
         head <= head == PTR_W'(ENTRIES - 1) ? '0 : head + 1'b1;
       end
 
-      count <= count + COUNT_W'(push) - COUNT_W'(pop);
+      if (push && !pop) begin
+        count <= count + 1'b1;
+      end else if (pop && !push) begin
+        count <= count - 1'b1;
+      end
     end
   end
 
