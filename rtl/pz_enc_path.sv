@@ -326,8 +326,15 @@ module pz_enc_path
 
   logic [PAR_W-1:0] poly;
 
-  assign col_state  = col_state_q[row_beat_q];
-  assign col_parity = col_parity_q[row_beat_q];
+  // With one beat a row the beat index keeps a bit that is always zero, and a
+  // read by it could pass the end of the column state.
+  if (B_MAX == 1) begin : g_one_beat
+    assign col_state  = col_state_q[0];
+    assign col_parity = col_parity_q[0];
+  end else begin : g_beats
+    assign col_state  = col_state_q[row_beat_q];
+    assign col_parity = col_parity_q[row_beat_q];
+  end
 
   always_comb begin
     poly = '0;
