@@ -15,8 +15,11 @@ dv/checkers/pz_input_cover.sv
 dv/checkers/pz_config_cover.sv
 dv/checkers/pz_output_cover.sv
 dv/checkers/pz_fifo_cover.sv
+dv/checkers/pz_soft_port_cover.sv
 dv/checkers/pz_encoder_cover.sv
 dv/checkers/pz_cover_bind.sv
 dv/checkers/pz_link_cover_bind.sv
+dv/checkers/pz_soft_cover.sv
+dv/checkers/pz_soft_cover_bind.sv
 dv/tb/link_top/tb_link_top.sv
 dv/tb/link_top/tb_link_top_n64.sv
