@@ -30,6 +30,7 @@ bind pz_iter_seq pz_lat_seq_chk #(
     .now          (now),
     .blk_start    (blk_start),
     .blk_start_seq(blk_start_seq),
+    .blk_start_tag(blk_start_tag),
     .blk_start_cfg(blk_start_cfg),
     .blk_start_due(blk_start_due),
     .blk_done     (blk_done),

@@ -14,6 +14,10 @@ module pz_lat_release_chk
     input logic              blk_valid,
     input logic [TIME_W-1:0] blk_due,
 
+    input logic beat_valid,
+    input logic beat_last,
+    input logic buffer_valid,
+
     input logic start,
     input logic streaming,
     input logic buffer_pop,
@@ -55,12 +59,58 @@ module pz_lat_release_chk
   end
 
   // ===========================================================================
+  // Packing lead
+  // ===========================================================================
+
+  // Frames are packed in block order, each after its block was queued. Beat j
+  // must leave the packer by due + j - 2, so that it is in the buffer when
+  // the release takes it at due + j - 1.
+  logic [TIME_W-1:0] pack_queue[$];
+  int                pack_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_queue.delete();
+      pack_beat <= 0;
+    end else begin
+      if (beat_valid && beat_last && pack_queue.size() != 0) begin
+        void'(pack_queue.pop_front());
+      end
+      if (blk_valid) begin
+        pack_queue.push_back(blk_due);
+      end
+      if (beat_valid) begin
+        pack_beat <= beat_last ? 0 : pack_beat + 1;
+      end
+    end
+  end
+
+  logic [TIME_W-1:0] pack_slack;
+  logic              pack_queued;
+
+  always_comb begin
+    pack_queued = pack_queue.size() != 0;
+    pack_slack  = '0;
+    if (pack_queued) begin
+      pack_slack = pack_queue[0] + TIME_W'(pack_beat) - TIME_W'(2) - now;
+    end
+  end
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
   // first beat exactly one cycle before due, for every queued block
   a_release_at_due :
   assert property (@(posedge clk) disable iff (!rst_n) start == due_next);
+
+  a_pack_lead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> pack_queued && !pack_slack[TIME_W-1]);
+
+  // the buffer head is there whenever the release takes a beat
+  a_release_beat_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) due_next || streaming |-> buffer_valid);
 
   a_release_first_pushed :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> out_push == !cut && out_first);

@@ -17,6 +17,7 @@ module pz_lat_seq_chk
     // block events, as the sequencer takes them
     input logic              blk_start,
     input logic [ SEQ_W-1:0] blk_start_seq,
+    input logic [ TAG_W-1:0] blk_start_tag,
     input blk_cfg_t          blk_start_cfg,
     input logic [TIME_W-1:0] blk_start_due,
     input logic              blk_done,
@@ -53,6 +54,8 @@ module pz_lat_seq_chk
     logic [TIME_W-1:0] start;
     logic [TIME_W-1:0] due;
     int                beats;
+    blk_cfg_t          cfg;
+    logic [TAG_W-1:0]  tag;
   } blk_t;
 
   // ===========================================================================
@@ -107,11 +110,15 @@ module pz_lat_seq_chk
         open_blk.start <= now;
         open_blk.due   <= blk_start_due;
         open_blk.beats <= LANES * line_beats(blk_start_cfg.row) * line_beats(blk_start_cfg.col);
+        open_blk.cfg   <= blk_start_cfg;
+        open_blk.tag   <= blk_start_tag;
         stage_queue[0].push_back('{
             seq: blk_start_seq,
             start: now,
             due: blk_start_due,
-            beats: LANES * line_beats(blk_start_cfg.row) * line_beats(blk_start_cfg.col)
+            beats: LANES * line_beats(blk_start_cfg.row) * line_beats(blk_start_cfg.col),
+            cfg: blk_start_cfg,
+            tag: blk_start_tag
         });
       end else if (blk_done || blk_abort) begin
         open_valid <= 1'b0;
@@ -119,8 +126,10 @@ module pz_lat_seq_chk
     end
   end
 
-  logic [STAGES-1:0]            stage_expected;
-  logic [STAGES-1:0][SEQ_W-1:0] stage_seq;
+  logic      [STAGES-1:0]            stage_expected;
+  logic      [STAGES-1:0][SEQ_W-1:0] stage_seq;
+  code_cfg_t [STAGES-1:0]            stage_code;
+  hi_param_t [STAGES-1:0]            stage_hi;
   logic                         desc_expected;
   blk_t                         desc_front;
 
@@ -128,7 +137,12 @@ module pz_lat_seq_chk
     for (int k = 0; k < STAGES; k++) begin
       stage_expected[k] = 1'b0;
       stage_seq[k]      = '0;
+      stage_code[k]     = '0;
+      stage_hi[k]       = '0;
       if (stage_queue[k].size() != 0) begin
+        // odd stages decode rows, even stages columns
+        stage_code[k] = k % 2 == 0 ? stage_queue[k][0].cfg.row : stage_queue[k][0].cfg.col;
+        stage_hi[k]   = stage_queue[k][0].cfg.hi[k];
         stage_expected[k] = age_of(now, stage_queue[k][0].start) >= stage_offset(k + 1)
             && age_of(now, stage_queue[k][0].start) < stage_offset(k + 1) + stage_queue[k][0].beats;
         stage_seq[k] = stage_queue[k][0].seq;
@@ -140,7 +154,7 @@ module pz_lat_seq_chk
       stage_expected[0] = 1'b0;
     end
     desc_expected = 1'b0;
-    desc_front    = '{seq: '0, start: '0, due: '0, beats: 0};
+    desc_front    = '{seq: '0, start: '0, due: '0, beats: 0, cfg: '0, tag: '0};
     if (desc_queue.size() != 0) begin
       desc_front    = desc_queue[0];
       desc_expected = now == desc_front.start + TIME_W'(OUT_OFFSET);
@@ -155,6 +169,12 @@ module pz_lat_seq_chk
     a_seq_stage_window :
     assert property (@(posedge clk) disable iff (!rst_n)
         eng_valid[k] == stage_expected[k] && (!eng_valid[k] || eng_ctx[k].seq == stage_seq[k]));
+
+    // each stage runs the block with the snapshot stored at its start
+    a_seq_stage_snapshot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eng_valid[k] |-> eng_ctx[k].code == stage_code[k].code
+        && eng_ctx[k].short_len == stage_code[k].short_len && eng_ctx[k].hi == stage_hi[k]);
   end
 
   a_seq_desc_offset :
@@ -164,5 +184,10 @@ module pz_lat_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_valid |-> desc.seq == desc_front.seq && desc.start == desc_front.start
       && desc_due == desc_front.due);
+
+  // the descriptor leaves the store as it was written
+  a_seq_desc_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid |-> desc.cfg == desc_front.cfg && desc.tag == desc_front.tag);
 
 endmodule

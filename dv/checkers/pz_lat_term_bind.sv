@@ -21,3 +21,23 @@ bind pz_term_top pz_lat_top_chk #(
     .rel_first(u_out_stage.u_release.out_first),
     .rel_cut  (u_out_stage.u_release.cut)
 );
+
+bind pz_term_seq pz_lat_pass_chk #(
+    .N_MAX (N_MAX),
+    .PASS_W(PASS_W)
+) u_lat_pass_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .now       (now),
+    .blk_start (blk_start),
+    .blk_seq   (blk_seq),
+    .blk_cfg   (blk_cfg),
+    .blk_abort (blk_abort),
+    .abort_seq (abort_seq),
+    .pass_valid(go_pass.valid),
+    .pass_index(go_pass.pass),
+    .pass_seq  (go_pass.seq),
+    .pass_last (go_pass.last),
+    .desc_valid(desc_valid),
+    .desc_seq  (desc.seq)
+);

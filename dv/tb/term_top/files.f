@@ -2,6 +2,7 @@
 -f rtl/term.f
 dv/checkers/pz_lat_top_chk.sv
 dv/checkers/pz_lat_release_chk.sv
+dv/checkers/pz_lat_pass_chk.sv
 dv/checkers/pz_lat_bind.sv
 dv/checkers/pz_lat_term_bind.sv
 dv/checkers/pz_lrp_sel_chk.sv

@@ -1,0 +1,142 @@
+// =============================================================================
+// pz_lat_pass_chk.sv : terminal pass schedule and last pass end
+// =============================================================================
+
+module pz_lat_pass_chk
+  import pz_pkg::*;
+#(
+    parameter int N_MAX  = TERM_N_MAX,
+    parameter int PASS_W = 4
+) (
+    input logic              clk,
+    // verilator lint_off SYNCASYNCNET
+    input logic              rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic [TIME_W-1:0] now,
+
+    // block events, as the sequencer takes them
+    input logic             blk_start,
+    input logic [SEQ_W-1:0] blk_seq,
+    input pz_cfg_t          blk_cfg,
+    input logic             blk_abort,
+    input logic [SEQ_W-1:0] abort_seq,
+
+    // pass of the next engine slot, first beat in the next cycle
+    input logic              pass_valid,
+    input logic [PASS_W-1:0] pass_index,
+    input logic [ SEQ_W-1:0] pass_seq,
+    input logic              pass_last,
+
+    input logic             desc_valid,
+    input logic [SEQ_W-1:0] desc_seq
+);
+
+  localparam int L_ENG = eng_lat(N_MAX);
+
+  function automatic int line_beats(code_cfg_t code);
+    return (code_n(code.code) - int'(code.short_len) + LANES - 1) / LANES;
+  endfunction
+
+  typedef struct {
+    logic [TIME_W-1:0] start;
+    int                step;    // K*T
+    int                passes;  // 2I
+    int                taken;
+  } blk_t;
+
+  // ===========================================================================
+  // Blocks in flight
+  // ===========================================================================
+
+  // Pass p of a block enters the engine at t0 + L_FMT + p*K*T, and the
+  // descriptor of its last pass leaves L_ENG after that pass's first beat.
+  blk_t blocks[logic [SEQ_W-1:0]];
+
+  // The table is edited in place, so this block is a plain always.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocks.delete();
+    end else begin
+      if (pass_valid && blocks.exists(pass_seq)) begin
+        blocks[pass_seq].taken++;
+      end
+      if (desc_valid && blocks.exists(desc_seq)) begin
+        blocks.delete(desc_seq);
+      end
+      if (blk_abort && blocks.exists(abort_seq)) begin
+        blocks.delete(abort_seq);
+      end
+      if (blk_start) begin
+        int block_time;
+        block_time = LANES * line_beats(blk_cfg.row) * line_beats(blk_cfg.col);
+        blocks[blk_seq] = '{
+            start: now,
+            step: (block_time == LANES ? 3 : 2) * block_time,
+            passes: 2 * int'(blk_cfg.iterations),
+            taken: 0
+        };
+      end
+    end
+  end
+
+  logic pass_known;
+  logic pass_on_time;
+  logic pass_missed;
+  logic desc_known;
+  logic desc_on_time;
+  logic desc_missed;
+
+  always_comb begin
+    pass_known   = pass_valid && blocks.exists(pass_seq);
+    pass_on_time = 1'b0;
+    desc_known   = desc_valid && blocks.exists(desc_seq);
+    desc_on_time = 1'b0;
+    pass_missed  = 1'b0;
+    desc_missed  = 1'b0;
+    if (pass_known) begin
+      pass_on_time = int'(pass_index) == blocks[pass_seq].taken
+          && blocks[pass_seq].taken < blocks[pass_seq].passes
+          && now + 1'b1 == blocks[pass_seq].start
+                           + TIME_W'(FMT_LAT + blocks[pass_seq].taken * blocks[pass_seq].step)
+          && pass_last == (blocks[pass_seq].taken == blocks[pass_seq].passes - 1);
+    end
+    if (desc_known) begin
+      desc_on_time = blocks[desc_seq].taken == blocks[desc_seq].passes
+          && now == blocks[desc_seq].start
+                    + TIME_W'(FMT_LAT + L_ENG + (blocks[desc_seq].passes - 1) * blocks[desc_seq].step);
+    end
+    foreach (blocks[seq]) begin
+      if (!(blk_abort && abort_seq == seq)) begin
+        if (blocks[seq].taken < blocks[seq].passes
+            && now + 1'b1 == blocks[seq].start + TIME_W'(FMT_LAT + blocks[seq].taken * blocks[seq].step)
+            && !(pass_valid && pass_seq == seq)) begin
+          pass_missed = 1'b1;
+        end
+        if (blocks[seq].taken == blocks[seq].passes
+            && now == blocks[seq].start + TIME_W'(FMT_LAT + L_ENG + (blocks[seq].passes - 1) * blocks[seq].step)
+            && !(desc_valid && desc_seq == seq)) begin
+          desc_missed = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // every pass K*T after the one before it, the first at t0 + L_FMT
+  a_pass_time :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_valid |-> pass_known && pass_on_time);
+
+  a_pass_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) !pass_missed);
+
+  // the last pass ends where the terminal latency formula puts it
+  a_pass_last_end :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> desc_known && desc_on_time);
+
+  a_pass_hand_over :
+  assert property (@(posedge clk) disable iff (!rst_n) !desc_missed);
+
+endmodule
