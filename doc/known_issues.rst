@@ -21,10 +21,23 @@ known data corruption or a hang.
        margin that the hold repair aims at (section 3).
    * - Exact latency proof
      - The property is proved in parts (Penzance-TPC specification,
-       section 6.4). The passage of every block through the descriptor
-       store, the packing lead, the release buffer and block queue in RAM
-       and the terminal pass schedule are checked by assertions in the
-       top-level tests only. No proof runs on a whole top.
+       section 6.4). The descriptor store passage, the release buffer and
+       block queue in RAM and the terminal pass schedule are proved only to
+       bounded depths, which stop short of two blocks end to end, because
+       each solver step takes over ten seconds at depths of 45, 16 and 100
+       cycles, while a second block reaches the last store reader after 481
+       cycles and a terminal block at I = 8 lasts over 1,500. The store run
+       covers the write and the eight reads of the first blocks, the RAM
+       queue run the first frame's start and first beats with no entry yet
+       read back from a RAM, and the terminal run the first two passes of
+       one block at I = 1 without aborts or commits. An unbounded search by
+       property-directed reachability did not converge within the time
+       limit on the RAM queue, the packer or the terminal sequencer, and
+       k-induction would need invariants over the store, the RAM queues and
+       the slot bitmap, which have not been written. The packing lead is proved for two
+       blocks end to end at 32-by-32 codes only. Beyond these bounds every
+       part is checked by assertions in the top-level tests of both builds.
+       No proof runs on a whole top.
    * - Engine at N_MAX = 32
      - The engine does not elaborate at N_MAX = 32, because its pattern
        decoder, alignment stage and line delay hold fields of zero width

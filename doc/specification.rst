@@ -450,75 +450,134 @@ snapshot, so back-to-back blocks can differ in any field.
 The property is that the first beat of every complete block is released
 into the output FIFO in cycle due - 1, and beat j of its frame in cycle
 due + j - 1, unless the frame has been cut (section 8.6). Here
-due = t0 + L, with L = L_LINK, or L_TOTAL in constant-delay mode. With the
-FIFO empty, the first beat is therefore valid on ``m_axis`` exactly at due.
+due = t0 + L, with L = L_LINK or L_TERM (section 13.3), or L_TOTAL in
+constant-delay mode. With the FIFO empty, the first beat is therefore valid
+on ``m_axis`` exactly at due.
 
-The link top is too large for one proof, so the property is proved in
-parts and composed from the named constants of section 6.2. For a block
-that starts at t0:
+The tops are too large for one proof, so the property is proved in parts
+and composed from the named constants of sections 6.2 and 13.2. For a link
+block that starts at t0, the parts below carry the block from its first
+input beat to its first output beat.
 
 1. The latency controller gives the block due = t0 + L in its start cycle.
-2. The holder of stage k fires for the block it holds in cycle s_k - 1,
+2. The block's descriptor and due cycle are written into the store in the
+   cycle after its last input beat. Every store reader takes each complete
+   block once, in order, with the fields that were written for it, before
+   the cycle in which its holder fires, and skips only aborted blocks.
+3. The holder of stage k fires for the block it holds in cycle s_k - 1,
    so Ek takes the block's first beat at s_k. The read of T(k-1) starts
    LINK_TP_RD_LAT cycles before that beat, for the block whose first write
    was L_ENG cycles after its first beat at stage k - 1. The output stage
    gets the descriptor and due at s_8 + L_ENG.
-3. An engine gives every beat it keeps exactly L_ENG cycles after it
+4. An engine gives every beat it keeps exactly L_ENG cycles after it
    entered, whatever its data, and drops the beats of an aborted block.
-4. A transpose gives read beat q exactly RD_LAT + q cycles after its read
+5. A transpose gives read beat q exactly RD_LAT + q cycles after its read
    start (section 15.5), with RD_LAT = LINK_TP_RD_LAT in the link build.
-   The transpose memory's own bounded proof checks this at 32-by-32 codes.
-5. The reader starts L_TP cycles after the block's first E8 beat, and the
-   packer delivers beat j by due + j - 2, because L_OUT exceeds the largest
-   packing lead (section 8.5).
-6. The release buffer starts each queued block in cycle due - 1 and then
+6. The reader starts a block L_TP cycles after its first E8 beat, at d + L_TP.
+   Beat j of the frame leaves the packer by d + L_TP + LEAD + j, where LEAD
+   is the packing lead measured from the read start. Since due =
+   d + L_TP + L_OUT, beat j is packed by due + j - 2 whenever
+   L_OUT >= LEAD + 2.
+7. The release buffer and block queue hold their entries in RAM (section
+   8.7). An entry pushed into either queue reaches its head in order, and
+   the head is valid in every cycle in which the queue holds an entry, so a
+   beat packed by due + j - 2 is at the buffer head at due + j - 1.
+8. The release buffer starts each queued block in cycle due - 1 and then
    moves one beat per cycle, pushing each beat unless the frame is cut,
    whatever the sink does.
 
-Parts 1, 2, 3 and 6 are proved by k-induction, so each holds for any number
-of blocks and every configuration at 32-by-32 codes. The runs are listed
-below. Each is in ``formal/latency`` and runs in ``make formal``.
+A terminal block takes the same path with the terminal constants. Part 1
+gives due seven cycles after the start (section 15.3). In place of parts 2
+and 3, pass p of the block enters the engine at S_p = t0 + L_FMT + p*K*T,
+each pass K*T cycles after the one before, and the descriptor and due
+leave with the first output beat of the last pass, at S_(2I-1) + L_ENG.
+Parts 4 and 5 hold with the terminal transpose's RD_LAT, and parts 6 to 8
+with L_OUT_T. L_TERM of section 13.3 is the sum of these steps.
 
-===========  ================================  ===============  =====  ================================
-Run          Unit and size                     Engine           Depth  Held fixed or narrowed
-===========  ================================  ===============  =====  ================================
-lat_engine   ``pz_hi_engine``, N_MAX = 64,     smtbmc, yices    28     reset after the first cycle
-             lines of 32-by-32 codes
-lat_seq      ``pz_iter_seq`` with              smtbmc,          4      tag and fields the schedule does
-             ``pz_lat_ctrl``, N_MAX = 32       bitwuzla                not read, store of 8 entries
-lat_release  ``pz_out_release``, 8 beats and   smtbmc, yices    8      packer contract at the buffer
-             2 blocks in flops
-lat_due      ``pz_lat_ctrl``, terminal build   smtbmc,          10     none
-                                               bitwuzla
-===========  ================================  ===============  =====  ================================
+Each part is a run in ``formal/latency`` that ``make formal`` runs. The
+runs are listed below. A run in mode prove is a k-induction that holds for
+any number of blocks. A run in mode bmc holds up to its depth, in cycles
+from reset.
+
+===============  ====  ===============================  ===============  =====  =====  ================================
+Run              Part  Unit and size                    Engine           Mode   Depth  Held fixed or narrowed
+===============  ====  ===============================  ===============  =====  =====  ================================
+lat_seq          1, 3  ``pz_iter_seq`` with             smtbmc,          prove  4      tag and fields the schedule does
+                       ``pz_lat_ctrl``, N_MAX = 32      bitwuzla                       not read, store of 8 entries
+lat_store        2     ``pz_iter_seq``, N_MAX = 32,     abc bmc3         bmc    44     tag of 4 bits, codes and
+                       store of 16 entries in flops                                    shortenings, other fields zero
+lat_engine       4     ``pz_hi_engine``, N_MAX = 64,    smtbmc, yices    prove  28     reset after the first cycle
+                       lines of 32-by-32 codes
+lat_pack         6     ``pz_out_reader`` and            abc bmc3         bmc    140    two blocks, data zero
+                       ``pz_out_pack``, N_MAX = 32
+lat_release_ram  7, 8  ``pz_out_release``, 32 beats     abc bmc3         bmc    16     status and tag zero
+                       and 16 blocks in RAM
+lat_release      8     ``pz_out_release``, 8 beats and  smtbmc, yices    prove  8      packer contract at the buffer
+                       2 blocks in flops
+lat_due          1     ``pz_lat_ctrl``, terminal build  smtbmc,          prove  10     none
+                                                        bitwuzla
+lat_pass         T     ``pz_term_seq``, N_MAX = 32,     abc bmc3         bmc    100    I = 1, no abort or commit
+                       I = 1
+===============  ====  ===============================  ===============  =====  =====  ================================
+
+Part 5 is the transpose memory's own proof (section 7.4), and T in the
+table is the terminal pass schedule. Reset is held high after the first
+cycle in every run.
 
 The engine does not elaborate at N_MAX = 32, because its pattern decoder,
 alignment stage and line delay hold fields of zero width when B_MAX = 1.
 It is proved at N_MAX = 64 on lines of one beat, which are the lines of
 every 32-by-32 code (L_ENG = 26 at that size). Its R, W, shortening,
-pattern count, rule and half-iteration parameters are free. In the release
-run, frames hold up to 22 beats, the longest at 32-by-32 codes, their due
-cycles are at least 32 cycles apart and the blocks are queued 8 to 2,048
-cycles ahead. The sink's full and pop are free in every cycle, so every
-stall and every cut is covered. Reset is held high after the first cycle in
-every run.
+pattern count, rule and half-iteration parameters are free. In the
+lat_release run, frames hold up to 22 beats, the longest at 32-by-32
+codes, their due cycles are at least 32 cycles apart and the blocks are
+queued 8 to 2,048 cycles ahead. The sink's full and pop are free in every
+cycle, so every stall and every cut is covered.
 
-In the terminal build the due cycle is computed by a pipeline (section
-15.3). The lat_due run proves that it equals t0 + L_TERM of section 13.3,
-or t0 + L_TOTAL, exactly seven cycles after the start, for every code,
-shortening, iteration count and total that a commit accepts. The engine
-and the release buffer are the same units in the terminal build, proved at
-the sizes above.
+The bounded runs cover the following.
 
-The following parts are not proved and are checked in simulation only:
+* lat_store. Block starts, ends and aborts are free, as the formatter
+  gives them. The first complete block is written in cycle 33 at the
+  earliest, and all eight readers take it by cycle 42, so the bound covers
+  the write and every read of the first blocks. A second block reaches a
+  reader only after that reader's holder has fired the first one, 66
+  cycles or more after the start and beyond the bound. At depth 44 a
+  solver step takes close to a minute.
+* lat_pack. Two blocks of any shortening arrive in the first or second
+  cycle and 32 or 33 cycles later, each in either slot phase, which covers
+  both frames end to end (the second frame's last beat is due by cycle
+  128). The smallest LEAD that holds is 32 cycles, as the run fails with
+  LEAD = 31. At 32-by-32 codes L_OUT >= 34 is therefore enough, and both
+  builds have far more (168 and 339).
+* lat_release_ram. The harness packs beat j of every frame no later than
+  due + j - 2 and numbers every beat, and it checks the number of every
+  beat released, with the sink free. Within the bound the first frame
+  starts at due - 1 (cycle 8 at the earliest) and its first eight beats
+  leave one per cycle, and the block queue stores pairs in its RAM from
+  cycle 12. No entry is read back from either RAM within the bound. A cover
+  search found no such read by cycle 17, and each step past 16 takes the
+  solver over a minute.
+* lat_pass. The first block starts in cycle 2, the first open slot after
+  reset, and later blocks at any open slot, with I = 1 and no abort or
+  commit. The bound covers pass 0 and pass 1 of the first block (pass 1
+  enters the engine in cycle 100), but not its descriptor at S_1 + L_ENG
+  (cycle 125).
 
-* That every complete block reaches every stage holder before its time,
-  in order, through the descriptor store, and carries its due cycle there.
-* The packing lead of part 5, which is computed for every code pair and
-  shortening in section 8.5.
-* The release buffer and block queue in RAM, which the builds use at their
-  full depths.
-* The terminal build's pass schedule (section 13.2).
+Each bounded run was seen to fail on a fault planted in a copy of its
+unit: the store run on an inverted tag at the store's write (cycle 36), the
+RAM queue run on a due compare one cycle early (cycle 8) and the pass run
+on a pass trigger one cycle late (cycle 5).
+
+The following parts are therefore checked in full in simulation only:
+
+* Part 2 for a block that follows another one through a reader, and for
+  more than one block in the store at once.
+* Part 6 at codes larger than 32 by 32. The largest packing leads are
+  computed for every code pair and shortening in section 8.5.
+* Part 7 for a queue whose entries pass through the RAM more than once,
+  and for the block queue's RAM.
+* The terminal pass schedule beyond the first two passes of one block, for
+  I above 1, with aborts and across a configuration change.
 
 Each property also runs as concurrent assertions in the top-level tests of
 both builds, in the checkers below, which are bound into the units. The
@@ -532,10 +591,14 @@ Checker                 Bound into               Property
                                                  with L from the formulas of sections 6.2
                                                  and 13.3, or L_TOTAL
 ``pz_lat_seq_chk``      ``pz_iter_seq``          every stage takes each complete block's
-                                                 beats from s_k, the descriptor and due
-                                                 leave at s_8 + L_ENG
-``pz_lat_release_chk``  ``pz_out_release``       start at due - 1, one beat per cycle,
-                                                 pushed unless cut
+                                                 beats from s_k with the snapshot stored
+                                                 at its start, the whole descriptor and
+                                                 due leave at s_8 + L_ENG
+``pz_lat_release_chk``  ``pz_out_release``       beat j packed by due + j - 2, buffer head
+                                                 valid when released, start at due - 1,
+                                                 one beat per cycle, pushed unless cut
+``pz_lat_pass_chk``     ``pz_term_seq``          pass p at t0 + L_FMT + p*K*T, none
+                                                 missed, descriptor at S_(2I-1) + L_ENG
 ``pz_hi_engine``        its assertion section    every beat leaves at exactly L_ENG
 ======================  =======================  =====================================
 
@@ -1248,6 +1311,14 @@ configurations can share one programmed total. In constant-delay mode the
 first output beat of every block is due at t0 + L_TOTAL, with
 L_TERM <= L_TOTAL <= L_TERM + P_MAX checked at COMMIT against the natural
 latency of the shadow configuration.
+
+The formula is the sum of the steps of a block through the terminal build,
+and each step is a part of the latency proof of section 6.4. The lat_due
+run proves that the due cycle is t0 + L_TERM, or t0 + L_TOTAL. The lat_pass
+run proves, to its bound, that pass p enters the engine at
+t0 + L_FMT + p*K*T and that the descriptor of the last pass leaves at
+t0 + L_FMT + (2I - 1)*K*T + L_ENG. From there the output transpose adds
+L_TP and the output stage L_OUT_T, as in the link build.
 
 13.4 Input ready
 ----------------

@@ -79,46 +79,59 @@ module pz_lat_pass_chk
     end
   end
 
-  logic pass_known;
-  logic pass_on_time;
-  logic pass_missed;
-  logic desc_known;
-  logic desc_on_time;
-  logic desc_missed;
+  function automatic bit pass_on_time();
+    if (!blocks.exists(pass_seq)) begin
+      return 1'b0;
+    end
+    return int'(pass_index) == blocks[pass_seq].taken
+        && blocks[pass_seq].taken < blocks[pass_seq].passes
+        && now + 1'b1 == blocks[pass_seq].start
+                         + TIME_W'(FMT_LAT + blocks[pass_seq].taken * blocks[pass_seq].step)
+        && pass_last == (blocks[pass_seq].taken == blocks[pass_seq].passes - 1);
+  endfunction
 
-  always_comb begin
-    pass_known   = pass_valid && blocks.exists(pass_seq);
-    pass_on_time = 1'b0;
-    desc_known   = desc_valid && blocks.exists(desc_seq);
-    desc_on_time = 1'b0;
-    pass_missed  = 1'b0;
-    desc_missed  = 1'b0;
-    if (pass_known) begin
-      pass_on_time = int'(pass_index) == blocks[pass_seq].taken
-          && blocks[pass_seq].taken < blocks[pass_seq].passes
-          && now + 1'b1 == blocks[pass_seq].start
-                           + TIME_W'(FMT_LAT + blocks[pass_seq].taken * blocks[pass_seq].step)
-          && pass_last == (blocks[pass_seq].taken == blocks[pass_seq].passes - 1);
+  function automatic bit desc_on_time();
+    if (!blocks.exists(desc_seq)) begin
+      return 1'b0;
     end
-    if (desc_known) begin
-      desc_on_time = blocks[desc_seq].taken == blocks[desc_seq].passes
-          && now == blocks[desc_seq].start
-                    + TIME_W'(FMT_LAT + L_ENG + (blocks[desc_seq].passes - 1) * blocks[desc_seq].step);
-    end
+    return blocks[desc_seq].taken == blocks[desc_seq].passes
+        && now == blocks[desc_seq].start
+                  + TIME_W'(FMT_LAT + L_ENG + (blocks[desc_seq].passes - 1) * blocks[desc_seq].step);
+  endfunction
+
+  // a block that is due for a pass or its hand-over and does not get it
+  function automatic bit missed(bit hand_over);
     foreach (blocks[seq]) begin
       if (!(blk_abort && abort_seq == seq)) begin
-        if (blocks[seq].taken < blocks[seq].passes
-            && now + 1'b1 == blocks[seq].start + TIME_W'(FMT_LAT + blocks[seq].taken * blocks[seq].step)
+        if (!hand_over && blocks[seq].taken < blocks[seq].passes
+            && now + 1'b1 == blocks[seq].start
+                             + TIME_W'(FMT_LAT + blocks[seq].taken * blocks[seq].step)
             && !(pass_valid && pass_seq == seq)) begin
-          pass_missed = 1'b1;
+          return 1'b1;
         end
-        if (blocks[seq].taken == blocks[seq].passes
-            && now == blocks[seq].start + TIME_W'(FMT_LAT + L_ENG + (blocks[seq].passes - 1) * blocks[seq].step)
+        if (hand_over && blocks[seq].taken == blocks[seq].passes
+            && now == blocks[seq].start
+                      + TIME_W'(FMT_LAT + L_ENG + (blocks[seq].passes - 1) * blocks[seq].step)
             && !(desc_valid && desc_seq == seq)) begin
-          desc_missed = 1'b1;
+          return 1'b1;
         end
       end
     end
+    return 1'b0;
+  endfunction
+
+  // The table changes at the clock edge, so the checks are combinational and
+  // the assertions take their values from before the edge.
+  logic pass_ok;
+  logic pass_missed;
+  logic desc_ok;
+  logic desc_missed;
+
+  always_comb begin
+    pass_ok     = !pass_valid || pass_on_time();
+    pass_missed = missed(1'b0);
+    desc_ok     = !desc_valid || desc_on_time();
+    desc_missed = missed(1'b1);
   end
 
   // ===========================================================================
@@ -127,14 +140,14 @@ module pz_lat_pass_chk
 
   // every pass K*T after the one before it, the first at t0 + L_FMT
   a_pass_time :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_valid |-> pass_known && pass_on_time);
+  assert property (@(posedge clk) disable iff (!rst_n) pass_ok);
 
   a_pass_taken :
   assert property (@(posedge clk) disable iff (!rst_n) !pass_missed);
 
   // the last pass ends where the terminal latency formula puts it
   a_pass_last_end :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> desc_known && desc_on_time);
+  assert property (@(posedge clk) disable iff (!rst_n) desc_ok);
 
   a_pass_hand_over :
   assert property (@(posedge clk) disable iff (!rst_n) !desc_missed);

@@ -6,7 +6,6 @@ module fv_lat_pass
   import pz_pkg::*;
 #(
     parameter int N_MAX    = 32,
-    parameter int RD_LAT   = TERM_TP_RD_LAT,
     parameter int ITER_MAX = 8,
     parameter bit ABORTS   = 1'b1
 ) (

@@ -19,8 +19,8 @@ timeout 300
 abc bmc3
 
 [script]
-read_slang --ignore-assertions pz_pkg.sv pz_out_pkg.sv pz_fifo.sv pz_out_reader.sv --top pz_out_reader -G N_MAX=32
-read_slang --ignore-assertions pz_pkg.sv pz_out_pack.sv --top pz_out_pack
+read_slang --ignore-assertions pz_pkg.sv pz_out_pkg.sv pz_fifo.sv pz_out_reader.sv --top pz_out_reader -G N_MAX=32 -G SOFT=0
+read_slang --ignore-assertions pz_pkg.sv pz_out_pack.sv --top pz_out_pack -G SOFT=0
 read_slang pz_pkg.sv pz_out_pkg.sv fv_lat_pack.sv --top fv_lat_pack
 prep -top fv_lat_pack
 flatten

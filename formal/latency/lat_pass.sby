@@ -25,8 +25,6 @@ prep -top fv_lat_pass
 flatten
 memory_map
 opt -fast
-splitcells
-splitnets -driver
 opt_clean
 
 [files]

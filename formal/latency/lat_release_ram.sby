@@ -21,7 +21,7 @@ timeout 300
 abc bmc3
 
 [script]
-read_slang --ignore-assertions pz_pkg.sv pz_ram_sp.sv fakeram7_64x256.sv pz_fifo.sv pz_out_release.sv --top pz_out_release -G BEATS=32 -G BLOCKS=16 -G MACRO_BITS=512
+read_slang --ignore-assertions pz_pkg.sv pz_ram_sp.sv fakeram7_64x256.sv pz_fifo.sv pz_out_release.sv --top pz_out_release -G BEATS=32 -G BLOCKS=16 -G MACRO_BITS=512 -G SOFT=0
 cd pz_out_release
 rename u_buffer.g_ram.ram_store buffer_store
 rename u_buffer.g_ram.ram_load buffer_load

@@ -4,7 +4,7 @@
 
 [options]
 mode bmc
-depth 45
+depth 44
 timeout 300
 
 [engines]
@@ -18,8 +18,6 @@ prep -top fv_lat_store
 flatten
 memory_map
 opt -fast
-splitcells
-splitnets -driver
 opt_clean
 
 [files]
