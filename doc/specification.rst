@@ -577,7 +577,9 @@ The following parts are therefore checked in full in simulation only:
 * Part 7 for a queue whose entries pass through the RAM more than once,
   and for the block queue's RAM.
 * The terminal pass schedule beyond the first two passes of one block, for
-  I above 1, with aborts and across a configuration change.
+  I above 1, with aborts and across a configuration change, and the fields
+  and due cycle of the terminal descriptor, which the lat_pass run does
+  not follow.
 
 Each property also runs as concurrent assertions in the top-level tests of
 both builds, in the checkers below, which are bound into the units. The

@@ -2,6 +2,17 @@
 # lat_store.sby : descriptor store passage, N_MAX = 32
 # =============================================================================
 
+# The sequencer at N_MAX = 32 with its descriptor store of 16 entries in
+# flops. Block starts, ends and aborts are free as the formatter gives them,
+# and every block carries its codes, shortenings, a 4-bit tag and a due
+# cycle, the other fields held at zero. Each store read must give the next
+# complete block with the fields written for it, before its holder fires,
+# and each holder must fire for that block at its offset. The first
+# complete block is written in cycle 33 at the earliest and read by all
+# eight readers by cycle 42, so the bound of 44 cycles holds the write and
+# every read of the first blocks, but no holder firing, which comes 66
+# cycles or more after a start.
+
 [options]
 mode bmc
 depth 44
