@@ -15,11 +15,11 @@ module pz_lat_pass_chk
     input logic [TIME_W-1:0] now,
 
     // block events, as the sequencer takes them
-    input logic             blk_start,
-    input logic [SEQ_W-1:0] blk_seq,
-    input pz_cfg_t          blk_cfg,
-    input logic             blk_abort,
-    input logic [SEQ_W-1:0] abort_seq,
+    input logic                blk_start,
+    input logic    [SEQ_W-1:0] blk_seq,
+    input pz_cfg_t             blk_cfg,
+    input logic                blk_abort,
+    input logic    [SEQ_W-1:0] abort_seq,
 
     // pass of the next engine slot, first beat in the next cycle
     input logic              pass_valid,

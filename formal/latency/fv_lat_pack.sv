@@ -10,9 +10,9 @@ module fv_lat_pack
     parameter int LEAD     = 32,
     parameter int BLK_STEP = 32
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              blk_valid,
+    input logic               clk,
+    input logic               rst_n,
+    input logic               blk_valid,
     input logic [SHORT_W-1:0] row_short,
     input logic [SHORT_W-1:0] col_short
 );
@@ -56,10 +56,10 @@ module fv_lat_pack
 
   // Blocks arrive at E8's first output beat, at least a block time apart.
   // The harness keeps the arrival cycle of each block in flight, in order.
-  logic [STEP_W-1:0]  since_block;
+  logic [ STEP_W-1:0] since_block;
   logic [TRACK_W-1:0] blocks_in;
   logic [TRACK_W-1:0] frames_out;
-  logic [TIME_W-1:0]  arrival     [TRACK];
+  logic [ TIME_W-1:0] arrival     [TRACK];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,21 +85,21 @@ module fv_lat_pack
   // Reader, output transpose read timing and packer
   // ===========================================================================
 
-  logic                     read_slot;
-  logic                     rd_issue;
-  logic [     LANE_W-1:0]   rd_row;
-  logic [1:0][ADDR_W-1:0]   rd_addr;
-  logic [    TP_READ-1:0]   rd_pipe;
-  logic                     word_valid;
-  logic [      LANES-1:0]   word;
-  logic [     LANE_W-1:0]   word_lo;
-  logic [     LANE_W-1:0]   word_hi;
-  logic                     word_first;
-  logic                     word_last;
-  logic                     beat_valid;
-  logic [      LANES-1:0]   beat_data;
-  logic                     beat_first;
-  logic                     beat_last;
+  logic                           read_slot;
+  logic                           rd_issue;
+  logic [ LANE_W-1:0]             rd_row;
+  logic [        1:0][ADDR_W-1:0] rd_addr;
+  logic [TP_READ-1:0]             rd_pipe;
+  logic                           word_valid;
+  logic [  LANES-1:0]             word;
+  logic [ LANE_W-1:0]             word_lo;
+  logic [ LANE_W-1:0]             word_hi;
+  logic                           word_first;
+  logic                           word_last;
+  logic                           beat_valid;
+  logic [  LANES-1:0]             beat_data;
+  logic                           beat_first;
+  logic                           beat_last;
 
   // The transpose alternates write and read slots from reset and gives a
   // read's words three cycles after the reader issues it. The data does
@@ -190,10 +190,10 @@ module fv_lat_pack
   logic lead_ok;
 
   // every beat belongs to a block that arrived, and only its first is marked
-  assign beat_ok = !beat_valid || (pending && beat_first == (beat_index == '0));
+  assign beat_ok  = !beat_valid || (pending && beat_first == (beat_index == '0));
 
   // not late
-  assign lead_ok = !pending || !slack[TIME_W-1];
+  assign lead_ok  = !pending || !slack[TIME_W-1];
 
   // nothing leaves before the block's read start
   assign frame_ok = !beat_valid || (now - head_arrival > TIME_W'(L_TP));

@@ -22,6 +22,7 @@ module fv_lat_pass
 
   localparam int L_ENG = eng_lat(N_MAX);
   localparam int T_BLOCK = t_max(N_MAX);
+  localparam int INFO_MAX = code_k(CODE_32);
   localparam int INTERLEAVE = 3;  // K at T = 32
   localparam int SLOT_STEP = INTERLEAVE * T_BLOCK;
   localparam int DUE_LAT = 7;
@@ -97,8 +98,7 @@ module fv_lat_pass
 
   logic new_ok;
 
-  assign new_ok = new_row_short < SHORT_W'(code_k(CODE_32))
-      && new_col_short < SHORT_W'(code_k(CODE_32))
+  assign new_ok = new_row_short < SHORT_W'(INFO_MAX) && new_col_short < SHORT_W'(INFO_MAX)
       && new_iterations >= ITER_W'(1) && new_iterations <= ITER_W'(ITER_MAX);
 
   assign start_cfg = drained && new_ok ? new_cfg : run_cfg;
@@ -129,26 +129,26 @@ module fv_lat_pass
   // Unit under proof
   // ===========================================================================
 
-  logic                  slot_open;
-  logic                  eng_valid;
-  logic                  eng_sol;
-  logic                  eng_eol;
-  logic [    BEAT_W-1:0] eng_beat;
-  eng_ctx_t              eng_ctx;
-  logic                  eng_from_fmt;
-  logic                  out_to_stage;
-  logic                  tp_wr_sob;
-  logic [    BEAT_W-1:0] tp_wr_bw_m1;
-  logic [    BEAT_W-1:0] tp_wr_rb_m1;
-  logic [     SEQ_W-1:0] tp_wr_seq;
-  logic                  tp_rd_start;
-  logic [    TIME_W-1:0] tp_rd_w0;
-  logic [    BEAT_W-1:0] tp_rd_bw_m1;
-  logic [    BEAT_W-1:0] tp_rd_rb_m1;
-  logic                  desc_valid;
-  blk_desc_t             desc;
-  logic [    TIME_W-1:0] desc_due;
-  logic                  out_released;
+  logic                   slot_open;
+  logic                   eng_valid;
+  logic                   eng_sol;
+  logic                   eng_eol;
+  logic      [BEAT_W-1:0] eng_beat;
+  eng_ctx_t               eng_ctx;
+  logic                   eng_from_fmt;
+  logic                   out_to_stage;
+  logic                   tp_wr_sob;
+  logic      [BEAT_W-1:0] tp_wr_bw_m1;
+  logic      [BEAT_W-1:0] tp_wr_rb_m1;
+  logic      [ SEQ_W-1:0] tp_wr_seq;
+  logic                   tp_rd_start;
+  logic      [TIME_W-1:0] tp_rd_w0;
+  logic      [BEAT_W-1:0] tp_rd_bw_m1;
+  logic      [BEAT_W-1:0] tp_rd_rb_m1;
+  logic                   desc_valid;
+  blk_desc_t              desc;
+  logic      [TIME_W-1:0] desc_due;
+  logic                   out_released;
 
   // pass of the next engine slot, exposed by the proof script
   typedef struct packed {
@@ -253,10 +253,10 @@ module fv_lat_pass
   // S_0 = t0 + L_FMT, each later pass K*T on, last output L_ENG after S_(2I-1)
   always_ff @(posedge clk) begin
     if (blk_start) begin
-      track_next[start_index]   <= now + TIME_W'(FMT_LAT);
+      track_next[start_index] <= now + TIME_W'(FMT_LAT);
       track_end[start_index]    <= now + TIME_W'(FMT_LAT + L_ENG)
           + TIME_W'(start_total - 1'b1) * TIME_W'(SLOT_STEP);
-      track_total[start_index]  <= start_total;
+      track_total[start_index] <= start_total;
       track_passes[start_index] <= '0;
     end
     if (go_pass.valid && !(blk_start && start_index == go_index)) begin

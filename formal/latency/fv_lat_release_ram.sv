@@ -12,14 +12,14 @@ module fv_lat_release_ram
     parameter int TRACK      = 32,
     parameter bit CUTS       = 1'b1
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               blk_valid,
-    input logic [TIME_W-1:0]  blk_due,
-    input logic               beat_valid,
-    input logic               beat_last,
-    input logic               out_full,
-    input logic               out_pop
+    input logic              clk,
+    input logic              rst_n,
+    input logic              blk_valid,
+    input logic [TIME_W-1:0] blk_due,
+    input logic              beat_valid,
+    input logic              beat_last,
+    input logic              out_full,
+    input logic              out_pop
 );
 
   localparam int HEADER_W = $bits(status_t) + TAG_W;
@@ -50,7 +50,7 @@ module fv_lat_release_ram
   logic [TRACK_W-1:0] frames_open;
   logic [INDEX_W-1:0] beat_index;
   logic               in_frame;
-  logic [TIME_W-1:0]  due_of        [TRACK];
+  logic [ TIME_W-1:0] due_of        [TRACK];
   logic [  LANES-1:0] beat_data;
   logic               beat_first;
 
@@ -161,12 +161,12 @@ module fv_lat_release_ram
   // block's first packed beat. The packer pushes the frames in block order
   // and beat j of a frame no later than due + j - 2, which is the packing
   // lead. Nothing is assumed at the buffer's output.
-  logic [TIME_W-1:0]  last_due;
+  logic [ TIME_W-1:0] last_due;
   logic               any_due;
-  logic [TIME_W-1:0]  queue_lead;
-  logic [TIME_W-1:0]  due_step;
-  logic [TIME_W-1:0]  frame_due;
-  logic [TIME_W-1:0]  beat_slack;
+  logic [ TIME_W-1:0] queue_lead;
+  logic [ TIME_W-1:0] due_step;
+  logic [ TIME_W-1:0] frame_due;
+  logic [ TIME_W-1:0] beat_slack;
   logic [TRACK_W-1:0] frames_ahead;
 
   assign queue_lead   = blk_due - now;
@@ -214,7 +214,7 @@ module fv_lat_release_ram
   logic [TRACK_W-1:0] frames_started;
   logic [INDEX_W-1:0] out_index;
   logic               frame_cut;
-  logic [TIME_W-1:0]  next_due;
+  logic [ TIME_W-1:0] next_due;
   logic               next_queued;
 
   assign next_due    = due_of[frames_started];
@@ -247,7 +247,7 @@ module fv_lat_release_ram
   logic             queue_ok;
 
   assign expect_first = LANES'({INDEX_W'(0), frames_started});
-  assign expect_next  = LANES'({out_index, frames_started - 1'b1});
+  assign expect_next = LANES'({out_index, frames_started - 1'b1});
 
   // a frame starts exactly in the cycle before its due cycle
   assign start_ok = start == (next_queued && next_due == now + 1'b1);

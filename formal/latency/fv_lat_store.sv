@@ -5,7 +5,7 @@
 module fv_lat_store
   import pz_pkg::*;
 #(
-    parameter int N_MAX = 32,
+    parameter int N_MAX  = 32,
     parameter int STAGES = HI_LINK,
     parameter int TRACK  = 16,
     parameter bit ABORTS = 1'b1
@@ -26,6 +26,7 @@ module fv_lat_store
   localparam int STAGE_STEP = L_ENG + L_TP;
   localparam int OUT_OFFSET = FMT_LAT + (STAGES - 1) * STAGE_STEP + L_ENG;
   localparam int T_BLOCK = t_max(N_MAX);
+  localparam int INFO_MAX = code_k(CODE_32);
   localparam int AGE_W = $clog2(T_BLOCK + 1);
   localparam int TRACK_W = $clog2(TRACK);
   localparam int LIFE_W = $clog2(OUT_OFFSET + 2);
@@ -83,8 +84,7 @@ module fv_lat_store
       && (!open || blk_done || blk_abort || open_age != AGE_W'(T_BLOCK - 2))
       && (!blk_abort || open)
       && (!blk_start || !blk_done)
-      && start_row_short < SHORT_W'(code_k(CODE_32))
-      && start_col_short < SHORT_W'(code_k(CODE_32));
+      && start_row_short < SHORT_W'(INFO_MAX) && start_col_short < SHORT_W'(INFO_MAX);
 
   // ===========================================================================
   // Descriptor contents
@@ -92,9 +92,9 @@ module fv_lat_store
 
   // Codes, shortenings, a tag and a due cycle are carried. The other fields
   // ride in the same entry and are held at zero to keep the model small.
-  blk_cfg_t           snapshot;
-  logic [TAG_W-1:0]   tag;
-  logic [TIME_W-1:0]  due;
+  blk_cfg_t              snapshot;
+  logic     [ TAG_W-1:0] tag;
+  logic     [TIME_W-1:0] due;
 
   always_comb begin
     snapshot               = '0;
@@ -111,22 +111,22 @@ module fv_lat_store
   // Unit under proof
   // ===========================================================================
 
-  logic     [STAGES-1:0]             eng_valid;
-  logic     [STAGES-1:0]             eng_sol;
-  logic     [STAGES-1:0]             eng_eol;
-  logic     [STAGES-1:0][BEAT_W-1:0] eng_beat;
-  eng_ctx_t [STAGES-1:0]             eng_ctx;
-  logic     [STAGES-2:0]             tp_wr_sob;
-  logic     [STAGES-2:0][BEAT_W-1:0] tp_wr_bw_m1;
-  logic     [STAGES-2:0][BEAT_W-1:0] tp_wr_rb_m1;
-  logic     [STAGES-2:0][ SEQ_W-1:0] tp_wr_seq;
-  logic     [STAGES-2:0]             tp_rd_start;
-  logic     [STAGES-2:0][TIME_W-1:0] tp_rd_w0;
-  logic     [STAGES-2:0][BEAT_W-1:0] tp_rd_bw_m1;
-  logic     [STAGES-2:0][BEAT_W-1:0] tp_rd_rb_m1;
-  logic                              desc_valid;
-  blk_desc_t                         desc;
-  logic     [TIME_W-1:0]             desc_due;
+  logic      [STAGES-1:0]             eng_valid;
+  logic      [STAGES-1:0]             eng_sol;
+  logic      [STAGES-1:0]             eng_eol;
+  logic      [STAGES-1:0][BEAT_W-1:0] eng_beat;
+  eng_ctx_t  [STAGES-1:0]             eng_ctx;
+  logic      [STAGES-2:0]             tp_wr_sob;
+  logic      [STAGES-2:0][BEAT_W-1:0] tp_wr_bw_m1;
+  logic      [STAGES-2:0][BEAT_W-1:0] tp_wr_rb_m1;
+  logic      [STAGES-2:0][ SEQ_W-1:0] tp_wr_seq;
+  logic      [STAGES-2:0]             tp_rd_start;
+  logic      [STAGES-2:0][TIME_W-1:0] tp_rd_w0;
+  logic      [STAGES-2:0][BEAT_W-1:0] tp_rd_bw_m1;
+  logic      [STAGES-2:0][BEAT_W-1:0] tp_rd_rb_m1;
+  logic                               desc_valid;
+  blk_desc_t                          desc;
+  logic      [TIME_W-1:0]             desc_due;
 
   // the sequencer's own holder types, whose holders the proof script exposes
   typedef struct packed {
@@ -198,16 +198,16 @@ module fv_lat_store
   // Every block is recorded at its start by sequence number, with its age in
   // cycles. Only a block whose input completed may reach a later holder, and
   // it must be there, with its own fields, in the cycle before each offset.
-  logic [TRACK-1:0]  rec_done;
-  logic [TRACK-1:0]  rec_abort;
-  logic [LIFE_W-1:0] rec_age  [TRACK];
-  logic [TIME_W-1:0] rec_start[TRACK];
-  logic [TIME_W-1:0] rec_due  [TRACK];
-  logic [3:0]        rec_tag  [TRACK];
-  blk_cfg_t          rec_cfg  [TRACK];
+  logic     [  TRACK-1:0] rec_done;
+  logic     [  TRACK-1:0] rec_abort;
+  logic     [ LIFE_W-1:0] rec_age     [TRACK];
+  logic     [ TIME_W-1:0] rec_start   [TRACK];
+  logic     [ TIME_W-1:0] rec_due     [TRACK];
+  logic     [        3:0] rec_tag     [TRACK];
+  blk_cfg_t               rec_cfg     [TRACK];
 
-  logic [TRACK_W-1:0] start_index;
-  logic [TRACK_W-1:0] open_index;
+  logic     [TRACK_W-1:0] start_index;
+  logic     [TRACK_W-1:0] open_index;
 
   assign start_index = TRACK_W'(next_seq);
   assign open_index  = TRACK_W'(open_seq);
@@ -265,17 +265,19 @@ module fv_lat_store
   logic              out_taken_ok;
 
   for (genvar k = 1; k < STAGES; k++) begin : g_stage
-    logic [TRACK_W-1:0] index;
-    code_cfg_t          own;
-    logic [TRACK-1:0]   due_here;
+    logic      [TRACK_W-1:0] index;
+    code_cfg_t               own;
+    logic      [  TRACK-1:0] due_here;
 
     assign index = TRACK_W'(next_blk[k].seq);
-    assign own   = k % 2 == 0 ? rec_cfg[index].row : rec_cfg[index].col;
+    assign own = k % 2 == 0 ? rec_cfg[index].row : rec_cfg[index].col;
 
     assign held_ok[k] = !go[k]
         || (rec_done[index] && next_blk[k].seq[SEQ_W-1:TRACK_W] == next_blk[k].seq[SEQ_W-1:TRACK_W]
             && next_blk[k].start == rec_start[index] && next_blk[k].code == own
-            && rec_age[index] == LIFE_W'(stage_offset(k + 1) - 1));
+            && rec_age[index] == LIFE_W'(stage_offset(
+        k + 1
+    ) - 1));
 
     for (genvar i = 0; i < TRACK; i++) begin : g_track
       assign due_here[i] = rec_done[i] && rec_age[i] == LIFE_W'(stage_offset(k + 1) - 1);
@@ -288,7 +290,7 @@ module fv_lat_store
   assign taken_ok[0] = 1'b1;
 
   logic [TRACK_W-1:0] out_index;
-  logic [TRACK-1:0]   out_due_here;
+  logic [  TRACK-1:0] out_due_here;
 
   assign out_index = TRACK_W'(out_next.desc.seq);
 
@@ -312,10 +314,10 @@ module fv_lat_store
   // Reader r fills the holder of stage r + 2, and the last one the output
   // holder. Each reader takes every complete block once, in order, with the
   // fields written for it, before the cycle in which its holder fires.
-  logic [STAGES-1:0]              load_ok;
-  logic [STAGES-1:0][SEQ_W-1:0]   last_seq;
-  logic [STAGES-1:0]              any_load;
-  logic [TRACK_W-1:0]             load_index;
+  logic [ STAGES-1:0]            load_ok;
+  logic [ STAGES-1:0][SEQ_W-1:0] last_seq;
+  logic [ STAGES-1:0]            any_load;
+  logic [TRACK_W-1:0]            load_index;
 
   assign load_index = TRACK_W'(rd_entry.desc.seq);
 
@@ -341,7 +343,7 @@ module fv_lat_store
     for (genvar i = 0; i < TRACK; i++) begin : g_skip
       logic [SEQ_W-1:0] gap;
       logic [SEQ_W-1:0] span;
-      assign gap  = SEQ_W'(i) - (any_load[r] ? last_seq[r] + 1'b1 : '0);
+      assign gap = SEQ_W'(i) - (any_load[r] ? last_seq[r] + 1'b1 : '0);
       assign span = rd_entry.desc.seq - (any_load[r] ? last_seq[r] + 1'b1 : '0);
       assign skipped_ok[i] = TRACK_W'(gap) >= TRACK_W'(span) || rec_abort[i];
     end
