@@ -23,13 +23,13 @@ known data corruption or a hang.
      - The property is proved in parts (Penzance-TPC specification,
        section 6.4). The descriptor store passage, the release buffer and
        block queue in RAM and the terminal pass schedule are proved only to
-       bounded depths (44, 22 and 100 cycles), which stop short of two
+       bounded depths (44, 21 and 100 cycles), which stop short of two
        blocks end to end. A solver step takes close to a minute at the
        first two depths and ten seconds at the third, while a second block
        reaches the last store reader 481 cycles after its start and a
        terminal block at I = 8 lasts over 1,500 cycles. The store run covers
        the write and the eight reads of the first blocks, the RAM queue run
-       the first frame's start and first 14 beats, with one pair read back
+       the first frame's start and first 13 beats, with one pair read back
        from the beat buffer's RAM and none from the block queue's RAM, and
        the terminal run the first two passes of one block at I = 1 without
        aborts or commits. An unbounded search by property-directed

@@ -510,7 +510,7 @@ lat_engine       4     ``pz_hi_engine``, N_MAX = 64,    smtbmc, yices    prove  
                        lines of 32-by-32 codes
 lat_pack         6     ``pz_out_reader`` and            abc bmc3         bmc    140    two blocks, data zero
                        ``pz_out_pack``, N_MAX = 32
-lat_release_ram  7, 8  ``pz_out_release``, 32 beats     abc bmc3         bmc    22     status and tag zero
+lat_release_ram  7, 8  ``pz_out_release``, 32 beats     abc bmc3         bmc    21     status and tag zero
                        and 16 blocks in RAM
 lat_release      8     ``pz_out_release``, 8 beats and  smtbmc, yices    prove  8      packer contract at the buffer
                        2 blocks in flops
@@ -552,11 +552,11 @@ The bounded runs cover the following.
 * lat_release_ram. The harness packs beat j of every frame no later than
   due + j - 2 and numbers every beat, and it checks the number of every
   beat released, with the sink free. Within the bound the first frame
-  starts at due - 1 (cycle 8 at the earliest) and its first 14 beats leave
+  starts at due - 1 (cycle 8 at the earliest) and its first 13 beats leave
   one per cycle. The block queue stores pairs in its RAM from cycle 12, and
   the beat buffer reads a pair back from its RAM from cycle 17, but no
   block comes back out of the block queue's RAM, which needs nine blocks
-  queued and eight released. Each step past 22 takes the solver about a
+  queued and eight released. Each step past 21 takes the solver about a
   minute.
 * lat_pass. The first block starts in cycle 2, the first open slot after
   reset, and later blocks at any open slot, with I = 1 and no abort or

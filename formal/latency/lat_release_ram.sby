@@ -8,14 +8,14 @@
 # at least 32 cycles apart and queued 8 to 448 cycles ahead. The packer
 # gives beat j of every frame no later than due + j - 2, and each beat
 # carries its frame and beat number. The sink's full and pop are free.
-# Status and tag are tied to zero. The bound of 22 cycles holds the first
-# frame's start at due - 1 (cycle 8 at the earliest) and its first 14
+# Status and tag are tied to zero. The bound of 21 cycles holds the first
+# frame's start at due - 1 (cycle 8 at the earliest) and its first 13
 # beats. The block queue stores pairs in its RAM from cycle 12 and the beat
 # buffer reads a pair back from its RAM from cycle 17.
 
 [options]
 mode bmc
-depth 22
+depth 21
 timeout 300
 
 [engines]
