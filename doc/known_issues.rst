@@ -24,8 +24,9 @@ known data corruption or a hang.
        section 6.4). The descriptor store passage, the release buffer and
        block queue in RAM and the terminal pass schedule are proved only to
        bounded depths (44, 21 and 100 cycles), which stop short of two
-       blocks end to end. A solver step takes close to a minute at the
-       first two depths and ten seconds at the third, while a second block
+       blocks end to end. Near those depths a solver step takes up to a
+       minute in the first two runs and 4 to 10 seconds in the third, and
+       the time grows with each step, while a second block
        reaches the last store reader 481 cycles after its start and a
        terminal block at I = 8 lasts over 1,500 cycles. The store run covers
        the write and the eight reads of the first blocks, the RAM queue run

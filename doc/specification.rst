@@ -541,8 +541,8 @@ The bounded runs cover the following.
   earliest, and all eight readers take it by cycle 42, so the bound covers
   the write and every read of the first blocks. A second block reaches a
   reader only after that reader's holder has fired the first one, 66
-  cycles or more after the start and beyond the bound. At depth 44 a
-  solver step takes close to a minute.
+  cycles or more after the start and beyond the bound. Near depth 44 a
+  solver step takes 15 to 50 seconds, and the time grows with each step.
 * lat_pack. Two blocks of any shortening arrive in the first or second
   cycle and 32 or 33 cycles later, each in either slot phase, which covers
   both frames end to end (the second frame's last beat is due by cycle
@@ -556,8 +556,8 @@ The bounded runs cover the following.
   one per cycle. The block queue stores pairs in its RAM from cycle 12, and
   the beat buffer reads a pair back from its RAM from cycle 17, but no
   block comes back out of the block queue's RAM, which needs nine blocks
-  queued and eight released. Each step past 21 takes the solver about a
-  minute.
+  queued and eight released. Near depth 21 a solver step takes 25 to 60
+  seconds.
 * lat_pass. The first block starts in cycle 2, the first open slot after
   reset, and later blocks at any open slot, with I = 1 and no abort or
   commit. The bound covers pass 0 and pass 1 of the first block (pass 1
