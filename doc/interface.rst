@@ -22,6 +22,7 @@ m_axis_tready               in   1      hard output ready
 m_axis_tdata                out  32     32 information bits, first bit in bit 0
 m_axis_tlast                out  1      last beat of a frame
 m_axis_tuser                out  97     bits 31 to 0 status, 95 to 32 tag (first beat only, zero elsewhere), 96 truncated (last beat of a cut frame)
+m_axis_tsoft                out  224    soft value of each information bit, field i in bits 7i+6 to 7i for ``m_axis_tdata`` bit i
 psel                        in   1      APB4 select
 penable                     in   1      APB4 enable
 pwrite                      in   1      APB4 write
@@ -44,10 +45,18 @@ m_axis_code_tuser           out  1      start-of-block, on the block's first gri
 m_axis_code_tlast           out  1      last grid beat of the block
 ==========================  ===  =====  ===============================================
 
+A soft field is 7-bit two's complement, from -63 to +63, with positive
+values for bit 0. It is the soft value that the Penzance-TPC specification
+gives in section 4, step 11, for the bit's position in the last
+half-iteration. The fields of a beat are valid with its ``tvalid``, held with
+its bits while ``tready`` is low, and zero past the frame's last bit. The
+hard bit in ``m_axis_tdata`` stays the decision even where the field's sign
+opposes it. A cut frame keeps the fields of the beats that it sends.
+
 The terminal build's top, ``pz_term_top``, has the same ports without the
-encoder streams (``s_axis_info_*`` and ``m_axis_code_*``). Its
-``s_axis_tready`` follows the slot rule of section 2.1 instead of being held
-high.
+encoder streams (``s_axis_info_*`` and ``m_axis_code_*``) and without
+``m_axis_tsoft``. Its ``s_axis_tready`` follows the slot rule of section 2.1
+instead of being held high.
 
 2 Streams
 =========
@@ -208,7 +217,7 @@ Offset   Name          Access  Reset         Contents
 0x014    CODE          RW      0x00000000    [1:0] row code, [15:8] s2, [17:16] column code, [31:24] s1
 0x018    DECODE        RW      0x00000402    [1:0] patterns, [4] rule, [11:8] iterations,
                                              [16] constant delay
-0x01C    TOTAL         RW      0x000011CA    [19:0] programmed total, cycles (reset 4,554)
+0x01C    TOTAL         RW      see below     [19:0] programmed total, cycles
 0x020    ENC_CODE      RW      0x00000000    encoder codes, same layout as CODE (link)
 0x040    HI0 to HI15   RW      section 4.2   at 0x040 + 4i: [4:0] alpha, [13:8] beta, [21:16] gamma
 0x080    BLOCKS        RC      0x00000000    blocks whose input completed
@@ -230,20 +239,34 @@ competitor rule and 1 the simplified rule. The link build reads HI0 to HI7 and
 ignores the iteration field. The terminal build reads HI0 to HI15, one set per
 pass.
 
-LATENCY and ACTIVE_TOTAL reset to L_LINK = 4,554 in the link build. In the
-terminal build they reset to L_TERM of the reset configuration,
-2,762 + L_OUT_T cycles, and follow a configuration applied at a block start
-from the sixth cycle after that start. Fields not listed read zero and
-ignore writes. STATUS[3] is IRQ_STATUS[7] seen through STATUS, so it is
-cleared only through IRQ_STATUS.
+Fields not listed read zero and ignore writes. STATUS[3] is IRQ_STATUS[7]
+seen through STATUS, so it is cleared only through IRQ_STATUS.
+
+In the link build TOTAL, LATENCY and ACTIVE_TOTAL reset to L_LINK, which
+follows the top's N_MAX (Penzance-TPC specification, section 6.2) as the
+table below gives. In the terminal build TOTAL resets to
+4,554 (0x000011CA) at every N_MAX, and LATENCY and ACTIVE_TOTAL reset to
+L_TERM of the reset configuration, 2,762 + L_OUT_T cycles (3,101 at
+N_MAX = 256), and follow a configuration applied at a block start from the
+sixth cycle after that start.
+
+The link build's reset values at each N_MAX are listed below.
+
+=====  ======  ==========
+N_MAX  L_LINK  Reset word
+=====  ======  ==========
+32     563     0x00000233
+64     1,384   0x00000568
+128    4,554   0x000011CA
+=====  ======  ==========
 
 4.2 Reset values
 ----------------
 
 The configuration resets to the (32,26) product code without shortening,
-16 patterns, the competitor rule, 4 iterations, constant delay off, total
-4,554 and encoder (32,26) without shortening, in both builds. The
-half-iteration parameters reset to the values below.
+16 patterns, the competitor rule, 4 iterations, constant delay off, the
+total of section 4.1 and encoder (32,26) without shortening, in both
+builds. The half-iteration parameters reset to the values below.
 
 =====  =====  =====  =====  ============
 HI     alpha  beta   gamma  Word
@@ -268,7 +291,7 @@ COMMIT       both codes at most N_MAX (128 link, 256 terminal), s1 and s2 at mos
              k - 1, patterns not 3, in the terminal build iterations 1 to 8, and
              with constant delay on, L <= TOTAL <= L + P_MAX, where L is L_LINK or
              L_TERM of the shadow and P_MAX is 1,024 (link) or 65,536 (terminal)
-ENC_COMMIT   link build only: both encoder codes at most (128,120), s1 and s2 at
+ENC_COMMIT   link build only: both encoder codes at most N_MAX, s1 and s2 at
              most k - 1
 ===========  ======================================================================
 

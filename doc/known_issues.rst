@@ -41,23 +41,11 @@ known data corruption or a hang.
        blocks end to end at 32-by-32 codes only. Beyond these bounds every
        part is checked by assertions in the top-level tests of both builds.
        No proof runs on a whole top.
-   * - Engine at N_MAX = 32
-     - The engine does not elaborate at N_MAX = 32, because its pattern
-       decoder, alignment stage and line delay hold fields of zero width
-       when B_MAX = 1. The latency proof therefore runs the engine at
-       N_MAX = 64 on lines of one beat, and no link top is built at
-       N_MAX = 32.
-   * - Reduced-size link tops
-     - The latency controller takes L_LINK of the full build whatever the
-       top's N_MAX, while the release buffer depth follows the top's sizes.
-       A link top built smaller than (128,120) and fed with traffic could
-       overrun its release buffer. This was found by reading the RTL and was
-       not run. The shipped builds are not affected.
-   * - Output transpose at N_MAX = 32
-     - At N_MAX = 32, the size at which make pnr lays out the output
-       transpose, the write queue of one entry can be read one place past
-       its end, which gives x in the reference of the equivalence check.
-       The check treats that x as free. The shipped sizes are not affected.
+   * - Link top at N_MAX = 32
+     - No link top is built at N_MAX = 32. Its lint stops in the output
+       transpose, whose write queue pointers have zero width at that size,
+       and reports casts to the same type in the transpose memory, the
+       output transpose and the encoder.
    * - Transpose proof scope
      - The slot counter and bank port registers of ``pz_tmem``, the RAM
        wrapper and the reorder buffer's data path at N_MAX = 128 and 256 are
@@ -101,10 +89,6 @@ known data corruption or a hang.
        Removal is left untimed at unit edges, where an ideal-clock input
        delay misses every removal check by the clock tree's latency, and
        must be checked at the integrating top.
-   * - Gate-level reset check
-     - The gate-level test checks that every control output is known after
-       reset from unknown state, but no fault was planted to show that the
-       check can fail.
    * - Terminal sequencer size
      - ``pz_term_seq`` holds about 590 lines of logic in one file, close to
        the team's split limit.

@@ -42,6 +42,9 @@ P_MAX           1024    65536     largest constant-delay pad
 HI              8       16        half-iteration parameter sets
 ==============  ======  ========  ==========================================
 
+Both tops take N_MAX as a parameter, and every latency constant and store
+size of a top follows from its own N_MAX (sections 6.2, 7.2, 8.5 and 8.7).
+
 2 Codes and formats
 ===================
 
@@ -201,10 +204,25 @@ and shortened positions are those with j < s.
 10. **Extrinsic output.** ``W_j = sat31(F_j*(1 - 2*Cd_j) - R'_j)`` and the
     decision is ``D_j = Cd_j``. Shortened positions leave with W = +31 and
     D = 0 and never flip.
+11. **Soft output.** With ``d_j = 1 - 2*D_j``, the soft value is
+    ``F_j*d_j`` where F_j is a measured gap, that is step 8 with a competitor
+    at j or step 9 at a position where Cc differs from Cd. Where F_j is the
+    constant beta or gamma, including every position of a line with no
+    codeword, the soft value is ``sat63(R'_j + F_j*d_j)`` with R'_j from
+    step 1. The value is 7 bits, -63 to 63, and -64 never occurs. Shortened
+    positions leave with +63.
 
 A line that lies wholly in the other axis's shortening (a void line, for
 example grid row g_r whose code row is below s1) is not decoded. It leaves
-with W = +31 and D = 0 on every position.
+with W = +31, D = 0 and soft value +63 on every position.
+
+Only the soft value of the last half-iteration reaches the output, in the
+link build. A constant F alone would give most bits one value whatever their
+evidence, so R' is kept where no gap was measured. The sign of the soft value
+can differ from D_j where F_j is a constant smaller than \|R'_j| and R'_j
+opposes the decision. This happens to a bit that Cd flips where no valid
+candidate differs from Cd, and under the simplified rule to a bit that Cd and
+Cc both flip.
 
 The competitor rule follows the reference document's steps 6 to 8, with the
 factor 1/4 absorbed because the incremental metric is a quarter of the squared
@@ -234,7 +252,10 @@ may change B, code or context from one line to the next.
 
 Output beat b of a line leaves exactly L_ENG cycles after input beat b, with
 L_ENG = B_MAX + 24. The latency does not depend on data, pattern count, rule
-or B. Each output beat carries R unchanged, W and the decisions D.
+or B. Each output beat carries R unchanged, W, the decisions D and the soft
+value of every position (section 4, step 11) in ``soft_value``, lane i at
+bits 7i + 6 to 7i. Every engine forms the soft value in the same cycle as D.
+Only the link build uses it, from E8 (section 6.1).
 
 5.2 Pipeline
 ------------
@@ -245,8 +266,8 @@ The engine is a streaming pipeline built from three units.
   pairs and merges the beat results of a line, with a fixed depth.
 * ``pz_tp_dec`` decodes all P patterns of a line in parallel and returns one
   ``cand_t`` per pattern.
-* ``pz_rel`` picks Cd and, for the streamed beats of the line, computes F, W
-  and D.
+* ``pz_rel`` picks Cd and, for the streamed beats of the line, computes F, W,
+  D and the soft value.
 
 R' and mag of every position are held in a line buffer from input to output.
 No stage holds more than one 32-bit add at 480 MHz on the slow corner.
@@ -271,29 +292,43 @@ e + 10                  LRP set and line record meet, alignment starts
 s0 + B_MAX + 10         ``pz_tp_dec`` input, mags of the line read from the buffer
 s0 + B_MAX + 16         candidates enter ``pz_rel``
 s0 + B_MAX + 17 to 22   Cd, differing candidates, competitor metrics, F per entry
-age L_ENG - 2           decision meets the beat, F and Cd of every lane
-age L_ENG - 1           W and D
+age L_ENG - 2           decision meets the beat, F and Cd of every lane, and
+                        whether F is a measured gap
+age L_ENG - 1           W, D and the soft value
 age L_ENG               output register
 ======================  ===========================================================
 
 Ages 4 and 5 are spare, so the pipeline has three cycles of margin within
 L_ENG.
 
+A lane's F is a measured gap when one of the line's reliability entries is
+on at its position. The lane lookup of age L_ENG - 2 already finds this, and
+the flag is registered with F. In age L_ENG - 1 the soft value is either the
+signed F or the sum of R' and the signed F saturated to -63 to 63, formed in
+parallel with W by an 8-bit add. It adds no cycle to L_ENG. Shortened lanes
+and every lane of a void line give +63.
+
 5.3 Build sizes
 ---------------
 
-The stage ages above hold in both builds, because the line stages move with
-B_MAX and L_ENG together. What grows with N_MAX is listed below.
+The stage ages above hold at every N_MAX, because the line stages move with
+B_MAX and L_ENG together. What grows with N_MAX is listed below for the two
+builds and for the smallest size (N_MAX = 32), at which the engine is proved.
 
-==================================  ==========  ==========
-Quantity                            Link        Terminal
-==================================  ==========  ==========
-line buffer, ages 3 to L_ENG - 2    24 beats    28 beats
-alignment stages, B_MAX - 1         3           7
-line syndromes accumulated          m = 5 to 7  m = 5 to 8
-mags handed to ``pz_tp_dec``        128         256
-column and locate tables            m = 5 to 7  m = 5 to 8
-==================================  ==========  ==========
+==================================  ==========  ==========  ==========
+Quantity                            N_MAX = 32  Link        Terminal
+==================================  ==========  ==========  ==========
+L_ENG                               25          28          32
+line buffer, ages 3 to L_ENG - 2    21 beats    24 beats    28 beats
+alignment stages, B_MAX - 1         0           3           7
+line syndromes accumulated          m = 5       m = 5 to 7  m = 5 to 8
+mags handed to ``pz_tp_dec``        32          128         256
+column and locate tables            m = 5       m = 5 to 7  m = 5 to 8
+==================================  ==========  ==========  ==========
+
+At N_MAX = 32 every line has B_MAX beats, so no line waits for alignment and
+a single register takes the place of the alignment stage. The pattern decoder
+then has no beat to select for a correction.
 
 A position is 8 bits in both builds, so the selector keys and the
 reliability entries are the same width.
@@ -414,23 +449,37 @@ For a block whose first beat is accepted at cycle t0:
 * Ek gives beat q at s_k + L_ENG + q, and Tk writes it.
 * Tk gives read beat q at s_k + L_ENG + L_TP + q = s_(k+1) + q.
 * The output transpose starts its read at s_8 + L_ENG + L_TP.
-* The first m_axis beat is due L_OUT = 168 cycles after that read starts.
+* The first m_axis beat is due L_OUT cycles after that read starts
+  (section 8.5).
 
 The natural latency, from the first accepted input beat to the first output
 beat with the sink ready, is therefore the same for every code:
 
   L_LINK = L_FMT + 8*L_ENG + 8*L_TP + L_OUT
-         = 2 + 8*28 + 8*520 + 168 = 4,554 cycles.
+         = 2 + 8*28 + 8*520 + 168 = 4,554 cycles at N_MAX = 128.
 
 This meets the requirement of at most 5,000 cycles for (128,120) at four
 iterations with 446 cycles of margin. L_OUT must cover more than the first
 beat. The reader delivers one row word per cycle, and rows whose
 information bits fill only part of their words give fewer than one packed
-beat per read. Every beat j of a frame must still be packed by due + j. The
-worst case is the (128,120) column code with s1 = 1 and the (128,120) row
-code with s2 = 31 (89 information bits over four words per row), whose last
-beat is packed 160 cycles after the read starts. L_OUT = 168 adds the
-release and FIFO pipeline.
+beat per read. Every beat j of a frame must still be packed by due + j. At
+N_MAX = 128 the worst case is the (128,120) column code with s1 = 1 and the
+(128,120) row code with s2 = 31 (89 information bits over four words per
+row), whose last beat is packed 160 cycles after the read starts.
+L_OUT = 168 adds the release and FIFO pipeline.
+
+A link top built at a smaller N_MAX takes every term of the formula from its
+own size, with L_ENG = B_MAX + 24, L_TP = T_MAX + 8 and L_OUT from section
+8.5. The terms of each size are given below. P_MAX is 1,024 at every size,
+and TOTAL, LATENCY and ACTIVE_TOTAL reset to the size's own L_LINK.
+
+=====  =====  =====  =====  =====  ======
+N_MAX  B_MAX  L_ENG  L_TP   L_OUT  L_LINK
+=====  =====  =====  =====  =====  ======
+32     1      25     40     41     563
+64     2      26     136    86     1,384
+128    4      28     520    168    4,554
+=====  =====  =====  =====  =====  ======
 
 6.3 Descriptors and configuration snapshot
 ------------------------------------------
@@ -440,9 +489,23 @@ start-of-block. When a block's input completes, it stores a descriptor
 (``blk_desc_t``: sequence number, start cycle, configuration snapshot and
 tag). Aborted blocks get no descriptor, so only complete blocks, each at
 least 32 cycles long, occupy the store. The store holds
-ceil((L_LINK + P_MAX)/32) + 1 = 176 descriptors or more. Every later stage
-reads the descriptor at its own start and runs the block with that
-snapshot, so back-to-back blocks can differ in any field.
+ceil((L_LINK + P_MAX)/32) + 1 descriptors or more, which is 176 at
+N_MAX = 128. Every later stage reads the descriptor at its own start and
+runs the block with that snapshot, so back-to-back blocks can differ in any
+field.
+
+Each of E2 to E8 and the output stage has a holder for the next block it
+runs, and loads that holder from the store's single port after it fires the
+block before. A write of a completed block takes the port first. A read
+granted in cycle g fills the holder in cycle g + 2. The output holder fires
+at s_8 + L_ENG - 1 and must hold the next block when E8 fires it at
+s_8' - 1, so with blocks 32 cycles apart its read must be granted within
+30 - L_ENG cycles (two at N_MAX = 128, four at 64). It therefore reads
+first whenever E8's holder has already read its entry, and then only a
+write, which comes at most once in 32 cycles, can delay it. Otherwise the
+lowest stage reads first, which keeps every holder at or ahead of the
+output holder. A stage holder has 30 cycles for its read, in which the
+other seven readers and one write can come before it at most once each.
 
 6.4 Latency proof
 -----------------
@@ -466,13 +529,13 @@ input beat to its first output beat.
    the cycle in which its holder fires, and skips only aborted blocks.
 3. The holder of stage k fires for the block it holds in cycle s_k - 1,
    so Ek takes the block's first beat at s_k. The read of T(k-1) starts
-   LINK_TP_RD_LAT cycles before that beat, for the block whose first write
+   RD_LAT cycles before that beat, for the block whose first write
    was L_ENG cycles after its first beat at stage k - 1. The output stage
    gets the descriptor and due at s_8 + L_ENG.
 4. An engine gives every beat it keeps exactly L_ENG cycles after it
    entered, whatever its data, and drops the beats of an aborted block.
 5. A transpose gives read beat q exactly RD_LAT + q cycles after its read
-   start (section 15.5), with RD_LAT = LINK_TP_RD_LAT in the link build.
+   start (section 15.5), with RD_LAT = B_MAX + 4 (section 7.1).
 6. The reader starts a block L_TP cycles after its first E8 beat, at d + L_TP.
    Beat j of the frame leaves the packer by d + L_TP + LEAD + j, where LEAD
    is the packing lead measured from the read start. Since due =
@@ -499,41 +562,7 @@ runs are listed below. A run in mode prove is a k-induction that holds for
 any number of blocks. A run in mode bmc holds up to its depth, in cycles
 from reset.
 
-===============  ====  ===============================  ===============  =====  =====  ================================
-Run              Part  Unit and size                    Engine           Mode   Depth  Held fixed or narrowed
-===============  ====  ===============================  ===============  =====  =====  ================================
-lat_seq          1, 3  ``pz_iter_seq`` with             smtbmc,          prove  4      tag and fields the schedule does
-                       ``pz_lat_ctrl``, N_MAX = 32      bitwuzla                       not read, store of 8 entries
-lat_store        2     ``pz_iter_seq``, N_MAX = 32,     abc bmc3         bmc    44     tag of 4 bits, codes and
-                       store of 16 entries in flops                                    shortenings, other fields zero
-lat_engine       4     ``pz_hi_engine``, N_MAX = 64,    smtbmc, yices    prove  28     reset after the first cycle
-                       lines of 32-by-32 codes
-lat_pack         6     ``pz_out_reader`` and            abc bmc3         bmc    140    two blocks, data zero
-                       ``pz_out_pack``, N_MAX = 32
-lat_release_ram  7, 8  ``pz_out_release``, 32 beats     abc bmc3         bmc    21     status and tag zero
-                       and 16 blocks in RAM
-lat_release      8     ``pz_out_release``, 8 beats and  smtbmc, yices    prove  8      packer contract at the buffer
-                       2 blocks in flops
-lat_due          1     ``pz_lat_ctrl``, terminal build  smtbmc,          prove  10     none
-                                                        bitwuzla
-lat_pass         T     ``pz_term_seq``, N_MAX = 32,     abc bmc3         bmc    100    I = 1, no abort or commit
-                       I = 1
-===============  ====  ===============================  ===============  =====  =====  ================================
-
-Part 5 is the transpose memory's own proof (section 7.4), and T in the
-table is the terminal pass schedule. Reset is held high after the first
-cycle in every run.
-
-The engine does not elaborate at N_MAX = 32, because its pattern decoder,
-alignment stage and line delay hold fields of zero width when B_MAX = 1.
-It is proved at N_MAX = 64 on lines of one beat, which are the lines of
-every 32-by-32 code (L_ENG = 26 at that size). Its R, W, shortening,
-pattern count, rule and half-iteration parameters are free. In the
-lat_release run, frames hold up to 22 beats, the longest at 32-by-32
-codes, their due cycles are at least 32 cycles apart and the blocks are
-queued 8 to 2,048 cycles ahead. The sink's full and pop are free in every
-cycle, so every stall and every cut is covered.
-
+===============  ====  ===============================  ===============  =====  =====  =========================
 The bounded runs cover the following.
 
 * lat_store. Block starts, ends and aborts are free, as the formatter
@@ -547,8 +576,9 @@ The bounded runs cover the following.
   cycle and 32 or 33 cycles later, each in either slot phase, which covers
   both frames end to end (the second frame's last beat is due by cycle
   128). The smallest LEAD that holds is 32 cycles, as the run fails with
-  LEAD = 31. At 32-by-32 codes L_OUT >= 34 is therefore enough, and both
-  builds have far more (168 and 339).
+  LEAD = 31. The first bank read comes one cycle after the read start, so
+  this is the lead of 31 that section 8.5 gives at N_MAX = 32, and
+  L_OUT = 41 at that size meets L_OUT >= LEAD + 2 = 34.
 * lat_release_ram. The harness packs beat j of every frame no later than
   due + j - 2 and numbers every beat, and it checks the number of every
   beat released, with the sink free. Within the bound the first frame
@@ -574,7 +604,7 @@ The following parts are therefore checked in full in simulation only:
 * Part 2 for a block that follows another one through a reader, and for
   more than one block in the store at once.
 * Part 6 at codes larger than 32 by 32. The largest packing leads are
-  computed for every code pair and shortening in section 8.5.
+  measured for every code pair and shortening in section 8.5.
 * Part 7 for a queue whose entries pass through the RAM more than once,
   and for the block queue's RAM.
 * The terminal pass schedule beyond the first two passes of one block, for
@@ -651,15 +681,16 @@ Read beat q' of a block leaves exactly RD_LAT + q' cycles after its read
 start. The data of the first access reaches the reorder buffer three or four
 cycles after the start, access b' of a pair comes 2b' cycles after the
 first, and beat b' of line x is due at RD_LAT + b', so the read lead must be
-at least B_MAX + 4. It is a parameter of the unit, set by each top as listed
-below (the terminal depth is the package constant TERM_TP_DEPTH).
+at least B_MAX + 4. Both builds read at RD_LAT = B_MAX + 4. RD_LAT and DEPTH
+are parameters of the unit, which each top derives from its own N_MAX
+(section 7.2). The values of the shipped builds are listed below.
 
-========  =====  ======  =====  ==============
-Build     B_MAX  RD_LAT  DEPTH  Read lead name
-========  =====  ======  =====  ==============
-link      4      8       576    LINK_TP_RD_LAT
-terminal  8      12      3,072  TERM_TP_RD_LAT
-========  =====  ======  =====  ==============
+========  =====  ======  =====
+Build     B_MAX  RD_LAT  DEPTH
+========  =====  ======  =====
+link      4      8       576
+terminal  8      12      3,072
+========  =====  ======  =====
 
 The memory does not depend on the write-to-read delay. With d the number of
 cycles from the block's first write beat (``rd_w0``) to its read start, a
@@ -693,9 +724,13 @@ memories                                  7           1
 bits in all memories                      2,838,528   2,162,688
 ========================================  ==========  ==============
 
-The terminal build's schedule rule (section 13.7), that a pass is read back
-at most K*T - L_ENG + T cycles after its first write, asks for more than
-3,056 words. DEPTH = 3,072 meets it as the next multiple of 256 words. The
+The link DEPTH is the smallest multiple of 64 words above
+(L_TP + T_MAX)/2, which at N_MAX = 128 is 576, 72 words above the bound of
+section 7.1. A link top of N_MAX = 32 or 64 therefore has DEPTH 64 or 192 and RD_LAT 5 or
+6, and reads at d = L_TP - RD_LAT = 35 or 130. The terminal build's schedule
+rule (section 13.7), that a pass is read back at most K*T - L_ENG + T cycles
+after its first write, asks for more than 3,056 words. The terminal DEPTH is
+the smallest multiple of 256 words above half that span, which is 3,072. The
 address arithmetic needs no particular depth. A read address is the block's
 base plus an offset below T_MAX/2 and wraps with one compare, which needs
 only 2*DEPTH >= T_MAX + 2*B_MAX.
@@ -847,17 +882,33 @@ is zero-padded and carries ``tlast``. A block gives
 ceil((k1-s1)*(k2-s2)/32) beats. The status word and the tag ride on the first
 beat.
 
+In the link build every information bit also leaves with its soft value,
+the value that E8 forms beside its decision (section 4, step 11). Field i of
+``m_axis_tsoft`` (bits 7i+6 to 7i) holds the soft value of
+``m_axis_tdata`` bit i as 7-bit two's complement, from -63 to +63. The
+fields travel in the same beat as their bits, under the same ``tvalid``,
+``tready`` and ``tlast``, and the fields past the frame's last bit are zero.
+The hard bit stays the decision, even where the soft value's sign opposes
+it. The terminal build has no soft output (section 8.7).
+
 8.3 Output transpose
 --------------------
 
 The output transpose turns E8's column beats back into rows. It is 16
-single-port banks of DEPTH words of 32 bits behind the RAM wrapper. A word
-holds 16 grid rows at two adjacent columns, so every bit of a macro word is
-written in the same cycle and no write mask is needed.
+single-port banks of DEPTH words behind the RAM wrapper. A word holds 16
+grid rows at two adjacent columns, so every bit of a macro word is written
+in the same cycle and no write mask is needed.
 
-Word (p, g, h) holds the decisions at columns 2p and 2p+1 of grid rows
-32g + 16h to 32g + 16h + 15, with bit 2i + e taken from row 32g + 16h + i at
-column 2p + e. It lives in bank (p + 8h) mod 16 at address
+A position of the grid takes one bit, the decision D, when the output
+stage's SOFT parameter is 0. When SOFT is 1 it takes eight bits, D in bit 0
+and E8's soft value of the position in bits 1 to 7, so a word is 32 or 256
+bits wide. The link build sets SOFT to 1 and the terminal build to 0. The
+soft values move with their decisions through every step below, and with
+SOFT at 0 no storage is built for them.
+
+Word (p, g, h) holds the positions at columns 2p and 2p+1 of grid rows
+32g + 16h to 32g + 16h + 15, with position 2i + e of the word taken from row
+32g + 16h + i at column 2p + e. It lives in bank (p + 8h) mod 16 at address
 
   (base + floor(p/8)*Bc + g) mod DEPTH,
 
@@ -872,11 +923,12 @@ The words of a column pair are formed as the beats of the odd column
 arrive, one per cycle, and wait in a write queue for their bank cycle. At
 most floor(Bc/2) + 1 pairs wait at once, and that many do when the first
 beat of an odd column falls in an even cycle. The queue holds B_MAX/2 + 1
-pairs rounded up to a power of two, which is 4 in the link build and 8 in
-the terminal build. Every bank input is driven from a flop, because the
-macro pins are heavy loads. A write is therefore set up in the read cycle
-before its bank cycle, from the queue head, or from the pair pushed in that
-cycle when the queue is empty.
+pairs rounded up to a power of two, and at least two, so that its pointers
+never index past its end. That is 2 pairs at N_MAX = 32 and 64, 4 in the
+link build and 8 in the terminal build. Every bank input is driven from a
+flop, because the macro pins are heavy loads. A write is therefore set up in
+the read cycle before its bank cycle, from the queue head, or from the pair
+pushed in that cycle when the queue is empty.
 
 The reader reads rows in pairs and issues each read a cycle before its bank
 cycle. For beat b of a row pair in row group g, pairs 16b to 16b+7 sit at
@@ -885,7 +937,8 @@ therefore hands over two addresses. Bank k takes the upper one when bit 3 of
 k differs from h, and its word gives pair (k - 8h) mod 16 of the beat. The
 address of beat 0 steps by one when the row pairs enter the next row group,
 and each further beat adds 2*Bc. Both are prepared a cycle ahead, so a read
-adds only Bc.
+adds only Bc. The transpose returns the decisions of both rows and, with
+SOFT at 1, their soft values in the same cycle.
 
 DEPTH is the smallest power of two with
 
@@ -904,20 +957,20 @@ L_TP + T - 2*Bi + 2 + 2b cycles after t0 in the last row group
 T <= T_MAX and Bc, Bi <= B_MAX the bound above keeps every read ahead of the
 overwrite. The figures of each build are listed below.
 
-========  =====  ============================  =====  =========  ==================
-Build     B_MAX  L_TP + T_MAX - 4*B_MAX + 3    DEPTH  Bank bits  Macros
-========  =====  ============================  =====  =========  ==================
-link      4      1,019                         64     2,048      32 of 64x21
-terminal  8      4,075                         256    8,192      16 of 256x32
-========  =====  ============================  =====  =========  ==================
+========  =====  ============================  =====  ====  ==========  =========  ============
+Build     B_MAX  L_TP + T_MAX - 4*B_MAX + 3    DEPTH  SOFT  Word bits   Bank bits  Macros
+========  =====  ============================  =====  ====  ==========  =========  ============
+link      4      1,019                         64     1     256         16,384     16 of 64x256
+terminal  8      4,075                         256    0     32          8,192      16 of 256x32
+========  =====  ============================  =====  ====  ==========  =========  ============
 
-A link bank holds 2,048 bits, which is below the wrapper's 4,096-bit
-threshold. In flops the 16 banks would take 32,768 registers, about
-9,600 square micrometres of registers alone, while two 64x21
-macros per bank take 1,975 square micrometres in all. The output stage
-therefore hands the transpose a quarter of its macro threshold (1,024 bits),
-so the banks sit on macros in both builds. The terminal banks fill every
-bit of their 16 macros.
+The wrapper places a bank of 64 words of 256 bits on one 64x256 macro, so
+the link banks fill every bit of their 16 macros, as the terminal banks do.
+The output stage hands the transpose a quarter of its macro threshold
+(1,024 bits). Both builds are above the threshold either way, but an output
+stage with N_MAX = 128 and SOFT at 0 has banks of 2,048 bits, which then
+sit on two 64x21 macros each (1,975 square micrometres in all) rather than
+in 32,768 registers.
 
 8.4 Reader, release buffer and FIFO
 -----------------------------------
@@ -931,6 +984,15 @@ at one per cycle into the 64-entry output FIFO that feeds ``m_axis``. Only
 the FIFO absorbs sink stalls, so the sink always has 64 beats of stall
 allowance. The status word and tag of every frame in the FIFO wait in a
 64-entry header queue beside it.
+
+With soft output each bit's soft value moves with the bit. The reader
+hands over the soft values of a word's lanes in the cycle of the word. The
+packer moves each lane as one 8-bit field, the decision in bit 0 and the soft
+value above it, through the same shifts, so a soft value lands in the beat
+and lane of its bit. The release buffer and the FIFO hold a beat's soft
+fields in the same entry as its bits. The FIFO keeps the framing bits of its
+entries (first, last and truncated) in flops apart from the beats, which sit
+in RAM in the link build.
 
 The reader and the release buffer each hold their blocks in a queue whose
 head is kept in a register, loaded as the head advances. The reader's start
@@ -957,22 +1019,39 @@ than one beat per word, so the lead grows with the row count and with
 partial words.
 
 The least L_OUT is the largest packing lead plus three, one for the read
-cycle of the first read and two for the release. Each build adds eight
-cycles of margin to the largest lead plus two, as the table below shows.
-The leads were computed for every code pair and every shortening of the
-build.
+cycle of the first read and two for the release. Every size adds eight
+cycles of margin to the largest lead plus two, so L_OUT is the largest lead
+plus ten. The leads depend only on N_MAX, because the output stage is the
+same unit in both builds, and are given for each size below.
 
-========  ==============================  ============  ===========  ======
-Build     Largest lead, at                Lead          Least L_OUT  L_OUT
-========  ==============================  ============  ===========  ======
-link      (128,120), s1 = 1, s2 = 31      158           161          168
-terminal  (256,247), s1 = 1, s2 = 31      329           332          339
-========  ==============================  ============  ===========  ======
+=====  ========  ==============================  ====  ===========  =====
+N_MAX  Build     Largest lead, at                Lead  Least L_OUT  L_OUT
+=====  ========  ==============================  ====  ===========  =====
+32     link      (32,26), s1 = 0, s2 = 25        31    34           41
+64     link      (64,57), s1 = 1, s2 = 31        76    79           86
+128    link      (128,120), s1 = 1, s2 = 31      158   161          168
+256    terminal  (256,247), s1 = 1, s2 = 31      329   332          339
+=====  ========  ==============================  ====  ===========  =====
 
-In both builds the worst case has the largest row and column code, one
+From N_MAX = 64 up, the worst case has the largest row and column code, one
 shortened row, so that the reads start at the top grid row, and 31 shortened
 positions, so that each row's information bits spread over every word of
-the row. The terminal figure is the package constant TERM_OUT_LAT.
+the row. At N_MAX = 32 a row is one word, and the worst case is the most
+shortened row (s2 = 25), whose rows hold one information bit each. Soft
+output adds no stage to the reader, the packer or the release, so the leads
+and L_OUT are the same with it and without it.
+
+The leads were measured by the testbench ``tb_out_lead``, which runs the
+output stage at one N_MAX on every column code, s1, row code and s2 of that
+size, back to back with the sink ready. That is 676, 6,889, 41,209 and
+202,500 blocks at N_MAX = 32, 64, 128 and 256. For every packed beat it
+takes the cycle in which the beat leaves the packer, less the cycle of its
+block's first bank read and less j, and it checks every beat against
+due + j - 2 at the L_OUT of the table. The runs at N_MAX = 32 and 64 are in
+``make test`` (out_lead_32 and out_lead_64). The runs at 128 and 256 take
+about one and ten minutes and were made by hand, with the package's L_OUT.
+The package function ``out_lat`` holds the L_OUT column, and every top takes
+the value of its own N_MAX.
 
 8.6 Overrun
 -----------
@@ -990,6 +1069,13 @@ block are already in the FIFO, the last of them is marked with ``tlast`` and
 the truncated flag. If the cut falls on the block's first beat, the block is
 dropped whole and no earlier beat is touched. Later blocks keep their slots.
 
+A cut frame keeps the soft fields of the beats that it sends, and a dropped
+frame loses them with its bits. The marked beat is always the FIFO's newest
+entry, which a single-port RAM cannot rewrite in the cycle of the cut while
+it also takes the beats of the sink. Its ``tlast`` and truncated bits are
+therefore held in the FIFO's framing flops, and only its bits and soft fields
+sit in RAM.
+
 8.7 Sizes
 ---------
 
@@ -1002,8 +1088,9 @@ the block queue from its final check to its due cycle, at most
 L_TP + L_OUT + P_MAX cycles, and blocks are at least 32 cycles apart, or 64
 on average in the terminal build. The reader queue holds the blocks of one
 L_TP window. Every size is a parameter of ``pz_out_stage`` with the link
-value as its default, and the terminal top passes the package constants
-TERM_OUT_BEATS and TERM_OUT_BLOCKS. The sizes of each build are listed below.
+value at the stage's own N_MAX as its default, and the terminal top passes
+the package's terminal sizes at its N_MAX. The sizes of each build are
+listed below.
 
 ================  ==================================================  ======  ========
 Store             Entries                                             Link    Terminal
@@ -1017,6 +1104,17 @@ header queue      64                                                  64      64
 output FIFO       64                                                  64      64
 ================  ==================================================  ======  ========
 
+A link top of smaller N_MAX takes the link rules with its own L_TP and L_OUT
+(section 6.2), as listed below.
+
+================  ==========  ==========  ===========
+Store             N_MAX = 32  N_MAX = 64  N_MAX = 128
+================  ==========  ==========  ===========
+release buffer    1,129       1,174       1,256
+block queue       36          40          55
+reader queue      3           6           18
+================  ==========  ==========  ===========
+
 A store larger than 4,096 bits sits on macros behind the RAM wrapper, and
 the output transpose takes macros above 1,024 bits (section 8.3). A queue in
 RAM moves pairs of entries through the single port, with eight entries in
@@ -1024,17 +1122,46 @@ flops at each end. The wrapper takes 64-word macros for arrays of up to 64
 words (64x21 for words narrower than 64 bits, 64x256 otherwise), 2,048-word
 macros (2048x39) for arrays of more than 2,048 words, 256x256 macros for
 arrays of more than 128 bits and 256 words, and 256x32 macros otherwise.
+Where the last 256-bit column of a 256x256 array would hold 32 bits or
+fewer, that column takes 256x32 macros.
+
+The entry widths of each build are listed below. A link beat holds 32 bits,
+224 bits of soft fields and the first and last flags. The output FIFO keeps
+its three framing bits in flops and its beats in a queue of its own.
+
+==================  ===============================  ===========  ==========
+Store               Entry                            Link         Terminal
+==================  ===============================  ===========  ==========
+output transpose    bank word, 16 rows x 2 columns   256 bits     32 bits
+release buffer      beat with first and last         258 bits     34 bits
+output FIFO         beat, and framing in flops       256 + 3      32 + 3
+==================  ===============================  ===========  ==========
+
 The macros of the output stage are listed below.
 
-==================  =====================  ======================  ======================
-Store               Array                  Link                    Terminal
-==================  =====================  ======================  ======================
-release buffer      pairs of 34-bit beats  9 of 256x32             20 of 2048x39
-block queue         pairs of 120 bits      1 of 64x256             3 of 256x256
-header queue        pairs of 96 bits       1 of 64x256             1 of 64x256
-reader queue        pairs of 70/72 bits    flops                   1 of 64x256
-output transpose    16 banks of 32 bits    32 of 64x21             16 of 256x32
-==================  =====================  ======================  ======================
+==================  ===========================  ============================  ==============
+Store               Array, link and terminal     Link                          Terminal
+==================  ===========================  ============================  ==============
+release buffer      pairs of 258 and 34 bits     6 of 256x256, 3 of 256x32     20 of 2048x39
+block queue         pairs of 120 bits            1 of 64x256                   3 of 256x256
+header queue        pairs of 96 bits             1 of 64x256                   1 of 64x256
+reader queue        pairs of 70 and 72 bits      flops                         1 of 64x256
+output FIFO         pairs of 256 and 32 bits     2 of 64x256                   flops
+output transpose    16 banks of 256 and 32 bits  16 of 64x256                  16 of 256x32
+==================  ===========================  ============================  ==============
+
+With soft output the link build's release buffer holds 324,048 bits
+(1,256 beats of 258 bits, on 417,792 bits of macros), the output FIFO
+16,384 bits of beats and the output transpose 262,144 bits, against 42,704,
+2,048 and 32,768 bits without it.
+
+The terminal build has no soft output, and ``pz_term_top`` has no
+``m_axis_tsoft`` port. Its release buffer holds the constant-delay pad of up
+to 65,536 cycles in 38,121 beats, which would grow from 34 to 258 bits a
+beat, from 1.3 Mbit to about 9.8 Mbit. That is more than the rest of the
+build's memory. ``pz_out_stage`` takes soft output as the parameter SOFT,
+which is 1 by default and 0 in the terminal top. With SOFT = 0 no soft
+storage is built and ``m_axis_tsoft`` of the stage is constant zero.
 
 8.8 Drain
 ---------
@@ -1169,7 +1296,7 @@ latency L of the shadow configuration, L <= L_TOTAL <= L + P_MAX.
 =========  ==================================================  =========
 Build      L                                                   P_MAX
 =========  ==================================================  =========
-link       L_LINK = 4,554, the same for every configuration    1,024
+link       L_LINK (section 6.2), for every configuration       1,024
 terminal   L_TERM = 2 + (2I - 1)*K*T + 32 + 2,056 + L_OUT_T    65,536
 =========  ==================================================  =========
 
@@ -1231,8 +1358,9 @@ unit sized by parameter.
 
 Units shared with the link build are the same files. Build-dependent values
 (N_MAX, the transpose read lead and depth, the output lead L_OUT_T and
-P_MAX) are parameters that each top sets, so no unit reads a constant that
-belongs to one build only.
+P_MAX) are parameters that each top derives from its own N_MAX through
+package functions, so no unit reads a constant that belongs to one build or
+one size only.
 
 13.2 Slots and interleave
 -------------------------
@@ -1703,8 +1831,8 @@ after ``blk_start``, with ``blk_due`` = t0 + L_TOTAL, or t0 + L_TERM with
 constant delay off, where t0 is ``now`` in the cycle of ``blk_start``.
 Block starts must be at least 8 cycles apart, which every terminal slot
 (T >= 32) meets. The parameters are BUILD, N_MAX, P_MAX and OUT_LAT_T
-(L_OUT_T), which the terminal top sets to TERM_N_MAX, TERM_P_MAX and
-TERM_OUT_LAT.
+(L_OUT_T). Each top passes its own N_MAX and P_MAX, and the terminal top
+passes the L_OUT of its N_MAX (section 8.5) as OUT_LAT_T.
 
 15.4 Sequencer
 --------------
@@ -1714,15 +1842,16 @@ TERM_OUT_LAT.
 that enters Ek (valid, sol, eol, beat and context, with the void-line flag of
 the current line). For each transpose Tk (1 to 7) it gives the write
 start-of-block and shape in the cycle of Ek's first output beat of the block,
-and the read start command L_TP - 8 cycles after the block's first write,
-8 being the link build's read lead. For the output stage it gives the block's descriptor and due cycle in
+and the read start command L_TP - RD_LAT cycles after the block's first
+write, RD_LAT = B_MAX + 4 being the read lead (8 at N_MAX = 128). For the
+output stage it gives the block's descriptor and due cycle in
 the cycle of E8's first output beat of the block.
 
 15.5 Transpose memory
 ---------------------
 
 ``pz_tmem`` is sized by the parameters below. Each top sets them, with
-N_MAX, DEPTH and RD_LAT as in section 7.1.
+N_MAX, DEPTH and RD_LAT as in sections 7.1 and 7.2.
 
 ==========  ===============  ============================================
 Parameter   Default          Meaning
@@ -1787,10 +1916,10 @@ each block, and drives ``m_axis``. Its parameters are listed below.
 Parameter    Link default                         Terminal top passes
 ===========  ===================================  ==============================
 N_MAX        LINK_N_MAX (128)                     TERM_N_MAX (256)
-L_OUT        LINK_OUT_LAT (168)                   TERM_OUT_LAT (339)
+L_OUT        L_OUT of N_MAX, section 8.5 (168)    L_OUT of N_MAX (339)
 P_MAX        LINK_P_MAX (1,024)                   TERM_P_MAX (65,536)
-BEAT_DEPTH   L_OUT + P_MAX + 64                   TERM_OUT_BEATS (38,121)
-BLOCK_DEPTH  (L_TP + L_OUT + P_MAX)/32 + 2        TERM_OUT_BLOCKS (1,097)
+BEAT_DEPTH   L_OUT + P_MAX + 64                   section 8.7 (38,121)
+BLOCK_DEPTH  (L_TP + L_OUT + P_MAX)/32 + 2        section 8.7 (1,097)
 FIFO_DEPTH   64                                   64
 MACRO_BITS   4,096                                4,096
 ===========  ===================================  ==============================

@@ -12,6 +12,15 @@ its cycle and every register read with the model. The hardest units have
 testbenches of their own. The tests are listed in ``dv/tests.list`` and run
 with ``make test`` in Verilator and in the simulator, with assertions on.
 
+The link top testbench also compares the soft field of every lane of every
+``m_axis`` beat with the model, in the same cycle as the beat. This includes
+the beats that a cut frame sends and the zero fields past a frame's last
+information bit. A dropped frame sends nothing, so it has no soft field to
+compare. The model's link case ``link_soft`` fails to generate unless its
+frames carry, on information bits, every source of the last half-iteration's
+soft value, both saturation limits, a sign opposite to the hard bit and a
+frame of one information bit.
+
 Both simulators start the design from a random state. Verilator sets every
 variable of the design to a random value drawn from the test's seed, and the
 simulator starts every flop and memory of the design under test from a
@@ -39,7 +48,12 @@ Checker                Bound to              Observes
 ``pz_output_cover``    ``pz_out_stage``      descriptors, ``m_axis`` frames, overruns
 ``pz_fifo_cover``      ``pz_out_fifo``       output FIFO full
 ``pz_encoder_cover``   ``pz_enc``            information stream and encoder events
+``pz_soft_cover``      ``pz_hi_engine`` E8   soft value of every lane at E8's output
+                       (link)                and the source of its F
 =====================  ====================  ==========================================
+
+``pz_soft_port_cover`` is placed in the link top testbench instead of being
+bound, and observes ``m_axis`` with its soft sideband.
 
 Two checkers also assert what they can see. ``pz_engine_cover`` asserts that
 every shortened position leaves an engine with W = +31 and D = 0, and
@@ -109,10 +123,25 @@ pz_output_cover.c_cut_last              link      link_backpressure  an overrun 
 pz_output_cover.c_cut_last              terminal  term_backpressure  as above
 pz_encoder_cover.c_info_gap             link      link_enc_gaps      ``s_axis_info_tvalid`` is low inside an encoder block
 pz_encoder_cover.c_info_sob_in_block    link      link_enc_dr14      a start-of-block is presented inside an encoder block
+pz_soft_cover.c_soft_gap                link      link_soft          an E8 lane takes its soft value from a measured gap
+pz_soft_cover.c_soft_beta               link      link_soft          an E8 lane of a line with a codeword takes beta
+pz_soft_cover.c_soft_gamma              link      link_soft          an E8 lane takes gamma (simplified rule, zero syndrome)
+pz_soft_cover.c_soft_no_codeword        link      link_soft          E8 decodes a line where no pattern yields a codeword
+pz_soft_cover.c_soft_sign_flip          link      link_soft          an E8 soft value has the sign opposite to its decision
+pz_soft_port_cover.c_soft_plus_max      link      link_soft          a soft field of +63 leaves on ``m_axis``
+pz_soft_port_cover.c_soft_minus_max     link      link_soft          a soft field of -63 leaves on ``m_axis``
+pz_soft_port_cover.c_soft_sign_differs  link      link_soft          a soft field leaves with the sign opposite to its bit
+pz_soft_port_cover.c_soft_cut_last      link      link_backpressure  the last beat of a cut frame leaves with soft fields
+pz_soft_port_cover.c_soft_one_bit       link      link_soft          a whole one-beat frame has soft in lane 0 only, the
+                                                                     one information bit of maximum shortening on both axes
 ======================================  ========  =================  ========================================================
 
 The terminal build has no encoder, and the rule on lowering the total
 belongs to the link build only (Penzance-TPC specification, section 9.3).
+Soft output exists in the link build only. A soft value whose sign
+differs from its hard bit can occur where F is the constant beta and R'
+opposes the decision (Penzance-TPC specification, section 4), and
+``link_soft`` reaches it at the port as well as in E8.
 Saturation of R' and W is sought in the link build alone, because both
 builds run the same engine and only the link case sets the parameters that
 reach it.
@@ -128,3 +157,101 @@ with its reason. The testbenches, checkers and proof harnesses are left
 out, and so are Verilator's own library classes, the simulation models of
 the macros, the assertion sections of the RTL and the functions that run
 only at elaboration.
+
+4 Reduced-size link top
+=======================
+
+A link top can be built below (128,120), and its latency constants then
+follow its own N_MAX. The link top testbench takes N_MAX as a parameter,
+and ``tb_link_top_n64`` runs it at N_MAX = 64, where the top holds the
+codes (32,26) and (64,57). The model takes B_MAX, T_MAX, L_ENG, L_TP, L_OUT,
+the natural latency and P_MAX of the size from the Penzance-TPC
+specification, section 6.2, and writes the cases of
+``dv/tests/cases/link_n64.json``. Every output beat is checked against the
+model to the cycle, so a frame that leaves one cycle early or late fails.
+
+The tests at N_MAX = 64 are listed below.
+
+======================  ============================================================
+Test                    Stimulus
+======================  ============================================================
+link64_b2b              back-to-back blocks over every change between the four
+                        code pairs, with new shortening up to k - 1, pattern count,
+                        rule and parameters on every block
+link64_const_delay      constant-delay mode entered, raised to L_LINK + P_MAX with
+                        a code change on every block, refused totals and codes
+                        above N_MAX, a lowered total held over back-to-back
+                        blocks, and the mode left
+link64_backpressure     random sink ready, a 64-beat stall absorbed, and stalls that
+                        drop a frame at its first beat and cut frames at the
+                        middle and last beat
+======================  ============================================================
+
+The runs so far are listed below, each in Verilator and in the simulator.
+The second column is the RTL of this release. The third adds the two RTL
+changes that are not yet part of it, which derive every latency constant of
+a top from its own N_MAX and let the sequencer's output holder read the
+descriptor store first.
+
+======================  ==================================  ================================
+Test                    Release RTL                         With both changes
+======================  ==================================  ================================
+link64_b2b              fails, no frame in the case's       passes, 332 checks, measured
+                        2,109 cycles, LATENCY reads 4,554   latency 1,384
+link64_const_delay      fails, commits of totals below      passes, 1,089 checks, measured
+                        4,554 refused, sequencer            latency 1,384
+                        assertion in cycle 1,332
+link64_backpressure     fails, first frame in cycle 4,582   passes, 643 checks, measured
+                        instead of 1,412                    latency 1,384
+======================  ==================================  ================================
+
+5 Gate level
+============
+
+``make gatelevel`` synthesizes the terminal top at full size and runs its
+reset case on the netlist in the simulator, with zero delay and every flop
+and memory starting unknown. The testbench checks that every control output
+(``s_axis_tready``, ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq``)
+is low in reset and known in every cycle after reset release.
+
+``make gate-fault`` shows that this check can fail. It copies the netlist to
+build/pnr/gate-fault and plants a deliberate test bug in the copy. The flop
+nearest ``m_axis_tvalid`` whose next state depends on its own output is
+replaced by the same flop without reset. A flop without such a loop takes a
+known value on the first clock edge in reset, so its missing reset could not
+be seen at the ports, and it is never chosen. The target synthesizes first
+when no netlist is present, and it passes only when the reset case then
+fails on an unknown output. ``GATE_FAULT_PORT`` names another control
+output.
+
+The runs made for this release are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Run
+     - Planted
+     - Result
+   * - ``make gatelevel``
+     - nothing
+     - passes, 7,158 checks
+   * - ``make gate-fault``
+     - reset of ``u_out_stage.u_fifo.count[6]`` removed, two cells from
+       ``m_axis_tvalid``
+     - the case fails as it must. Its first message is ``ERROR:
+       tb_term_top: cycle 5: m_axis_tvalid unknown``, in the first cycle
+       after the opening reset. The quiet-in-reset assertion fails in every
+       cycle of reset and the outputs-known assertion in every cycle after
+       it, and no frame leaves.
+   * - ``make gate-fault GATE_FAULT_PORT=s_axis_tready``
+     - reset of ``u_in_fmt.in_block_q`` removed, one cell from
+       ``s_axis_tready``
+     - the case fails on ``s_axis_tready`` high after the reset in
+       mid-block (cycle 667), but the output is known from reset on, so
+       the target reports a miss
+
+The second planted flop loads a known value during the opening reset
+because its input does not depend on it while ``s_axis_tvalid`` is low.
+Only the reset in mid-block exposes it, through the ready check of the
+case.

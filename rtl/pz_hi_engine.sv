@@ -395,30 +395,56 @@ module pz_hi_engine
     lrp_set_t lrp;
   } line_t;
 
-  line_t               line_done;
-  logic  [ALIGN_W-1:0] line_delay;
-  logic                aligned_valid;
-  line_t               aligned;
+  line_t line_done;
+  logic  aligned_valid;
+  line_t aligned;
 
   assign line_done.record = record[LRP_LAT-1];
   assign line_done.lrp    = lrp_set;
-  assign line_delay       = ALIGN_W'(ALIGN_MAX - int'(line_done.record.beats_m1));
 
-  pz_eng_align #(
-      .MAX_DELAY(ALIGN_MAX),
-      .data_t   (line_t)
-  ) u_align (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (record_valid[LRP_LAT-1]),
-      .in_delay   (line_delay),
-      .in_seq     (line_done.record.seq),
-      .in_data    (line_done),
-      .abort_valid(abort_valid),
-      .abort_seq  (abort_seq),
-      .out_valid  (aligned_valid),
-      .out_data   (aligned)
-  );
+  // Every line of a one-beat build is as long as B_MAX, so a plain register
+  // stands in for the alignment stage, which needs a delay range of one or
+  // more.
+  if (ALIGN_MAX > 0) begin : g_align
+    logic [ALIGN_W-1:0] line_delay;
+
+    assign line_delay = ALIGN_W'(ALIGN_MAX - int'(line_done.record.beats_m1));
+
+    pz_eng_align #(
+        .MAX_DELAY(ALIGN_MAX),
+        .data_t   (line_t)
+    ) u_align (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (record_valid[LRP_LAT-1]),
+        .in_delay   (line_delay),
+        .in_seq     (line_done.record.seq),
+        .in_data    (line_done),
+        .abort_valid(abort_valid),
+        .abort_seq  (abort_seq),
+        .out_valid  (aligned_valid),
+        .out_data   (aligned)
+    );
+  end else begin : g_register
+    line_t registered[1];
+
+    pz_eng_delay #(
+        .DEPTH (1),
+        .data_t(line_t)
+    ) u_align (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (record_valid[LRP_LAT-1]),
+        .in_seq     (line_done.record.seq),
+        .in_data    (line_done),
+        .abort_valid(abort_valid),
+        .abort_seq  (abort_seq),
+        .stage_valid(aligned_valid),
+        .stage_data (registered)
+    );
+
+    assign aligned = registered[0];
+  end
 
   // ===========================================================================
   // Test patterns
@@ -625,6 +651,7 @@ module pz_hi_engine
     logic [SEQ_W-1:0]          seq;
     logic [LANES-1:0][R_W-1:0] r;
     logic [LANES-1:0]          shortened;
+    logic                      void_line;
   } shadow_t;
 
   function automatic shadow_t shadow_step(input shadow_t entry, input logic close,
@@ -661,6 +688,7 @@ module pz_hi_engine
     shadow_in.seq       = in_req.ctx.seq;
     shadow_in.r         = in_req.r;
     shadow_in.shortened = in_shortened;
+    shadow_in.void_line = in_req.ctx.void_line;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -699,6 +727,10 @@ module pz_hi_engine
   for (genvar lane = 0; lane < LANES; lane++) begin : g_short_w
     a_short_w_max :
     assert property (out_valid && shadow[L_ENG].shortened[lane] |-> out_rsp.w[lane] == W_SHORT);
+
+    a_short_soft_max :
+    assert property (out_valid && (shadow[L_ENG].shortened[lane] || shadow[L_ENG].void_line) |->
+                     out_rsp.soft_value[lane] == SOFT_W'(SOFT_MAX));
   end
 
   /* verilator lint_on SYNCASYNCNET */

@@ -118,16 +118,33 @@
 #define PZ_HI_GAMMA_MASK        0x003F0000u
 
 /* ===========================================================================
+ * Output stream fields
+ * ===========================================================================
+ */
+
+/* m_axis_tsoft (link build): field i is the soft value of m_axis_tdata bit
+ * i, 7-bit two's complement from -63 to +63, positive for a decision 0 */
+#define PZ_SOFT_FIELD_BITS      7u
+#define PZ_SOFT_FIELD_SHIFT(i)  (PZ_SOFT_FIELD_BITS * (unsigned)(i))
+#define PZ_SOFT_FIELD_MASK      0x7Fu
+#define PZ_SOFT_MAX             63
+
+/* ===========================================================================
  * Build constants
  * ===========================================================================
  */
 
+/* L_LINK of the shipped link build (N_MAX = 128) and of reduced link tops,
+ * whose TOTAL, LATENCY and ACTIVE_TOTAL reset to their own figure */
 #define PZ_LINK_LATENCY         4554u
+#define PZ_LINK_LATENCY_N64     1384u
+#define PZ_LINK_LATENCY_N32     563u
 #define PZ_LINK_PAD_MAX         1024u
 #define PZ_TERM_PAD_MAX         65536u
 #define PZ_TERM_ITERATIONS_MAX  8u
 
-/* L_TERM = PZ_TERM_LATENCY_BASE + (2I - 1)*K*T + L_OUT_T, cycles */
+/* L_TERM = PZ_TERM_LATENCY_BASE + (2I - 1)*K*T + L_OUT_T, cycles, at
+ * N_MAX = 256 */
 #define PZ_TERM_LATENCY_BASE    2090u
 
 /* a COMMIT after a change of a checked field completes no earlier than this
