@@ -562,7 +562,38 @@ runs are listed below. A run in mode prove is a k-induction that holds for
 any number of blocks. A run in mode bmc holds up to its depth, in cycles
 from reset.
 
-===============  ====  ===============================  ===============  =====  =====  =========================
+===============  ====  ===============================  ===============  =====  =====  ================================
+Run              Part  Unit and size                    Engine           Mode   Depth  Held fixed or narrowed
+===============  ====  ===============================  ===============  =====  =====  ================================
+lat_seq          1, 3  ``pz_iter_seq`` with             smtbmc,          prove  4      tag and fields the schedule does
+                       ``pz_lat_ctrl``, N_MAX = 32      bitwuzla                       not read, store of 8 entries
+lat_store        2     ``pz_iter_seq``, N_MAX = 32,     abc bmc3         bmc    44     tag of 4 bits, codes and
+                       store of 16 entries in flops                                    shortenings, other fields zero
+lat_engine       4     ``pz_hi_engine``, N_MAX = 32,    smtbmc, yices    prove  27     reset after the first cycle
+                       lines of 32-by-32 codes
+lat_pack         6     ``pz_out_reader`` and            abc bmc3         bmc    130    two blocks, data zero
+                       ``pz_out_pack``, N_MAX = 32
+lat_release_ram  7, 8  ``pz_out_release``, 32 beats     abc bmc3         bmc    21     status and tag zero
+                       and 16 blocks in RAM
+lat_release      8     ``pz_out_release``, 8 beats and  smtbmc, yices    prove  8      packer contract at the buffer
+                       2 blocks in flops
+lat_due          1     ``pz_lat_ctrl``, terminal build  smtbmc,          prove  10     none
+                                                        bitwuzla
+lat_pass         T     ``pz_term_seq``, N_MAX = 32,     abc bmc3         bmc    100    I = 1, no abort or commit
+                       I = 1
+===============  ====  ===============================  ===============  =====  =====  ================================
+
+Part 5 is the transpose memory's own proof (section 7.4), and T in the
+table is the terminal pass schedule. Reset is held high after the first
+cycle in every run.
+
+The engine is proved at N_MAX = 32 (L_ENG = 25), where every line is one
+beat. Its R, W, shortening, pattern count, rule and half-iteration
+parameters are free. In the lat_release run, frames hold up to 22 beats,
+the longest at 32-by-32 codes, their due cycles are at least 32 cycles
+apart and the blocks are queued 8 to 2,048 cycles ahead. The sink's full
+and pop are free in every cycle, so every stall and every cut is covered.
+
 The bounded runs cover the following.
 
 * lat_store. Block starts, ends and aborts are free, as the formatter

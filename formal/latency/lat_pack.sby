@@ -7,12 +7,12 @@
 # to zero. Two blocks of any shortening arrive, the first in cycle 1 or 2
 # and the second 32 or 33 cycles later. Beat j of each frame must leave the
 # packer by d + L_TP + 32 + j, d being the cycle of the block's first E8
-# beat. The bound of 140 cycles holds both frames end to end (the second
+# beat. The bound of 130 cycles holds both frames end to end (the second
 # frame's last beat is due by cycle 128). With a lead of 31 the run fails.
 
 [options]
 mode bmc
-depth 140
+depth 130
 timeout 300
 
 [engines]
