@@ -21,10 +21,26 @@ known data corruption or a hang.
        margin that the hold repair aims at (section 3).
    * - Exact latency proof
      - The property is proved in parts (Penzance-TPC specification,
-       section 6.4). The passage of every block through the descriptor
-       store, the packing lead, the release buffer and block queue in RAM
-       and the terminal pass schedule are checked by assertions in the
-       top-level tests only. No proof runs on a whole top.
+       section 6.4). The descriptor store passage, the release buffer and
+       block queue in RAM and the terminal pass schedule are proved only to
+       bounded depths (44, 21 and 100 cycles), which stop short of two
+       blocks end to end. Near those depths a solver step takes up to a
+       minute in the first two runs and 4 to 10 seconds in the third, and
+       the time grows with each step, while a second block
+       reaches the last store reader 481 cycles after its start and a
+       terminal block at I = 8 lasts over 1,500 cycles. The store run covers
+       the write and the eight reads of the first blocks, the RAM queue run
+       the first frame's start and first 13 beats, with one pair read back
+       from the beat buffer's RAM and none from the block queue's RAM, and
+       the terminal run the first two passes of one block at I = 1 without
+       aborts or commits. An unbounded search by property-directed
+       reachability did not converge within the time limit on the RAM
+       queue, the packer or the terminal sequencer, and k-induction would
+       need invariants over the store, the RAM queues and the slot bitmap,
+       which have not been written. The packing lead is proved for two
+       blocks end to end at 32-by-32 codes only. Beyond these bounds every
+       part is checked by assertions in the top-level tests of both builds.
+       No proof runs on a whole top.
    * - Link top at N_MAX = 32
      - No link top is built at N_MAX = 32. Its lint stops in the output
        transpose, whose write queue pointers have zero width at that size,
