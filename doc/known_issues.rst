@@ -5,9 +5,9 @@ Penzance-TPC known issues
 1 Open items
 ============
 
-Every item below is a missed target, a check that does not run in full or
-a known weakness. Each gives its reason. No item is a missing feature, a
-known data corruption or a hang.
+Every item below is a missed target, a check that does not run in full, a
+feature not yet built or a known weakness. Each gives its reason. No item is
+a known data corruption or a hang.
 
 .. list-table::
    :header-rows: 1
@@ -15,6 +15,10 @@ known data corruption or a hang.
 
    * - Item
      - Reason
+   * - Soft combining not built
+     - Soft combining of retransmitted blocks, the second feature of the
+       release that brings soft output, is not built. Its plan and review
+       findings stand in the design review, section 3 (DR17 to DR20).
    * - Hold margin in layout (make pnr)
      - Every unit meets hold at both corners, but tmem (9.57 ps),
        out_release (13.14 ps) and iter_seq (12.88 ps) end below the 20 ps
@@ -41,11 +45,19 @@ known data corruption or a hang.
        blocks end to end at 32-by-32 codes only. Beyond these bounds every
        part is checked by assertions in the top-level tests of both builds.
        No proof runs on a whole top.
-   * - Link top at N_MAX = 32
-     - No link top is built at N_MAX = 32. Its lint stops in the output
-       transpose, whose write queue pointers have zero width at that size,
-       and reports casts to the same type in the transpose memory, the
-       output transpose and the encoder.
+   * - Tops below the shipped sizes
+     - A link top at N_MAX = 64 runs in the tests (link64_b2b,
+       link64_const_delay, link64_backpressure). A link top at N_MAX = 32
+       passes lint and synthesis lint but runs in no test. A terminal top
+       below N_MAX = 256 has never been simulated, and slang reports a shift
+       and a cast in ``pz_term_seq`` at N_MAX = 32 and 64. The encoder holds
+       no polynomial for m = 8, so an encoder built at N_MAX = 256 would be
+       wrong for (256,247). No shipped build is affected.
+   * - Output latency of reduced sizes
+     - L_OUT at N_MAX = 32 and 64 (Penzance-TPC specification, section 8.5)
+       rests on packing leads measured by simulating the output stage over
+       every code pair and shortening of the size, as the shipped figures
+       do. The packing lead proof covers 32-by-32 codes only.
    * - Transpose proof scope
      - The slot counter and bank port registers of ``pz_tmem``, the RAM
        wrapper and the reorder buffer's data path at N_MAX = 128 and 256 are
