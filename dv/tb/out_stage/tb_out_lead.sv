@@ -44,6 +44,7 @@ module tb_out_lead #(
   logic      [   LANES-1:0] m_axis_tdata;
   logic                     m_axis_tlast;
   logic      [M_USER_W-1:0] m_axis_tuser;
+  logic      [M_SOFT_W-1:0] m_axis_tsoft;
   logic                     idle;
   logic                     overrun;
   logic                     fail;
@@ -72,6 +73,7 @@ module tb_out_lead #(
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tuser (m_axis_tuser),
+      .m_axis_tsoft (m_axis_tsoft),
       .idle         (idle),
       .overrun      (overrun),
       .fail         (fail)
