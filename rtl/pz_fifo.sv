@@ -30,7 +30,11 @@ module pz_fifo #(
     if (!rst_n) begin
       count <= '0;
     end else begin
-      count <= count + COUNT_W'(push) - COUNT_W'(pop);
+      case ({push, pop})
+        2'b10:   count <= count + 1'b1;
+        2'b01:   count <= count - 1'b1;
+        default: count <= count;
+      endcase
     end
   end
 
@@ -159,40 +163,46 @@ module pz_fifo #(
     logic [ADDR_W-1:0] ram_addr;
     logic              ram_pending;
     logic              ram_empty;
+    logic              direct_ready;
     logic              direct;
     logic              bypass;
     logic              ram_store;
     logic              ram_load;
-    logic              bypass_next;
-    logic              store_next;
-    logic              load_next;
+    logic [   END_W:0] in_count_stay;
+    logic [   END_W:0] in_count_push;
+    logic [   END_W:0] out_count_fill;
+    logic [   END_W:0] in_count_step   [4];
+    logic [   END_W:0] out_count_step  [4];
+    logic [       3:0] port_en_step;
+    logic [       1:0] step;
     logic              ram_en;
     logic              ram_we;
     logic [PAIR_W-1:0] ram_rdata;
-    logic              fill;
-    logic [ WIDTH-1:0] fill_data;
+    logic [ END_N-1:0] out_direct_slot;
+    logic [ END_N-1:0] out_hold_write;
+    logic [ WIDTH-1:0] out_hold_data   [END_N];
 
     function automatic logic [ADDR_W-1:0] next_addr(logic [ADDR_W-1:0] addr);
       return addr == ADDR_W'(PAIRS - 1) ? '0 : addr + 1'b1;
     endfunction
 
     assign ram_empty = ram_pairs_zero && !ram_pending;
-    assign direct = push && in_count == '0 && ram_empty && out_count < (END_W + 1)'(END_N);
+    assign direct_ready = in_count == '0 && ram_empty && out_count < (END_W + 1)'(END_N);
+    assign direct = push && direct_ready;
     assign bypass = in_count != '0 && ram_empty && out_count < (END_W + 1)'(END_N);
     assign ram_store = !phase && !bypass && in_count >= (END_W + 1)'(2);
     assign ram_load  = phase && !ram_pairs_zero && !ram_pending
                        && out_count <= (END_W + 1)'(END_N - 2);
 
-    // entry written at the output queue tail
-    assign fill = ram_pending || bypass || direct;
-    assign fill_data = ram_pending ? ram_rdata[WIDTH-1:0] : bypass ? in_queue[in_head] : push_data;
+    // Push and pop can arrive late, behind the sink ready of the output
+    // stage. Counts, enables and queue writes are therefore prepared for each
+    // push and pop case, and the two strobes select at the last level.
+    assign step = {push, pop};
 
-    // next state
-    assign in_count_next = in_count + (END_W + 1)'(push && !direct)
-                           - (END_W + 1)'(bypass) - (ram_store ? (END_W + 1)'(2) : '0);
-    assign out_count_next = out_count
-                            + (ram_pending ? (END_W + 1)'(2) : (END_W + 1)'(direct || bypass))
-                            - (END_W + 1)'(pop);
+    // count candidates
+    assign in_count_stay = in_count - (END_W + 1)'(bypass) - (ram_store ? (END_W + 1)'(2) : '0);
+    assign in_count_push = in_count_stay + (END_W + 1)'(!direct_ready);
+    assign out_count_fill = out_count + (ram_pending ? (END_W + 1)'(2) : (END_W + 1)'(bypass));
     assign ram_pairs_zero_next = ram_store ? 1'b0 : ram_load ? ram_pairs_one : ram_pairs_zero;
 
     // The macro port is driven from flops loaded a cycle ahead, to keep the
@@ -200,11 +210,38 @@ module pz_fifo #(
     // is decided again from the next state. Stores fall only in even slots and
     // loads only in odd ones, so the pointer of the next slot does not move in
     // this one and the write enable is the parity of the next slot.
-    assign bypass_next = in_count_next != '0 && ram_pairs_zero_next && !ram_load
-                         && out_count_next < (END_W + 1)'(END_N);
-    assign store_next = phase && !bypass_next && in_count_next >= (END_W + 1)'(2);
-    assign load_next = !phase && !ram_pairs_zero_next && !ram_load
-                       && out_count_next <= (END_W + 1)'(END_N - 2);
+    always_comb begin
+      for (int c = 0; c < 4; c++) begin
+        logic bypass_next;
+        logic store_next;
+        logic load_next;
+
+        in_count_step[c] = c >= 2 ? in_count_push : in_count_stay;
+        out_count_step[c] = out_count_fill + (END_W + 1)'(c >= 2 && direct_ready) - (END_W + 1)'(c % 2);
+        bypass_next = in_count_step[c] != '0 && ram_pairs_zero_next && !ram_load
+                      && out_count_step[c] < (END_W + 1)'(END_N);
+        store_next = phase && !bypass_next && in_count_step[c] >= (END_W + 1)'(2);
+        load_next = !phase && !ram_pairs_zero_next && !ram_load
+                    && out_count_step[c] <= (END_W + 1)'(END_N - 2);
+        port_en_step[c] = store_next || load_next;
+      end
+    end
+
+    assign in_count_next  = in_count_step[step];
+    assign out_count_next = out_count_step[step];
+
+    // output queue writes without the push
+    always_comb begin
+      for (int i = 0; i < END_N; i++) begin
+        logic pair_slot;
+
+        pair_slot = ram_pending && out_tail + 1'b1 == END_W'(i);
+        out_direct_slot[i] = direct_ready && out_tail == END_W'(i);
+        out_hold_write[i] = (ram_pending || bypass) && out_tail == END_W'(i) || pair_slot;
+        out_hold_data[i] = pair_slot ? ram_rdata[PAIR_W-1:WIDTH]
+                         : ram_pending ? ram_rdata[WIDTH-1:0] : in_queue[in_head];
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -258,7 +295,7 @@ module pz_fifo #(
 
         // macro port, a cycle ahead
         ram_addr <= phase ? ram_write : ram_read;
-        ram_en   <= store_next || load_next;
+        ram_en   <= port_en_step[step];
         ram_we   <= phase;
 
         // output queue
@@ -278,11 +315,10 @@ module pz_fifo #(
       if (push && !direct) begin
         in_queue[in_tail] <= push_data;
       end
-      if (fill) begin
-        out_queue[out_tail] <= fill_data;
-      end
-      if (ram_pending) begin
-        out_queue[out_tail+1'b1] <= ram_rdata[PAIR_W-1:WIDTH];
+      for (int i = 0; i < END_N; i++) begin
+        if (out_hold_write[i] || push && out_direct_slot[i]) begin
+          out_queue[i] <= out_direct_slot[i] ? push_data : out_hold_data[i];
+        end
       end
     end
 
@@ -303,18 +339,25 @@ module pz_fifo #(
     assign head_valid = out_count != '0;
 
     if (HEAD_REG) begin : g_head_reg
+      logic             fill;
+      logic [WIDTH-1:0] fill_data;
+      logic [WIDTH-1:0] head_fill;
+      logic [WIDTH-1:0] head_popped;
+      logic [WIDTH-1:0] head_kept;
       logic [WIDTH-1:0] head_q;
+
+      // entry written at the output queue tail
+      assign fill = ram_pending || bypass || direct;
+      assign fill_data = ram_pending ? ram_rdata[WIDTH-1:0] : bypass ? in_queue[in_head] : push_data;
 
       // A queue left empty by this cycle's pop takes the entry written in the
       // same cycle as its next head.
+      assign head_fill   = fill ? fill_data : head_q;
+      assign head_popped = out_count == (END_W + 1)'(1) ? head_fill : out_queue[out_head+1'b1];
+      assign head_kept   = out_count == '0 ? head_fill : head_q;
+
       always_ff @(posedge clk) begin
-        if (out_count == (END_W + 1)'(pop)) begin
-          if (fill) begin
-            head_q <= fill_data;
-          end
-        end else if (pop) begin
-          head_q <= out_queue[out_head+1'b1];
-        end
+        head_q <= pop ? head_popped : head_kept;
       end
 
       assign head_data = head_q;
@@ -357,6 +400,19 @@ module pz_fifo #(
     a_head_reg_exact :
     assert property (@(posedge clk) disable iff (!rst_n)
         head_valid |-> head_data == out_queue[out_head]);
+
+    // a direct write never meets a write from the RAM or the input queue
+    a_direct_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        direct_ready |-> !ram_pending && !bypass && out_hold_write == '0);
+
+    a_direct_slot_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(out_direct_slot));
+
+    a_step_counts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_count_next == out_count_fill + (END_W + 1)'(direct) - (END_W + 1)'(pop)
+        && in_count_next == in_count_stay + (END_W + 1)'(push && !direct));
 
   end
 
