@@ -25,12 +25,15 @@ module pz_fifo #(
 );
 
   logic [COUNT_W-1:0] count;
+  logic [        1:0] step;
+
+  assign step = {push, pop};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count <= '0;
     end else begin
-      case ({push, pop})
+      case (step)
         2'b10:   count <= count + 1'b1;
         2'b01:   count <= count - 1'b1;
         default: count <= count;
@@ -142,6 +145,7 @@ module pz_fifo #(
     localparam int END_N = 8;
     localparam int END_W = $clog2(END_N);
     localparam int PAIR_W = 2 * WIDTH;
+    localparam int STEPS = 4;
 
     logic              phase;
     logic [ WIDTH-1:0] in_queue            [END_N];
@@ -171,16 +175,15 @@ module pz_fifo #(
     logic [   END_W:0] in_count_stay;
     logic [   END_W:0] in_count_push;
     logic [   END_W:0] out_count_fill;
-    logic [   END_W:0] in_count_step   [4];
-    logic [   END_W:0] out_count_step  [4];
-    logic [       3:0] port_en_step;
-    logic [       1:0] step;
+    logic [   END_W:0] in_count_step       [STEPS];
+    logic [   END_W:0] out_count_step      [STEPS];
+    logic [ STEPS-1:0] port_en_step;
     logic              ram_en;
     logic              ram_we;
     logic [PAIR_W-1:0] ram_rdata;
     logic [ END_N-1:0] out_direct_slot;
     logic [ END_N-1:0] out_hold_write;
-    logic [ WIDTH-1:0] out_hold_data   [END_N];
+    logic [ WIDTH-1:0] out_hold_data       [END_N];
 
     function automatic logic [ADDR_W-1:0] next_addr(logic [ADDR_W-1:0] addr);
       return addr == ADDR_W'(PAIRS - 1) ? '0 : addr + 1'b1;
@@ -197,7 +200,6 @@ module pz_fifo #(
     // Push and pop can arrive late, behind the sink ready of the output
     // stage. Counts, enables and queue writes are therefore prepared for each
     // push and pop case, and the two strobes select at the last level.
-    assign step = {push, pop};
 
     // count candidates
     assign in_count_stay = in_count - (END_W + 1)'(bypass) - (ram_store ? (END_W + 1)'(2) : '0);
@@ -211,7 +213,7 @@ module pz_fifo #(
     // loads only in odd ones, so the pointer of the next slot does not move in
     // this one and the write enable is the parity of the next slot.
     always_comb begin
-      for (int c = 0; c < 4; c++) begin
+      for (int c = 0; c < STEPS; c++) begin
         logic bypass_next;
         logic store_next;
         logic load_next;
@@ -352,9 +354,9 @@ module pz_fifo #(
 
       // A queue left empty by this cycle's pop takes the entry written in the
       // same cycle as its next head.
-      assign head_fill   = fill ? fill_data : head_q;
+      assign head_fill = fill ? fill_data : head_q;
       assign head_popped = out_count == (END_W + 1)'(1) ? head_fill : out_queue[out_head+1'b1];
-      assign head_kept   = out_count == '0 ? head_fill : head_q;
+      assign head_kept = out_count == '0 ? head_fill : head_q;
 
       always_ff @(posedge clk) begin
         head_q <= pop ? head_popped : head_kept;
