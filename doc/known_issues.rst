@@ -89,10 +89,10 @@ before layout repair.
 Figure                                      make synth (link)  make synth-term
 ==========================================  =================  =================
 Clock target                                2,083 ps           2,083 ps
-Worst setup slack                           +126.1 ps          +49.7 ps
+Worst setup slack                           +31.4 ps           +182.6 ps
 Total negative slack                        0                  0
-Cells                                       879,474            219,377
-Macros                                      724                105
+Cells                                       955,223            220,126
+Macros                                      710                105
 Hold                                        not timed          not timed
 ==========================================  =================  =================
 
@@ -100,8 +100,8 @@ Both builds now meet the clock. Synthesis spends spare slack on area, so
 the worst path moves between runs. Paths that surfaced in the last runs and
 were fixed in the RTL are the encoder's beat sequencer, the pattern
 decoder's partial syndrome and located position, the release buffer's RAM
-queue, the input formatter's block end and the terminal latency
-controller's due cycle.
+queue, the output FIFO's RAM queue behind the sink ready, the input
+formatter's block end and the terminal latency controller's due cycle.
 
 3 Layout
 ========
