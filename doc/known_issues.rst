@@ -16,9 +16,12 @@ known data corruption or a hang.
    * - Item
      - Reason
    * - Hold margin in layout (make pnr)
-     - Every unit meets hold at both corners, but tmem (9.57 ps),
-       out_release (13.14 ps) and iter_seq (12.88 ps) end below the 20 ps
-       margin that the hold repair aims at (section 3).
+     - Every unit meets hold at both corners, but only lat_ctrl keeps the
+       20 ps margin that the hold repair aims at. At the fast corner the
+       others end between 10.68 ps (tmem) and 19.36 ps (in_fmt), with
+       out_tp (12.83 ps) and iter_seq (13.72 ps) next. The repair reaches
+       the margin on global route parasitics (20.01 ps on tmem), and
+       detailed routing takes part of it back (section 3).
    * - Exact latency proof
      - The property is proved in parts (Penzance-TPC specification,
        section 6.4). The passage of every block through the descriptor
@@ -107,12 +110,22 @@ controller's due cycle.
 ========
 
 ``make pnr`` lays out every unit at the sizes of the README, at both corners
-and at 2,083 ps. Every unit routes with no DRC violation and no unrouted
-net, meets setup and hold at both corners and is proved equal to its RTL.
-In the first run the hold repair stopped at the flow's default buffer limit
-and left the fast corner short on five units (tmem -11.02 ps, out_fifo
--4.60 ps, out_tp -3.78 ps, term_seq -0.72 ps, out_release -0.16 ps). A
-second hold repair with a higher buffer limit now runs after the clock tree
-and after global route, and every unit meets. The engine and the output
-stage are laid out unit by unit, and the output transpose at (32,26),
-because each passes 40,000 cells at (64,57).
+and at 2,083 ps. In the run of this release every unit routes with no DRC
+violation and no unrouted net, meets setup and hold at both corners and is
+proved equal to its RTL. The equivalence check no longer takes an unknown
+value of the RTL as don't care, and the output transpose passes without it.
+The units of the output stage run with soft output. The output transpose
+now runs at (64,57), with its banks on 16 64x256 macros, where it ran at
+(32,26) in flops before.
+
+The lowest setup slack is 96.10 ps at WC in the transpose memory, on the
+recovery of ``rst_n`` at a bank port register. Recovery is timed from the
+clock tree on, and the input delay of ``rst_n`` takes 625 ps of the period.
+
+In the first run of the hold repair it stopped at the flow's default buffer
+limit and left the fast corner short on five units (tmem -11.02 ps,
+out_fifo -4.60 ps, out_tp -3.78 ps, term_seq -0.72 ps, out_release
+-0.16 ps). A second hold repair with a higher buffer limit now runs after
+the clock tree and after global route, and every unit meets. The engine
+and the output stage are laid out unit by unit, because each passes 40,000
+cells at (64,57).
