@@ -59,8 +59,11 @@ UTIL_out_release   := 30
 DIE_lat_ctrl       := 0 0 45 45
 CORE_lat_ctrl      := 2 2 43 43
 
-# Hold margin (ps) of the repair steps
+# Hold margin (ps) of the repair steps. On the release buffer detailed
+# routing took back 18 ps of the margin on wires into the macro data pins,
+# which left 2.22 ps at BC, so its repair aims higher.
 HOLD_DEFAULT       := 20
+HOLD_out_release   := 40
 
 # Hold buffer limit (percent of instances) of the extra repair pass. The stock
 # limit of 20 % left hold missed at the fast corner on five units.
