@@ -17,11 +17,12 @@ known data corruption or a hang.
      - Reason
    * - Hold margin in layout (make pnr)
      - Every unit meets hold at both corners, but only lat_ctrl keeps the
-       20 ps margin that the hold repair aims at. At the fast corner the
-       others end between 10.68 ps (tmem) and 19.36 ps (in_fmt), with
-       out_tp (12.83 ps) and iter_seq (13.72 ps) next. The repair reaches
-       the margin on global route parasitics (20.01 ps on tmem), and
-       detailed routing takes part of it back (section 3).
+       margin that the hold repair aims at (20 ps, 40 ps on out_release).
+       At the fast corner the others end between 10.68 ps (tmem) and
+       19.36 ps (in_fmt), with out_tp (12.83 ps), iter_seq (13.72 ps) and
+       out_fifo (13.85 ps) next. The repair reaches its margin on global
+       route parasitics (20.01 ps on tmem), and detailed routing takes part
+       of it back (section 3).
    * - Exact latency proof
      - The property is proved in parts (Penzance-TPC specification,
        section 6.4). The passage of every block through the descriptor
@@ -126,6 +127,8 @@ In the first run of the hold repair it stopped at the flow's default buffer
 limit and left the fast corner short on five units (tmem -11.02 ps,
 out_fifo -4.60 ps, out_tp -3.78 ps, term_seq -0.72 ps, out_release
 -0.16 ps). A second hold repair with a higher buffer limit now runs after
-the clock tree and after global route, and every unit meets. The engine
-and the output stage are laid out unit by unit, because each passes 40,000
-cells at (64,57).
+the clock tree and after global route, and every unit meets. On the
+release buffer detailed routing then took 18 ps of the 20 ps margin, on
+wires into the macro data pins, and left 2.22 ps at BC. Its repair now aims
+at 40 ps, and it ends at 15.80 ps. The engine and the output stage are laid
+out unit by unit, because each passes 40,000 cells at (64,57).
