@@ -37,11 +37,15 @@ def run_mutant(row, tests, build, timeout):
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].rstrip("\n") != row["old"]:
         # A line that edits above it have moved is still the drawn line when
-        # its text stands exactly once in the file.
-        matches = [index for index, text in enumerate(lines) if text.rstrip("\n") == row["old"]]
-        if len(matches) != 1:
+        # its text stands once in the file. Where the text stands several
+        # times, as in repeated port maps, the copy nearest the drawn line
+        # number is taken, and a tie counts as gone.
+        matches = [index + 1 for index, text in enumerate(lines)
+                   if text.rstrip("\n") == row["old"]]
+        distances = sorted(abs(match - number) for match in matches)
+        if not matches or len(distances) > 1 and distances[0] == distances[1]:
             return "line gone"
-        number = matches[0] + 1
+        number = min(matches, key=lambda match: abs(match - number))
     lines[number - 1] = row["new"] + "\n"
     path.write_text("".join(lines))
 
