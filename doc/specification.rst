@@ -2048,3 +2048,142 @@ applies. The terminal top takes ``out_idle`` from the output stage's
 ``idle`` output (section 15.7) and asserts that it agrees with
 ``out_released`` and a low ``m_axis_tvalid``, which is the rule of section
 13.6.
+
+16 Soft combining
+=================
+
+16.1 Operation
+--------------
+
+A block that fails its final check can be kept, and a retransmission of it
+is combined value by value with the kept R before it is decoded. The unit
+``pz_comb`` holds NB buffers of T_MAX grid beats of R at 5 bits a value,
+with NB = 8 in the link build and 4 in the terminal build (top parameter
+``NB``). Buffers are filled at the last half-iteration, from the R that the
+block was decoded with, and are held only for blocks that failed, so the
+store depends on the number of failed blocks awaiting retransmission and
+not on the link's round trip.
+
+The start-of-block beat carries the request in ``s_axis_tuser``, read like
+the tag.
+
+=======  =========  ======================================================
+Bits     Field      Meaning
+=======  =========  ======================================================
+65       keep       keep the block if it fails its final check
+66       combine    combine the block with buffer ``index``
+69:67    index      buffer to combine with
+=======  =========  ======================================================
+
+A block with all three fields zero is decoded as without soft combining.
+
+16.2 Buffer states
+------------------
+
+Each buffer is in one of the states below. Reset puts every buffer in
+FREE.
+
+=========  ==============================================================
+State      Meaning
+=========  ==============================================================
+FREE       may be taken by a block that asks to be kept
+FILLING    taken by a block at its first last-half-iteration beat, until
+           the block passes its final check or its frame's first beat
+           leaves the release buffer
+HELD       holds a failed block's R and its row code, column code, s2 and
+           s1, and the frame that reported it has left
+=========  ==============================================================
+
+A block with keep set takes the FREE buffer of lowest index in the cycle of
+its first last-half-iteration beat and writes its R into it as it streams.
+If no buffer is FREE, the block is not kept. At the final check a taken
+buffer returns to FREE if the block passed, and otherwise stays FILLING
+with the block's codes and shortenings as its header. When the failed
+block's frame starts in the release buffer, the buffer becomes HELD if the
+first beat is pushed into the output FIFO, and FREE if the frame is dropped
+whole (section 8.6), because the host never learns its index. A buffer
+becomes HELD only once its index has been reported, so a host cannot
+release or combine a buffer that a later block owns.
+
+Decisions at a block start read the buffer states as they were at the end
+of the cycle before. Every state change of this section takes effect at the
+end of its cycle.
+
+16.3 Combining
+--------------
+
+The combine request is decided in the cycle of the start-of-block beat, as
+the table below gives.
+
+=============================================  =========  ==================================
+Request at the start beat                      Outcome    Decoded with
+=============================================  =========  ==================================
+combine = 0                                    none       R_in
+combine = 1, index < NB, buffer HELD, header   combined   R_c, the combination of R_b and
+equal to the block's codes and shortenings                R_in
+combine = 1, index < NB, buffer FREE or        missed     R_in, buffer unchanged
+FILLING, or header different
+combine = 1, index >= NB                       refused    R_in, nothing read or written
+=============================================  =========  ==================================
+
+A combined block's buffer is read along rows in step with the block's own
+beats. When the block's T-th beat is accepted the buffer becomes FREE. If
+the block aborts, the buffer stays HELD, so an aborted retransmission can
+be sent again. The store is never written in place: a combined block that
+fails again, and asks to be kept, takes a new buffer at its last
+half-iteration, which can be the one it freed.
+
+The combining rule is the configuration's ``comb_rule`` (DECODE[5]).
+
+=========  =====  ===========================================================
+Rule       Value  R_c
+=========  =====  ===========================================================
+sum        0      R_b + R_in saturated to -15..15
+mean       1      (R_b + R_in)/2, a half rounded away from zero
+=========  =====  ===========================================================
+
+Shortened and empty lanes are +15 in R_in and in the buffer, and stay +15
+under both rules, so they never flip.
+
+16.4 Outcomes and reporting
+---------------------------
+
+The status word of the block's frame gives the combining outcome and
+whether the block was kept (``m_axis_tuser[23:18]``, interface section
+2.2). The events are counted and raised as follows.
+
+=============================  ============================  ==============  ==========
+Event                          Taken                         Counter         IRQ_STATUS
+=============================  ============================  ==============  ==========
+missed or refused              block's T-th beat accepted    COMB_MISSES     [9]
+keep = 1, block failed, no     final check of the block      NOT_KEPT        [10]
+buffer was taken
+=============================  ============================  ==============  ==========
+
+An aborted block is never counted as a miss and never reaches the final
+check, so it is never kept.
+
+COMB_HELD shows the HELD buffers. A write of 1 to bit b of COMB_RELEASE
+frees buffer b if it is HELD and no combining read of it is in progress.
+If a combining read of buffer b is in progress, the release takes effect
+when the read ends: the buffer is then FREE whether the block completed or
+aborted. A release of a FREE or FILLING buffer has no effect.
+
+16.5 Timing
+-----------
+
+The store read adds L_COMB = B_MAX + 6 cycles between the formatter and the
+first engine input for every block, combined or not (10 in the link build,
+14 in the terminal build). Every engine input start moves by L_COMB:
+s_k = t0 + L_FMT + L_COMB + (k-1)*(L_ENG + L_TP) in the link build and
+S_p = t0 + L_FMT + L_COMB + p*K*T in the terminal build. The natural
+latencies become
+
+  L_LINK = L_FMT + L_COMB + 8*L_ENG + 8*L_TP + L_OUT
+         = 2 + 10 + 8*28 + 8*520 + 168 = 4,564 cycles at N_MAX = 128,
+
+  L_TERM = L_FMT + L_COMB + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T.
+
+An abort reaches E1 (or pass 0 of the terminal engine) L_COMB cycles after
+the formatter signals it, in step with the block's beats. The write side
+adds no delay.

@@ -173,6 +173,7 @@ module pz_in_fmt
     blk_cfg.col       = cfg_blk.col;
     blk_cfg.patterns  = cfg_blk.patterns;
     blk_cfg.rule      = cfg_blk.rule;
+    blk_cfg.comb_rule = cfg_blk.comb_rule;
     blk_cfg.hi        = cfg_blk.hi[HI_LINK-1:0];
     blk_cfg.cfg_index = cfg_index;
   end

@@ -101,7 +101,9 @@ module pz_out_stage
 
   assign result_status = '{
           cfg_index: result_info.cfg_index,
-          reserved: '0,
+          kept_index: '0,
+          kept: 1'b0,
+          comb: COMB_NONE,
           corrected: result_corrected,
           pass: result_pass
       };

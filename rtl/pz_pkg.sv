@@ -89,6 +89,12 @@ package pz_pkg;
     RULE_SIMPLIFIED = 1'b1
   } rule_t;
 
+  // combining of a retransmission with a kept block
+  typedef enum logic [0:0] {
+    COMB_SUM  = 1'b0,   // sat(R_b + R_in), -15..15
+    COMB_MEAN = 1'b1    // (R_b + R_in)/2, halves rounded away from zero
+  } comb_rule_t;
+
   localparam int PATTERNS = 16;
   localparam int LRPS     = 4;
   localparam int PAT_W    = 4;    // pattern index
@@ -109,6 +115,12 @@ package pz_pkg;
   localparam int LINK_N_MAX  = 128;
   localparam int TERM_N_MAX  = 256;
 
+  // soft-combining buffers of each build, and the index field of s_axis_tuser
+  localparam int LINK_NB    = 8;
+  localparam int TERM_NB    = 4;
+  localparam int COMB_IDX_W = 3;
+  localparam int S_USER_W   = TAG_W + 1 + 2 + COMB_IDX_W;  // 70
+
   function automatic int b_max(int n_max);
     return n_max / LANES;
   endfunction
@@ -128,6 +140,16 @@ package pz_pkg;
   localparam int TERM_P_MAX     = 65536;
   localparam int LRP_LAT        = 4;    // selector, eol beat to result
   localparam int TPD_LAT        = 6;    // pattern decoder, line in to candidates
+
+  // store read lead of pz_comb, formatter beat to first engine input beat
+  function automatic int comb_lat(int n_max);
+    return b_max(n_max) + 6;
+  endfunction
+
+  // first accepted s_axis beat to the first engine input beat
+  function automatic int in_lat(int n_max);
+    return FMT_LAT + comb_lat(n_max);
+  endfunction
 
   function automatic int eng_lat(int n_max);
     return b_max(n_max) + ENG_PIPE;
@@ -174,7 +196,7 @@ package pz_pkg;
 
   // natural latency of the link build, first s_axis beat to first m_axis beat
   function automatic int link_latency(int n_max = LINK_N_MAX);
-    return FMT_LAT + 8 * eng_lat(n_max) + 8 * tp_lat(n_max) + out_lat(n_max);
+    return in_lat(n_max) + 8 * eng_lat(n_max) + 8 * tp_lat(n_max) + out_lat(n_max);
   endfunction
 
   localparam int OUT_LAT        = LINK_OUT_LAT;
@@ -203,6 +225,7 @@ package pz_pkg;
     code_cfg_t                col;         // column code n1, s1
     pat_t                     patterns;
     rule_t                    rule;
+    comb_rule_t               comb_rule;
     logic [ITER_W-1:0]        iterations;  // terminal build only
     logic                     const_delay;
     logic [TOTAL_W-1:0]       total;
@@ -237,6 +260,7 @@ package pz_pkg;
     code_cfg_t                col;
     pat_t                     patterns;
     rule_t                    rule;
+    comb_rule_t               comb_rule;
     hi_param_t [HI_LINK-1:0]  hi;
     logic [CFG_INDEX_W-1:0]   cfg_index;
   } blk_cfg_t;
@@ -296,13 +320,38 @@ package pz_pkg;
   } cand_t;
 
   // ===========================================================================
-  // Block descriptors (link build)
+  // Soft combining
+  // ===========================================================================
+
+  // s_axis_tuser[69:65] of a start-of-block beat
+  typedef struct packed {
+    logic [COMB_IDX_W-1:0] index;    // [69:67] buffer to combine with
+    logic                  combine;  // [66]
+    logic                  keep;     // [65] keep the block if it fails
+  } comb_req_t;
+
+  typedef enum logic [1:0] {
+    COMB_NONE    = 2'd0,
+    COMB_DONE    = 2'd1,
+    COMB_MISSED  = 2'd2,
+    COMB_REFUSED = 2'd3
+  } comb_outcome_t;
+
+  // per-block combining fields, carried in the descriptor
+  typedef struct packed {
+    logic          keep;
+    comb_outcome_t outcome;
+  } blk_comb_t;
+
+  // ===========================================================================
+  // Block descriptors
   // ===========================================================================
 
   typedef struct packed {
     logic [SEQ_W-1:0]    seq;
     logic [TIME_W-1:0]   start;       // cycle of the first s_axis beat
     blk_cfg_t            cfg;
+    blk_comb_t           comb;
     logic [TAG_W-1:0]    tag;
   } blk_desc_t;
 
@@ -314,7 +363,9 @@ package pz_pkg;
 
   typedef struct packed {
     logic [CFG_INDEX_W-1:0] cfg_index;   // [31:24]
-    logic [5:0]             reserved;    // [23:18]
+    logic [COMB_IDX_W-1:0]  kept_index;  // [23:21]
+    logic                   kept;        // [20]
+    comb_outcome_t          comb;        // [19:18]
     logic [CORR_W-1:0]      corrected;   // [17:1]
     logic                   pass;        // [0]
   } status_t;
@@ -334,6 +385,7 @@ package pz_pkg;
         col: CODE_RESET,
         patterns: PAT_16,
         rule: RULE_COMPETITOR,
+        comb_rule: COMB_SUM,
         iterations: ITER_W'(4),
         const_delay: 1'b0,
         total: total,
