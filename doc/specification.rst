@@ -2167,7 +2167,11 @@ COMB_HELD shows the HELD buffers. A write of 1 to bit b of COMB_RELEASE
 frees buffer b if it is HELD and no combining read of it is in progress.
 If a combining read of buffer b is in progress, the release takes effect
 when the read ends: the buffer is then FREE whether the block completed or
-aborted. A release of a FREE or FILLING buffer has no effect.
+aborted. A release that meets the start of a combining read of the same
+buffer in one cycle waits for that read. If a start-of-block inside a
+combining block starts a new combining read of the same buffer, a release
+waiting for the first read waits for the new one as well. A release of a
+FREE or FILLING buffer has no effect.
 
 16.5 Timing
 -----------
