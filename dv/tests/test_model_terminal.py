@@ -45,14 +45,15 @@ def test_turnaround_and_transpose_capacity():
 
 
 def test_natural_latency_hand_worked():
-    assert SMALLEST.natural == 2 + 96 + 32 + 2056 + TERM_OUT_LAT
-    assert LARGEST.natural == 2 + 15 * 2 * 2048 + 32 + 2056 + TERM_OUT_LAT
+    assert SMALLEST.natural == 2 + 14 + 96 + 32 + 2056 + TERM_OUT_LAT
+    assert LARGEST.natural == 2 + 14 + 15 * 2 * 2048 + 32 + 2056 + TERM_OUT_LAT
     assert LARGEST.natural - SMALLEST.natural == 61344 < TERM_P_MAX
-    assert TermConfig(row_code=2, col_code=2).natural == 9258 + TERM_OUT_LAT
+    assert TermConfig(row_code=2, col_code=2).natural == 9272 + TERM_OUT_LAT
+    assert TermConfig().natural == 2776 + TERM_OUT_LAT == 3115
     # (128,120) rows over (64,57) columns at three iterations: T = 256, K = 2
     cfg = TermConfig(row_code=2, col_code=1, iterations=3)
     assert (cfg.block_time, cfg.interleave) == (256, 2)
-    assert cfg.natural == 2 + 5 * 512 + 32 + 2056 + TERM_OUT_LAT
+    assert cfg.natural == 2 + 14 + 5 * 512 + 32 + 2056 + TERM_OUT_LAT
     # shortening changes T: (256,247) rows at s2 = 246 take one beat
     short = TermConfig(row_code=3, col_code=3, row_short=246, col_short=code_k(3) - 1)
     assert (short.br, short.bc, short.block_time, short.interleave) == (1, 1, 32, 3)
@@ -63,9 +64,9 @@ def test_pass_times():
     times = PassTimes(100, cfg)
     t, k = cfg.block_time, cfg.interleave
     assert (t, k) == (512, 2)
-    assert [times.engine(p) for p in range(4)] == [102 + p * 1024 for p in range(4)]
-    assert times.write(0) == 134 and times.read(1) == 102 + 1024 - 12
-    assert times.final == 102 + 3 * 1024 + 32
+    assert [times.engine(p) for p in range(4)] == [116 + p * 1024 for p in range(4)]
+    assert times.write(0) == 148 and times.read(1) == 116 + 1024 - 12
+    assert times.final == 116 + 3 * 1024 + 32
     assert times.natural_due == 100 + cfg.natural
 
 

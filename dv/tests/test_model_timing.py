@@ -29,16 +29,19 @@ def trace(pieces, length=None):
 
 
 def test_latency_constant():
-    assert L_LINK == 2 + 8 * 28 + 8 * 520 + 168 == 4554
+    assert L_LINK == 2 + 10 + 8 * 28 + 8 * 520 + 168 == 4564
 
 
 def test_build_sizes():
-    full, reduced = LinkBuild(128), LinkBuild(64)
-    assert (full.b_max, full.t_max, full.l_eng, full.l_tp, full.l_link) == (4, 512, 28, 520, 4554)
-    assert (reduced.b_max, reduced.t_max, reduced.l_eng, reduced.l_tp) == (2, 128, 26, 136)
-    assert reduced.l_link == 2 + 8 * 26 + 8 * 136 + 86 == 1384
-    assert full.codes == (0, 1, 2) and reduced.codes == (0, 1)
-    assert BlockConfig(n_max=64).latency == BlockConfig(n_max=64).total == 1384
+    full, reduced, smallest = LinkBuild(128), LinkBuild(64), LinkBuild(32)
+    assert (full.b_max, full.t_max, full.l_eng, full.l_tp, full.l_comb, full.l_link) == (
+        4, 512, 28, 520, 10, 4564)
+    assert (reduced.b_max, reduced.t_max, reduced.l_eng, reduced.l_tp, reduced.l_comb) == (
+        2, 128, 26, 136, 8)
+    assert reduced.l_link == 2 + 8 + 8 * 26 + 8 * 136 + 86 == 1392
+    assert smallest.l_link == 2 + 7 + 8 * 25 + 8 * 40 + 41 == 570
+    assert full.codes == (0, 1, 2) and reduced.codes == (0, 1) and smallest.codes == (0,)
+    assert BlockConfig(n_max=64).latency == BlockConfig(n_max=64).total == 1392
     assert BlockConfig(n_max=64, const_delay=True, total=2000).latency == 2000
     with pytest.raises(ValueError):
         LinkBuild(96)

@@ -15,10 +15,11 @@ Modules:
 * ``timing``      input framing, due cycles, release and output FIFO
 * ``terminal``    terminal build decode, pass schedule and input slots
 * ``floatmodel``  floating-point Chase-Pyndiah decoder for the accuracy run
+* ``comb``        soft-combining buffers, outcomes and rules of both builds
 
 Put ``dv/model`` on ``sys.path`` and ``import pzmodel``.
 """
 
-from . import (channel, code, config, decoder, engine, floatmodel, grid, terminal,  # noqa: F401
-               timing)
+from . import (channel, code, comb, config, decoder, engine, floatmodel, grid,  # noqa: F401
+               terminal, timing)
 from .config import BlockConfig, LineContext  # noqa: F401

@@ -7,8 +7,9 @@ line contexts (``eng_ctx_t``) and the link build's timing constants.
 ``BlockConfig(row_code=1, col_code=1, row_short=0, col_short=0)`` describes a
 (64,57) product code. Codes are given by their index in the specification's
 code table (0 for (32,26) to 3 for (256,247)). ``patterns`` is 4, 8 or 16 and
-``rule`` is ``RULE_COMPETITOR`` (0) or ``RULE_SIMPLIFIED`` (1). ``n_max`` is
-the size of the link top that runs the block, which sets its natural latency.
+``rule`` is ``RULE_COMPETITOR`` (0) or ``RULE_SIMPLIFIED`` (1), and
+``comb_rule`` is ``COMB_SUM`` (0) or ``COMB_MEAN`` (1). ``n_max`` is the size
+of the link top that runs the block, which sets its natural latency.
 """
 
 from dataclasses import dataclass, field, replace
@@ -32,6 +33,9 @@ PATTERNS   = 16
 RULE_COMPETITOR = 0
 RULE_SIMPLIFIED = 1
 
+COMB_SUM  = 0
+COMB_MEAN = 1
+
 PATTERN_FIELD = {4: 0, 8: 1, 16: 2}
 
 # -----------------------------------------------------------------------------
@@ -43,9 +47,16 @@ L_FMT      = 2
 P_MAX      = 1024
 FIFO_DEPTH = 64
 HALF_ITERATIONS = 8
+LINK_NB    = 8
+COMB_EXTRA = 6
+
+# ID register, build in [31:16] and version 2 in [15:0]
+ID_LINK = 0x00010002
+ID_TERM = 0x00020002
 
 # L_OUT of each build size, the largest packing lead of its codes plus ten
 LINK_OUT_LATENCY = {
+    32:  41,
     64:  86,
     128: 168,
 }
@@ -78,12 +89,27 @@ class LinkBuild:
         return self.t_max + 8
 
     @property
+    def l_comb(self):
+        return self.b_max + COMB_EXTRA
+
+    @property
     def l_out(self):
         return LINK_OUT_LATENCY[self.n_max]
 
     @property
     def l_link(self):
-        return L_FMT + HALF_ITERATIONS * (self.l_eng + self.l_tp) + self.l_out
+        return (L_FMT + self.l_comb + HALF_ITERATIONS * (self.l_eng + self.l_tp)
+                + self.l_out)
+
+    def engine_start(self, stage):
+        """Cycles from t0 to the first input beat of engine E``stage``, s_k - t0."""
+        return L_FMT + self.l_comb + (stage - 1) * (self.l_eng + self.l_tp)
+
+    @property
+    def last_stage_start(self):
+        """Cycles from t0 to E8's first output beat, where a kept block takes
+        its buffer."""
+        return self.engine_start(HALF_ITERATIONS) + self.l_eng
 
     @property
     def p_max(self):
@@ -99,6 +125,7 @@ LINK   = LinkBuild()
 B_MAX  = LINK.b_max
 T_MAX  = LINK.t_max
 L_ENG  = LINK.l_eng
+L_COMB = LINK.l_comb
 L_TP   = LINK.l_tp
 L_OUT  = LINK.l_out
 L_LINK = LINK.l_link
@@ -155,6 +182,7 @@ class BlockConfig:
     const_delay: bool = False
     total:       int = None
     n_max:       int = LINK_N_MAX
+    comb_rule:   int = COMB_SUM
 
     def __post_init__(self):
         if self.total is None:
@@ -168,6 +196,8 @@ class BlockConfig:
             raise ValueError(f"patterns must be 4, 8 or 16, not {self.patterns}")
         if self.rule not in (RULE_COMPETITOR, RULE_SIMPLIFIED):
             raise ValueError(f"rule must be 0 or 1, not {self.rule}")
+        if self.comb_rule not in (COMB_SUM, COMB_MEAN):
+            raise ValueError(f"combining rule must be 0 or 1, not {self.comb_rule}")
         if len(self.hi) < HALF_ITERATIONS:
             raise ValueError("eight half-iteration parameter sets are needed")
         for alpha, beta, gamma in self.hi:

@@ -8,13 +8,15 @@ even and columns when it is odd, with half-iteration parameter set p, so the
 link model's half-iteration serves here unchanged.
 
 ``TermConfig`` adds the iteration count to ``BlockConfig`` and gives the
-block time T, the interleave K and the natural latency L_TERM.
+block time T, the interleave K and the natural latency L_TERM, which holds
+the store read lead L_COMB of soft combining like every engine start.
 ``decode_block(r, cfg, tag)`` returns the link model's ``BlockResult`` after
 2I passes. ``PassTimes(start, cfg)`` gives the cycles of every pass of a
 block accepted at ``start``.
 
 ``Terminal`` is the input side cycle by cycle: ``step`` takes what the
-source presents in a cycle and gives ``s_axis_tready``, starting, framing
+source presents in a cycle (with the start beat's combining request,
+``s_axis_tuser[69:65]``) and gives ``s_axis_tready``, starting, framing
 and aborting blocks on the slot grid, and ``write`` applies a register write
 at the end of its access cycle. Output frames come from ``release``, which
 runs the link model's release buffer and 64-beat FIFO on the due cycles.
@@ -25,7 +27,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import code, decoder, grid, timing
-from .config import HI_RESET, LANES, PATTERN_FIELD, BlockConfig, code_k
+from .config import COMB_EXTRA, HI_RESET, LANES, PATTERN_FIELD, BlockConfig, LinkBuild, code_k
 
 # -----------------------------------------------------------------------------
 # Build constants
@@ -35,6 +37,7 @@ TERM_N_MAX     = 256
 TERM_B_MAX     = TERM_N_MAX // LANES
 TERM_T_MAX     = LANES * TERM_B_MAX * TERM_B_MAX
 TERM_L_FMT     = 2
+TERM_L_COMB    = TERM_B_MAX + COMB_EXTRA
 TERM_L_ENG     = TERM_B_MAX + 24
 TERM_L_TP      = TERM_T_MAX + 8
 TERM_TP_RD_LAT = 12
@@ -44,6 +47,7 @@ TERM_P_MAX     = 65536
 TERM_HI        = 16
 ITERATIONS_MAX = 8
 BUILD_TERM     = 2
+TERM_NB        = 4
 
 # the pass transpose's write-to-read turnaround beyond one block time
 TURNAROUND = TERM_L_ENG + 8
@@ -57,9 +61,10 @@ def interleave(block_time):
 
 
 def natural_latency(cfg):
-    """L_TERM = L_FMT + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T."""
+    """L_TERM = L_FMT + L_COMB + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T."""
     slot = cfg.interleave * cfg.block_time
-    return TERM_L_FMT + (2 * cfg.iterations - 1) * slot + TERM_L_ENG + TERM_L_TP + TERM_OUT_LAT
+    return (TERM_L_FMT + TERM_L_COMB + (2 * cfg.iterations - 1) * slot + TERM_L_ENG + TERM_L_TP
+            + TERM_OUT_LAT)
 
 
 @dataclass(frozen=True)
@@ -135,7 +140,8 @@ class PassTimes:
 
     def engine(self, index):
         """First engine input cycle of pass ``index``, S_p."""
-        return self.start + TERM_L_FMT + index * self.cfg.interleave * self.cfg.block_time
+        return (self.start + TERM_L_FMT + TERM_L_COMB
+                + index * self.cfg.interleave * self.cfg.block_time)
 
     def write(self, index):
         """Transpose write start of pass ``index`` (every pass but the last)."""
@@ -169,9 +175,12 @@ class PassTimes:
 # -----------------------------------------------------------------------------
 
 CTRL, CODE, DECODE, TOTAL, HI = 0x004, 0x014, 0x018, 0x01C, 0x040
+COMB_HELD, COMB_RELEASE, COMB_MISSES, NOT_KEPT = 0x0C0, 0x0C4, 0x0C8, 0x0CC
 CTRL_COMMIT = 1
 RESET_DECODE = PATTERN_FIELD[16] | 4 << 8
-RESET_TOTAL = 4554
+
+# TOTAL resets to the link build's L_LINK at N_MAX = 128 in both builds
+RESET_TOTAL = LinkBuild().l_link
 
 
 def code_word(cfg):
@@ -179,8 +188,8 @@ def code_word(cfg):
 
 
 def decode_word(cfg):
-    return (PATTERN_FIELD[cfg.patterns] | cfg.rule << 4 | cfg.iterations << 8
-            | int(cfg.const_delay) << 16)
+    return (PATTERN_FIELD[cfg.patterns] | cfg.rule << 4 | cfg.comb_rule << 5
+            | cfg.iterations << 8 | int(cfg.const_delay) << 16)
 
 
 def hi_word(alpha, beta, gamma):
@@ -221,7 +230,8 @@ class Registers:
         patterns = {value: key for key, value in PATTERN_FIELD.items()}.get(decode & 3)
         return dict(row_code=code_value & 3, row_short=code_value >> 8 & 0xFF,
                     col_code=code_value >> 16 & 3, col_short=code_value >> 24 & 0xFF,
-                    patterns=patterns, rule=decode >> 4 & 1, iterations=decode >> 8 & 0xF,
+                    patterns=patterns, rule=decode >> 4 & 1, comb_rule=decode >> 5 & 1,
+                    iterations=decode >> 8 & 0xF,
                     const_delay=bool(decode >> 16 & 1), total=self.shadow[TOTAL] & 0xFFFFF,
                     hi=tuple(hi))
 
@@ -353,7 +363,7 @@ class Terminal:
         return self.registers.pending is not None and not self.drained(cycle)
 
     # One cycle
-    def step(self, cycle, rst_n, valid, sob, tag=0):
+    def step(self, cycle, rst_n, valid, sob, tag=0, request=0):
         """Returns ``s_axis_tready`` of ``cycle`` and applies the transfer."""
         if cycle != self.cycle + 1:
             raise ValueError(f"cycle {cycle} stepped after {self.cycle}")
@@ -401,21 +411,22 @@ class Terminal:
             ready = int(self.slot_start(cycle) is not None)
         if ready and valid:
             if sob:
-                self.start(cycle, tag)
+                self.start(cycle, tag, request)
             else:
                 self.discards += 1
                 self.events.append(Event(cycle, "discard"))
         self.ready_trace[cycle] = ready
         return ready
 
-    def start(self, cycle, tag):
+    def start(self, cycle, tag, request=0):
         if self.registers.pending is not None:
             self.registers.apply()
         cfg = self.registers.config()
         if self.idle():
             self.anchor = cycle
         slot = (cycle - self.anchor) // cfg.block_time
-        block = TermBlock(seq=self.seq, start=cycle, cfg=cfg, tag=tag, beats=[cycle], slot=slot)
+        block = TermBlock(seq=self.seq, start=cycle, cfg=cfg, tag=tag, beats=[cycle], slot=slot,
+                          request=request)
         self.seq = (self.seq + 1) % timing.SEQ_MODULO
         for index in range(cfg.passes):
             self.occupied.add(slot + index * cfg.interleave)

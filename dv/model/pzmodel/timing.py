@@ -3,12 +3,13 @@
 # =============================================================================
 """Cycle timing of the link build at its ports.
 
-``frame_input(valid, sob, tags, configs)`` frames an ``s_axis`` trace (one
-entry per cycle from cycle 0) into blocks, following the Penzance-TPC
-interface, section 2.1. ``configs`` is one ``BlockConfig`` for every block,
-or a list taken in order, one per accepted start-of-block. Each ``Block``
-records its sequence number, first cycle t0, configuration, tag, and whether
-it completed or was aborted (and in which cycle).
+``frame_input(valid, sob, tags, configs, requests=...)`` frames an
+``s_axis`` trace (one entry per cycle from cycle 0) into blocks, following
+the Penzance-TPC interface, section 2.1. ``configs`` is one ``BlockConfig``
+for every block, or a list taken in order, one per accepted start-of-block.
+Each ``Block`` records its sequence number, first cycle t0, configuration,
+tag, combining request (``s_axis_tuser[69:65]`` as a 5-bit value), and
+whether it completed or was aborted (and in which cycle).
 
 ``release(blocks, ready)`` runs the release buffer and the 64-entry output
 FIFO against an ``m_axis_tready`` trace and gives, for every complete block,
@@ -38,6 +39,7 @@ class Block:
     complete: bool = False
     end: int = -1             # cycle of the last beat, or of the abort
     beats: list = field(default_factory=list)   # cycles of the accepted beats
+    request: int = 0          # s_axis_tuser[69:65] of the start beat
 
     @property
     def due(self):
@@ -55,11 +57,12 @@ class Framing:
         return [block for block in self.blocks if block.complete]
 
 
-def frame_input(valid, sob, tags=None, configs=None, first_seq=0):
+def frame_input(valid, sob, tags=None, configs=None, first_seq=0, requests=None):
     """Blocks of an input trace.
 
     ``valid`` and ``sob`` hold ``s_axis_tvalid`` and ``s_axis_tuser[0]`` per
-    cycle. ``tags`` holds the tag per cycle (read on start beats).
+    cycle. ``tags`` and ``requests`` hold the tag and the combining request
+    per cycle (read on start beats).
     """
     from .config import BlockConfig
 
@@ -83,7 +86,9 @@ def frame_input(valid, sob, tags=None, configs=None, first_seq=0):
                 aborts += 1
             cfg = configs if fixed else next(queue)
             tag = 0 if tags is None else int(tags[cycle])
-            current = Block(seq=seq, start=cycle, cfg=cfg, tag=tag, beats=[cycle])
+            request = 0 if requests is None else int(requests[cycle])
+            current = Block(seq=seq, start=cycle, cfg=cfg, tag=tag, beats=[cycle],
+                            request=request)
             seq = (seq + 1) % SEQ_MODULO
             blocks.append(current)
             continue
