@@ -98,6 +98,7 @@ def test_request_and_status_fields():
     assert request.tuser == 1 << 65 | 1 << 66 | 5 << 67
     assert Request.from_bits(request.bits) == request
     assert Request.from_bits(0) == Request()
+    assert Request.from_tuser(request.tuser | 0xABCD << 1 | 1) == request
     assert comb.status_fields(OUTCOME_MISSED, False, 3) == 2 << 18
     assert comb.status_fields(OUTCOME_COMBINED, True, 7) == 1 << 18 | 1 << 20 | 7 << 21
     assert comb.status_fields(OUTCOME_REFUSED, True, 0) == 3 << 18 | 1 << 20

@@ -14,13 +14,13 @@ Values and fields:
 * ``status_fields(outcome, kept, index)`` gives status word bits 23:18.
 
 ``Store(nb)`` is the buffer state of ``pz_comb``. Each method is one event
-and acts at the end of its cycle; the caller runs the reads of a cycle
+and acts at the end of its cycle, so the caller runs the reads of a cycle
 (``decide``, ``free_index``) before its changes.
 
 ``run_link(blocks, grids, ...)`` and ``run_terminal(blocks, grids, ...)``
 run a whole trace. ``blocks`` are the blocks of ``timing.frame_input`` or
 ``terminal.Terminal.blocks`` of one reset segment (a reset frees every
-buffer, so each segment is a run of its own), with their ``request``;
+buffer, so each segment is a run of its own), with their ``request``.
 ``grids`` holds the R grid each block sent, in the same order (None for an
 aborted block). ``releases`` holds (cycle, mask) of COMB_RELEASE writes,
 the cycle being that of the write's access phase and the mask the written
@@ -35,7 +35,8 @@ result is a ``Session``:
 * ``misses``: (cycle, seq) of every COMB_MISSES count and IRQ_STATUS[9];
 * ``not_kept``: (cycle, seq) of every NOT_KEPT count and IRQ_STATUS[10],
   at the last cycle of the check window;
-* ``held_at(cycle)``: COMB_HELD at the end of ``cycle``;
+* ``held_at(cycle)``: COMB_HELD at the end of ``cycle``, which a read with
+  its setup phase in the next cycle returns;
 * ``races``: takes whose choice depends on where a final check falls in
   its window. A test must leave this list empty.
 
@@ -93,6 +94,10 @@ class Request:
         value = int(value)
         return cls(keep=bool(value & 1), combine=bool(value >> 1 & 1),
                    index=value >> 2 & ((1 << INDEX_BITS) - 1))
+
+    @classmethod
+    def from_tuser(cls, tuser):
+        return cls.from_bits(int(tuser) >> REQUEST_SHIFT)
 
     @property
     def bits(self):
@@ -254,6 +259,16 @@ class Entry:
         return bool(self.taken and self.passed is False)
 
     @property
+    def check(self):
+        """Cycle in which the model applies the final check."""
+        return None if self.last is None else self.last + CHECK_LAG
+
+    @property
+    def frame_start(self):
+        """Cycle in which the frame starts in the release buffer, due - 1."""
+        return self.block.due - 1 if self.block.complete else None
+
+    @property
     def check_window(self):
         """First and last cycle in which the final check can complete."""
         return (self.last + 1, self.last + CHECK_LAG) if self.last is not None else None
@@ -332,8 +347,8 @@ def _run(blocks, grids, releases, output, nb, times, decode, soft):
             entry.take, entry.last = times(block)
             entry.frame = frames[id(block)]
             reads[entry.take].append(("take", entry))
-            changes[entry.last + CHECK_LAG].append(("check", entry))
-            changes[block.due - 1].append(("frame", entry))
+            changes[entry.check].append(("check", entry))
+            changes[entry.frame_start].append(("frame", entry))
     for cycle, mask in releases:
         changes[cycle].append(("release", mask))
 
