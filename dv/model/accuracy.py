@@ -12,10 +12,13 @@ linear interpolation of log10(BER) between the two points around it. The
 script exits non-zero when the gap is larger or a crossing cannot be found.
 Curves for 4, 8 and 16 patterns and both rules are printed for information,
 and so is the error rate of the decoded information bits per magnitude of
-their soft value, for both rules at one Eb/N0.
+their soft value, for both rules at one Eb/N0. The bit error rate after one
+transmission and after two combined, under the sum and the mean rule, is
+printed for information too, at the Eb/N0 of each transmission.
 
     python3 dv/model/accuracy.py [--blocks 2000] [--info-blocks 1000]
-                                 [--soft-blocks 1000] [--jobs 2]
+                                 [--soft-blocks 1000] [--comb-blocks 1000]
+                                 [--jobs 2]
 """
 
 import argparse
@@ -29,9 +32,9 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from pzmodel import channel, code, decoder, floatmodel, grid  # noqa: E402
-from pzmodel.config import (HI_TUNED, RULE_COMPETITOR, RULE_SIMPLIFIED,  # noqa: E402
-                            BlockConfig)
+from pzmodel import channel, code, comb, decoder, floatmodel, grid  # noqa: E402
+from pzmodel.config import (COMB_MEAN, COMB_SUM, HI_TUNED, RULE_COMPETITOR,  # noqa: E402
+                            RULE_SIMPLIFIED, BlockConfig)
 
 # -----------------------------------------------------------------------------
 # Run settings
@@ -47,6 +50,13 @@ CHUNK      = 250
 SOFT_DB    = 3.0
 SOFT_BIN   = 8
 SOFT_MAX   = 63
+COMB_DB    = (-0.25, 0.0, 0.25, 0.5, 2.5, 2.75, 3.0, 3.25, 3.5)
+
+COMB_CURVES = (
+    ("one transmission", None),
+    ("two combined, sum", COMB_SUM),
+    ("two combined, mean", COMB_MEAN),
+)
 
 # name, decoder, patterns, rule
 TARGET_CURVES = (
@@ -98,6 +108,52 @@ def count_errors(job):
     bits = np.bincount(magnitude, minlength=SOFT_MAX + 1)
     errors = np.bincount(magnitude, weights=wrong.reshape(-1), minlength=SOFT_MAX + 1)
     return errors.astype(np.int64), bits
+
+
+def count_combined(job):
+    """Errors after one transmission and after two combined by each rule.
+
+    The first transmission is drawn as in ``count_errors``, and the second
+    carries the same codewords with noise of its own.
+    """
+    ebn0, chunk, blocks = job
+    rng = channel.generator(f"accuracy/combining/64x64/{ebn0:.2f}dB/{chunk}")
+    info, arrays, y = channel.random_blocks(CFG, blocks, ebn0, rng)
+    resent = channel.awgn(channel.modulate(grid.code_to_grid(arrays, CFG)), ebn0, CFG.rate, rng)
+    resent[:, grid.empty_mask(CFG)] = 1.0
+    first = grid.format_input(channel.quantize(y), CFG)
+    second = grid.format_input(channel.quantize(resent), CFG)
+    errors = []
+    for _, rule in COMB_CURVES:
+        values = first if rule is None else comb.combine(first, second, rule)
+        decisions = decoder.decode_blocks(values, CFG.with_(comb_rule=rule or COMB_SUM))
+        decoded = code.info_bits(grid.grid_to_code(decisions, CFG), CFG)
+        errors.append(int(np.count_nonzero(decoded != info)))
+    return errors, int(info.size)
+
+
+def run_combined(pool, blocks):
+    jobs = [(ebn0, chunk, min(CHUNK, blocks - start))
+            for ebn0 in COMB_DB for chunk, start in enumerate(range(0, blocks, CHUNK))]
+    totals = {}
+    for (ebn0, *_), (errors, bits) in zip(jobs, pool.map(count_combined, jobs, chunksize=1)):
+        seen = totals.setdefault(ebn0, [[0] * len(COMB_CURVES), 0])
+        seen[0] = [old + new for old, new in zip(seen[0], errors)]
+        seen[1] += bits
+    return {name: [(ebn0, totals[ebn0][0][index], totals[ebn0][1]) for ebn0 in COMB_DB]
+            for index, (name, _) in enumerate(COMB_CURVES)}
+
+
+def show_combined(curves):
+    print("Information: Eb/N0 of each transmission at BER 1e-3, and the gain over one "
+          "transmission")
+    single = crossing(curves[COMB_CURVES[0][0]])
+    for name, points in curves.items():
+        value = crossing(points)
+        shown = "not reached" if value is None else f"{value:.3f} dB"
+        gain = "" if value is None or single is None or name == COMB_CURVES[0][0] else (
+            f"{single - value:+.3f} dB")
+        print(f"  {name:32s} {shown:>12s} {gain:>11s}")
 
 
 def run_curves(pool, curves, blocks, points):
@@ -180,6 +236,7 @@ def main():
     parser.add_argument("--blocks", type=int, default=2000)
     parser.add_argument("--info-blocks", type=int, default=1000)
     parser.add_argument("--soft-blocks", type=int, default=1000)
+    parser.add_argument("--comb-blocks", type=int, default=1000)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--no-info", action="store_true", help="skip the information curves")
     args = parser.parse_args()
@@ -210,6 +267,12 @@ def main():
             print()
             soft = run_soft(pool, args.soft_blocks)
             show_soft(soft, args.soft_blocks)
+            print()
+            combined = run_combined(pool, args.comb_blocks)
+            print(f"Information: soft combining, 16 patterns, competitor rule, "
+                  f"{args.comb_blocks} blocks per point, Eb/N0 of each transmission")
+            show(combined, COMB_DB)
+            show_combined(combined)
             print()
 
     float_db = crossing(target[TARGET_CURVES[0][0]])
