@@ -313,6 +313,24 @@ def test_buffer_exhaustion_link():
     assert session.races == []
 
 
+def test_shortened_lanes_through_a_combined_block():
+    cfg = BlockConfig(row_code=0, col_code=0, row_short=10, col_short=12, n_max=64)
+    rng = np.random.default_rng(8)
+    first = grid.fill_empty(rng.integers(-16, 16, grid.shape(cfg)), cfg, rng)
+    second = grid.fill_empty(rng.integers(-16, 16, grid.shape(cfg)), cfg, rng)
+    latency = LinkBuild(64).l_link
+    session = link_run([(0, KEEP, first, T), (latency + 3, combine_to(0, keep=True), second, T)],
+                       cfg=cfg)
+    kept, retry = session.entries
+    assert kept.kept
+    assert kept.take == LinkBuild(64).last_stage_start == 2 + 8 + 7 * (26 + 136) + 26
+    empty = grid.empty_mask(cfg)
+    assert retry.outcome == OUTCOME_COMBINED
+    for rule_values in (kept.r_used, retry.r_used, session.store.data[retry.index]):
+        assert np.all(rule_values[empty] == 15)
+    assert not np.any(retry.result.decisions[empty])
+
+
 def test_dropped_frame_frees_and_cut_frame_holds():
     items = [(10 + T * index, KEEP, noise(index), T) for index in range(4)]
     session = link_run(items, ready=np.zeros(20000, dtype=bool))
