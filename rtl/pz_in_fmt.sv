@@ -8,7 +8,7 @@ module pz_in_fmt
     parameter  int N_MAX    = LINK_N_MAX,
     parameter  bit TERMINAL = 1'b0,
     localparam int DATA_W = LANES * R_W,
-    localparam int USER_W = TAG_W + 1
+    localparam int USER_W = S_USER_W
 ) (
     input logic clk,
     // Assertions are disabled on rst_n, which lint counts as a synchronous use.
@@ -34,17 +34,18 @@ module pz_in_fmt
     input logic    [CFG_INDEX_W-1:0] cfg_index,
 
     // block events
-    output logic                 blk_start,
-    output logic     [SEQ_W-1:0] blk_seq,
-    output logic     [TAG_W-1:0] blk_tag,
-    output blk_cfg_t             blk_cfg,
-    output logic                 blk_done,
-    output logic     [SEQ_W-1:0] done_seq,
-    output logic                 blk_abort,
-    output logic     [SEQ_W-1:0] abort_seq,
-    output logic     [TAG_W-1:0] abort_tag,
-    output logic                 discard,
-    output logic                 in_block_beat,
+    output logic                  blk_start,
+    output logic      [SEQ_W-1:0] blk_seq,
+    output logic      [TAG_W-1:0] blk_tag,
+    output comb_req_t             blk_req,
+    output blk_cfg_t              blk_cfg,
+    output logic                  blk_done,
+    output logic      [SEQ_W-1:0] done_seq,
+    output logic                  blk_abort,
+    output logic      [SEQ_W-1:0] abort_seq,
+    output logic      [TAG_W-1:0] abort_tag,
+    output logic                  discard,
+    output logic                  in_block_beat,
 
     // beats to E1
     output logic                       e1_valid,
@@ -164,7 +165,8 @@ module pz_in_fmt
   assign done_seq  = seq;
 
   assign blk_seq   = next_seq_q;
-  assign blk_tag   = s_axis_tuser[USER_W-1:1];
+  assign blk_tag   = s_axis_tuser[TAG_W:1];
+  assign blk_req   = s_axis_tuser[USER_W-1:TAG_W+1];
   assign abort_seq = seq_q;
   assign abort_tag = tag_q;
 

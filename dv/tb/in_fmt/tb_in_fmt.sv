@@ -20,12 +20,13 @@ module tb_in_fmt;
   logic                                s_axis_tvalid;
   logic                                s_axis_tready;
   logic     [     DATA_W-1:0]          s_axis_tdata;
-  logic     [        TAG_W:0]          s_axis_tuser;
+  logic     [   S_USER_W-1:0]          s_axis_tuser;
   pz_cfg_t                             cfg_blk;
   logic     [CFG_INDEX_W-1:0]          cfg_index;
   logic                                blk_start;
   logic     [      SEQ_W-1:0]          blk_seq;
   logic     [      TAG_W-1:0]          blk_tag;
+  comb_req_t                           blk_req;
   blk_cfg_t                            blk_cfg;
   logic                                blk_done;
   logic     [      SEQ_W-1:0]          done_seq;
@@ -58,6 +59,7 @@ module tb_in_fmt;
       .blk_start    (blk_start),
       .blk_seq      (blk_seq),
       .blk_tag      (blk_tag),
+      .blk_req      (blk_req),
       .blk_cfg      (blk_cfg),
       .blk_done     (blk_done),
       .done_seq     (done_seq),
@@ -203,11 +205,15 @@ module tb_in_fmt;
     int exp_done_seq, exp_abort_seq;
     logic [TAG_W-1:0] exp_abort_tag;
     blk_cfg_t exp_cfg;
+    comb_req_t req;
+
+    // every beat carries a random combining request, read on the start beat
+    req = comb_req_t'($urandom());
 
     @(negedge clk);
     s_axis_tvalid = valid;
     s_axis_tdata  = data;
-    s_axis_tuser  = {tag, marker};
+    s_axis_tuser  = {req, tag, marker};
     cfg_blk       = cfg;
     cfg_index     = index;
     #1;
@@ -242,10 +248,13 @@ module tb_in_fmt;
       block_seq = int'(blk_seq);
       seq_known = 1;
       check(blk_tag == tag, "blk_tag is not the start beat's tag");
+      check(blk_req == req, $sformatf(
+            "blk_req %b, expected the start beat's %b", blk_req, req));
       exp_cfg.row       = cfg.row;
       exp_cfg.col       = cfg.col;
       exp_cfg.patterns  = cfg.patterns;
       exp_cfg.rule      = cfg.rule;
+      exp_cfg.comb_rule = cfg.comb_rule;
       exp_cfg.hi        = cfg.hi[HI_LINK-1:0];
       exp_cfg.cfg_index = index;
       check(blk_cfg == exp_cfg, "blk_cfg is not the configuration of the start cycle");
@@ -364,7 +373,7 @@ module tb_in_fmt;
     repeat (cycles) begin
       @(negedge clk);
       s_axis_tvalid = 1'b1;
-      s_axis_tuser  = {random_tag(), 1'b1};
+      s_axis_tuser  = {comb_req_t'($urandom()), random_tag(), 1'b1};
       #1;
       check(
           s_axis_tready === 1'b0 && blk_start === 1'b0 && in_block_beat === 1'b0 &&
