@@ -10,6 +10,7 @@ rtl/pz_tp_dec.sv
 rtl/pz_seq_next.sv
 rtl/pz_seq_stage.sv
 rtl/pz_seq_store.sv
+rtl/pz_seq_delay.sv
 rtl/pz_iter_seq.sv
 rtl/pz_ram_sp.sv
 rtl/pz_tmem_wstage.sv

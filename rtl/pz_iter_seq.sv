@@ -30,11 +30,16 @@ module pz_iter_seq
     input cfg_t              blk_start_cfg,
     input logic [TIME_W-1:0] blk_start_due,
 
-    input logic             blk_done,
-    input logic [SEQ_W-1:0] blk_done_seq,
+    input logic                  blk_done,
+    input logic      [SEQ_W-1:0] blk_done_seq,
+    input blk_comb_t             blk_done_comb,
 
     input logic             blk_abort,
     input logic [SEQ_W-1:0] blk_abort_seq,
+
+    // abort as E1 sees it, behind the combining store
+    input logic             e1_abort,
+    input logic [SEQ_W-1:0] e1_abort_seq,
 
     // engines, bit k-1 is Ek
     output logic [STAGES-1:0]             eng_valid,
@@ -63,16 +68,18 @@ module pz_iter_seq
   // Schedule
   // ===========================================================================
 
+  localparam int L_COMB = comb_lat(N_MAX);
+  localparam int L_IN = in_lat(N_MAX);
   localparam int L_ENG = eng_lat(N_MAX);
   localparam int L_TP = tp_lat(N_MAX);
   localparam int STAGE_STEP = L_ENG + L_TP;
-  localparam int OUT_OFFSET = FMT_LAT + (STAGES - 1) * STAGE_STEP + L_ENG;
+  localparam int OUT_OFFSET = L_IN + (STAGES - 1) * STAGE_STEP + L_ENG;
   localparam int READERS = STAGES;
   localparam int OUT_READER = READERS - 1;
 
   // stage k's first beat enters Ek at t0 + stage_offset(k)
   function automatic logic [TIME_W-1:0] stage_offset(int stage);
-    return TIME_W'(FMT_LAT + (stage - 1) * STAGE_STEP);
+    return TIME_W'(L_IN + (stage - 1) * STAGE_STEP);
   endfunction
 
   // ===========================================================================
@@ -167,7 +174,8 @@ module pz_iter_seq
         open_valid <= 1'b1;
         open_entry <= start_entry;
       end else if (open_done) begin
-        open_valid <= 1'b0;
+        open_valid           <= 1'b0;
+        open_entry.desc.comb <= blk_done_comb;
       end
     end
   end
@@ -215,10 +223,15 @@ module pz_iter_seq
   logic       [STAGES-1:0][BEAT_W-1:0] wr_rb_m1;
   logic       [STAGES-1:0][ SEQ_W-1:0] wr_seq;
 
-  // stage 1 runs from the start-of-block, every later stage from the store
-  assign load_valid[0] = blk_start;
-  assign load_time[0] = now + stage_offset(1) - 1'b1;
-  assign load_blk[0] = stage_blk(
+  // Stage 1 runs from the start-of-block, delayed as the beats are by the
+  // combining store, so that it meets E1's abort in the same cycles as before.
+  // Every later stage runs from the store.
+  stage_blk_t                          start_blk;
+  stage_blk_t                          first_blk;
+  logic                                first_valid;
+  logic       [TIME_W-1:0]             first_start;
+
+  assign start_blk = stage_blk(
       blk_start_seq,
       now,
       blk_start_cfg.row,
@@ -228,7 +241,24 @@ module pz_iter_seq
       blk_start_cfg.hi[0],
       1
   );
-  assign kill[0] = blk_abort && blk_abort_seq == next_blk[0].seq;
+
+  pz_seq_delay #(
+      .DEPTH (L_COMB),
+      .data_t(stage_blk_t)
+  ) u_first_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (blk_start),
+      .in_data  (start_blk),
+      .out_valid(first_valid),
+      .out_data (first_blk)
+  );
+
+  assign first_start   = now - TIME_W'(L_COMB);
+  assign load_valid[0] = first_valid;
+  assign load_time[0]  = first_start + stage_offset(1) - 1'b1;
+  assign load_blk[0]   = first_blk;
+  assign kill[0]       = e1_abort && e1_abort_seq == next_blk[0].seq;
 
   for (genvar k = 1; k < STAGES; k++) begin : g_load
     assign rd_want[k-1] = !next_valid[k];
@@ -279,8 +309,8 @@ module pz_iter_seq
         .go_patterns  (next_blk[k].patterns),
         .go_rule      (next_blk[k].rule),
         .go_hi        (next_blk[k].hi),
-        .abort_valid  (k == 0 ? blk_abort : 1'b0),
-        .abort_seq    (blk_abort_seq),
+        .abort_valid  (k == 0 ? e1_abort : 1'b0),
+        .abort_seq    (e1_abort_seq),
         .eng_valid    (eng_valid[k]),
         .eng_sol      (eng_sol[k]),
         .eng_eol      (eng_eol[k]),
@@ -390,7 +420,21 @@ module pz_iter_seq
         );
   end
 
-  // stage 1 fires or drops its block in the cycle after the start-of-block
+  // an abort names the block whose input is open
+  a_abort_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_abort |-> open_valid && blk_abort_seq == open_entry.desc.seq);
+
+  // E1 takes the formatter's abort exactly L_COMB cycles late
+  a_e1_abort_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_abort |-> ##L_COMB e1_abort);
+
+  // the delayed start carries the cycle of the block's first beat
+  a_first_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_valid |-> first_blk.start == first_start);
+
+  // stage 1 fires or drops its block in the cycle after its delayed start
   a_first_prompt :
   assert property (@(posedge clk) disable iff (!rst_n) next_valid[0] |-> now == next_time[0]);
 

@@ -74,8 +74,8 @@ module pz_lat_ctrl
     // Terminal build
     // =========================================================================
 
-    // L_TERM = L_FMT + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T, T = 32*Br*Bc
-    localparam int FIXED = FMT_LAT + eng_lat(N_MAX) + tp_lat(N_MAX) + OUT_LAT_T;
+    // L_TERM = L_FMT + L_COMB + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T, T = 32*Br*Bc
+    localparam int FIXED = in_lat(N_MAX) + eng_lat(N_MAX) + tp_lat(N_MAX) + OUT_LAT_T;
     localparam int BLOCK_W = 4;  // Br, Bc up to 8
     localparam int ITER2_W = ITER_W + 1;  // 2I - 1
     localparam int GRID_W = 2 * BLOCK_W - 1;  // Br*Bc up to 64
@@ -97,11 +97,11 @@ module pz_lat_ctrl
       return BLOCK_W'(length >> LANE_W);
     endfunction
 
-    pz_cfg_t                 lane_cfg    [LANES_LAT];
-    logic    [  TOTAL_W-1:0] lane_natural[LANES_LAT];
-    logic                    lane_const  [LANES_LAT];
-    logic    [  TOTAL_W-1:0] lane_total  [LANES_LAT];
-    logic    [  TOTAL_W-1:0] lane_latency[LANES_LAT];
+    pz_cfg_t               lane_cfg    [LANES_LAT];
+    logic    [TOTAL_W-1:0] lane_natural[LANES_LAT];
+    logic                  lane_const  [LANES_LAT];
+    logic    [TOTAL_W-1:0] lane_total  [LANES_LAT];
+    logic    [TOTAL_W-1:0] lane_latency[LANES_LAT];
 
     assign lane_cfg[LANE_CHK] = chk_cfg;
     assign lane_cfg[LANE_ACT] = act_cfg;
@@ -150,19 +150,19 @@ module pz_lat_ctrl
             total_q[stage] <= '0;
           end
         end else begin
-          rows_q    <= beats(lane_cfg[lane].row);
-          cols_q    <= beats(lane_cfg[lane].col);
-          passes_q  <= {lane_cfg[lane].iterations, 1'b0} - 1'b1;
+          rows_q <= beats(lane_cfg[lane].row);
+          cols_q <= beats(lane_cfg[lane].col);
+          passes_q <= {lane_cfg[lane].iterations, 1'b0} - 1'b1;
 
-          grid_q    <= GRID_W'(rows_q) * GRID_W'(cols_q);
+          grid_q <= GRID_W'(rows_q) * GRID_W'(cols_q);
           passes2_q <= passes_q;
 
           // K = 3 when T = 32, else 2
-          grid3_q   <= grid_q;
+          grid3_q <= grid_q;
           pass_k_q  <= grid_q == GRID_W'(1) ? PASSK_W'(passes2_q) + PASSK_W'({passes2_q, 1'b0})
                                              : PASSK_W'({passes2_q, 1'b0});
 
-          slots_q   <= SLOT_W'(pass_k_q) * SLOT_W'(grid3_q);
+          slots_q <= SLOT_W'(pass_k_q) * SLOT_W'(grid3_q);
 
           natural_q <= natural;
           latency_q <= const_q[NATURAL_LAT-2] ? total_q[NATURAL_LAT-2] : natural;
@@ -216,9 +216,9 @@ module pz_lat_ctrl
     // reads has changed for CHECK_LAT cycles. The history resets to changed.
     localparam int KEY_W = 2 * $bits(code_cfg_t) + ITER_W + 1 + TOTAL_W;
 
-    logic [   KEY_W-1:0] key;
-    logic [   KEY_W-1:0] key_q;
-    logic                changed;
+    logic [    KEY_W-1:0] key;
+    logic [    KEY_W-1:0] key_q;
+    logic                 changed;
     logic [CHECK_LAT-2:0] changed_q;
 
     assign key = {chk_cfg.row, chk_cfg.col, chk_cfg.iterations, chk_cfg.const_delay, chk_cfg.total};
@@ -283,8 +283,11 @@ module pz_lat_ctrl
         chk_ready && !chk_ok |-> chk_cfg.const_delay);
 
     a_settled_check_holds :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        chk_ready && $past(chk_ready) |-> chk_ok == $past(chk_ok));
+    assert property (@(posedge clk) disable iff (!rst_n) chk_ready && $past(
+        chk_ready
+    ) |-> chk_ok == $past(
+        chk_ok
+    ));
 
   end
 

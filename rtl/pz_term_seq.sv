@@ -5,12 +5,12 @@
 module pz_term_seq
   import pz_pkg::*;
 #(
-    parameter type ctx_t     = eng_ctx_t,
-    parameter type desc_t    = blk_desc_t,
-    parameter int  N_MAX     = TERM_N_MAX,
-    parameter int  RD_LAT    = tp_rd_lat(N_MAX),
-    parameter int  ITER_MAX  = 8,
-    parameter int  BLOCKS    = 4
+    parameter type ctx_t    = eng_ctx_t,
+    parameter type desc_t   = blk_desc_t,
+    parameter int  N_MAX    = TERM_N_MAX,
+    parameter int  RD_LAT   = tp_rd_lat(N_MAX),
+    parameter int  ITER_MAX = 8,
+    parameter int  BLOCKS   = 4
 ) (
     input logic clk,
     // Assertions are disabled on rst_n, which lint counts as a synchronous use.
@@ -21,18 +21,23 @@ module pz_term_seq
     input logic [TIME_W-1:0] now,
 
     // input formatter, register block and latency controller
-    input logic                   blk_start,
-    input logic [      SEQ_W-1:0] blk_seq,
-    input logic [      TAG_W-1:0] blk_tag,
+    input logic                        blk_start,
+    input logic      [      SEQ_W-1:0] blk_seq,
+    input logic      [      TAG_W-1:0] blk_tag,
     // verilator lint_off UNUSEDSIGNAL
-    input pz_cfg_t                blk_cfg,
+    input pz_cfg_t                     blk_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input logic [CFG_INDEX_W-1:0] blk_cfg_index,
-    input logic                   blk_due_valid,
-    input logic [     TIME_W-1:0] blk_due,
-    input logic                   blk_done,
-    input logic                   blk_abort,
-    input logic [      SEQ_W-1:0] abort_seq,
+    input logic      [CFG_INDEX_W-1:0] blk_cfg_index,
+    input logic                        blk_due_valid,
+    input logic      [     TIME_W-1:0] blk_due,
+    input logic                        blk_done,
+    input blk_comb_t                   blk_done_comb,
+    input logic                        blk_abort,
+    input logic      [      SEQ_W-1:0] abort_seq,
+
+    // abort as pass 0 sees it, behind the combining store
+    input logic             eng_abort,
+    input logic [SEQ_W-1:0] eng_abort_seq,
 
     input  logic commit_wait,
     input  logic out_idle,
@@ -71,6 +76,8 @@ module pz_term_seq
   // Build constants
   // ===========================================================================
 
+  localparam int L_COMB = comb_lat(N_MAX);
+  localparam int L_IN = in_lat(N_MAX);
   localparam int L_ENG = eng_lat(N_MAX);
   localparam int TURN = L_ENG + 8;  // write-to-read delay beyond T
   localparam int K_MAX = 3;
@@ -83,7 +90,9 @@ module pz_term_seq
   localparam int INFO_W = 2 * POS_W;  // information bits of a block
   localparam int HOLD_W = $clog2(L_ENG);
 
-  // s_axis phases of the slot grid: the engine slot starts L_FMT later
+  // The slot grid counts s_axis phases. Its passes are scheduled at phase
+  // PHASE_GO and reach the engine L_COMB cycles later, so the engine slot
+  // starts L_FMT + L_COMB after the s_axis slot.
   localparam int PHASE_GO = 1;
   localparam int RD_AHEAD = RD_LAT - FMT_LAT;  // rd_start ahead of the slot's s_axis start
 
@@ -130,10 +139,10 @@ module pz_term_seq
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic shape_t shape_of(pz_cfg_t cfg);
-    shape_t            shape;
-    logic [BEAT_W-1:0] br_m1;
-    logic [BEAT_W-1:0] bc_m1;
-    logic [GRID_W-1:0] grid;
+    shape_t              shape;
+    logic   [BEAT_W-1:0] br_m1;
+    logic   [BEAT_W-1:0] bc_m1;
+    logic   [GRID_W-1:0] grid;
     br_m1           = line_beats_m1(cfg.row);
     bc_m1           = line_beats_m1(cfg.col);
     grid            = GRID_W'((int'(br_m1) + 1) * (int'(bc_m1) + 1));
@@ -158,15 +167,15 @@ module pz_term_seq
   // Start of a block
   // ===========================================================================
 
-  logic                   started_q;
-  logic [SEQ_W-1:0]       start_seq_q;
-  logic [TAG_W-1:0]       start_tag_q;
-  logic [TIME_W-1:0]      start_time_q;
-  logic                   due_valid_q;
-  logic [TIME_W-1:0]      due_q;
-  pz_cfg_t                start_cfg_q;
-  logic [CFG_INDEX_W-1:0] start_index_q;
-  shape_t                 start_shape;
+  logic                      started_q;
+  logic    [      SEQ_W-1:0] start_seq_q;
+  logic    [      TAG_W-1:0] start_tag_q;
+  logic    [     TIME_W-1:0] start_time_q;
+  logic                      due_valid_q;
+  logic    [     TIME_W-1:0] due_q;
+  pz_cfg_t                   start_cfg_q;
+  logic    [CFG_INDEX_W-1:0] start_index_q;
+  shape_t                    start_shape;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,17 +209,17 @@ module pz_term_seq
   // Every block in flight runs one configuration, because a commit waits for
   // the drain. Each start reloads it, and the derived registers below settle
   // a few cycles later, long before a later pass or the block's end uses them.
-  shape_t                 run_q;
-  pz_cfg_t                run_cfg_q;
-  logic [CFG_INDEX_W-1:0] run_index_q;
-  logic [TIME_W-1:0]      slot_kt_q;
-  logic [TIME_W-1:0]      end_off_q;
-  logic [PHASE_W-1:0]     rd_phase_q;
-  logic [INFO_W-1:0]      info_bits_q;
-  logic [TIME_W-1:0]      frame_m1_q;
-  logic [SPAN_W-1:0]      span_q;
+  shape_t                    run_q;
+  pz_cfg_t                   run_cfg_q;
+  logic    [CFG_INDEX_W-1:0] run_index_q;
+  logic    [     TIME_W-1:0] slot_kt_q;
+  logic    [     TIME_W-1:0] end_off_q;
+  logic    [    PHASE_W-1:0] rd_phase_q;
+  logic    [     INFO_W-1:0] info_bits_q;
+  logic    [     TIME_W-1:0] frame_m1_q;
+  logic    [     SPAN_W-1:0] span_q;
   // verilator lint_off UNUSEDSIGNAL
-  logic [INFO_W:0]        info_round;
+  logic    [       INFO_W:0] info_round;
   // verilator lint_on UNUSEDSIGNAL
 
   assign info_round = {1'b0, info_bits_q} + (INFO_W + 1)'(LANES - 1);
@@ -232,12 +241,12 @@ module pz_term_seq
         run_cfg_q   <= start_cfg_q;
         run_index_q <= start_index_q;
       end
-      slot_kt_q   <= TIME_W'(run_q.k3 ? 3 * int'(run_q.grid) : 2 * int'(run_q.grid)) << LANE_W;
-      span_q      <= SPAN_W'(int'(run_q.last_pass) * (run_q.k3 ? 3 : 2) * int'(run_q.grid)) << LANE_W;
-      end_off_q   <= TIME_W'(FMT_LAT + L_ENG) + TIME_W'(span_q) + TIME_W'(run_q.t_m1);
-      rd_phase_q  <= run_q.t_m1 - PHASE_W'(RD_AHEAD);
+      slot_kt_q <= TIME_W'(run_q.k3 ? 3 * int'(run_q.grid) : 2 * int'(run_q.grid)) << LANE_W;
+      span_q <= SPAN_W'(int'(run_q.last_pass) * (run_q.k3 ? 3 : 2) * int'(run_q.grid)) << LANE_W;
+      end_off_q <= TIME_W'(FMT_LAT + L_ENG) + TIME_W'(span_q) + TIME_W'(run_q.t_m1);
+      rd_phase_q <= run_q.t_m1 - PHASE_W'(RD_AHEAD);
       info_bits_q <= info_len(run_cfg_q.row) * info_len(run_cfg_q.col);
-      frame_m1_q  <= TIME_W'(info_round[INFO_W:LANE_W]) - 1'b1;
+      frame_m1_q <= TIME_W'(info_round[INFO_W:LANE_W]) - 1'b1;
     end
   end
 
@@ -246,18 +255,19 @@ module pz_term_seq
   // ===========================================================================
 
   typedef struct packed {
-    logic               valid;
-    logic [SEQ_W-1:0]   seq;
-    logic [TIME_W-1:0]  start;
-    logic [TAG_W-1:0]   tag;
-    logic [TIME_W-1:0]  due;
-    logic [PASS_W-1:0]  pass;   // next pass to run
+    logic              valid;
+    logic [SEQ_W-1:0]  seq;
+    logic [TIME_W-1:0] start;
+    logic [TAG_W-1:0]  tag;
+    logic [TIME_W-1:0] due;
+    blk_comb_t         comb;
+    logic [PASS_W-1:0] pass;   // next pass to run
   } entry_t;
 
-  entry_t [BLOCKS-1:0] entry_q;
-  logic [ENTRY_W-1:0]  free_q;
-  logic                free_any_q;
-  logic [ENTRY_W-1:0]  input_entry_q;
+  entry_t [ BLOCKS-1:0] entry_q;
+  logic   [ENTRY_W-1:0] free_q;
+  logic                 free_any_q;
+  logic   [ENTRY_W-1:0] input_entry_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -281,7 +291,9 @@ module pz_term_seq
 
   // The decoder is idle once no block is at the input and the last engine
   // output beat of every finished block has left. An aborted block never
-  // becomes finished, so it stops counting at once.
+  // becomes finished, so it stops counting at once. The end is kept in s_axis
+  // time, L_COMB ahead of the engine, because a block started then also
+  // reaches the engine L_COMB later.
   logic              input_busy_q;
   logic              abort_q;
   logic [TIME_W-1:0] input_end_q;
@@ -326,14 +338,14 @@ module pz_term_seq
   // Phase 0 is the first s_axis cycle of a slot, and the engine slot starts
   // L_FMT cycles later. Bit 0 of the bitmap is the slot whose s_axis cycles
   // hold the current cycle.
-  logic [PHASE_W-1:0]             phase_q;
-  logic [  SLOTS-1:0]             occ_q;
+  logic [PHASE_W-1:0]              phase_q;
+  logic [  SLOTS-1:0]              occ_q;
   logic [  SLOTS-1:0][ENTRY_W-1:0] owner_q;
-  logic                           slot_end;
-  logic [  SLOTS-1:0]             release_mask;
-  logic [  SLOTS-1:0]             set_mask;
-  logic                           grid_free;
-  logic                           open_q;
+  logic                            slot_end;
+  logic [  SLOTS-1:0]              release_mask;
+  logic [  SLOTS-1:0]              set_mask;
+  logic                            grid_free;
+  logic                            open_q;
 
   assign slot_end = phase_q == run_q.t_m1;
   assign set_mask = started_q ? start_shape.mask : '0;
@@ -426,7 +438,7 @@ module pz_term_seq
   end
 
   // descriptor updates
-  logic              hand_over;
+  logic               hand_over;
   logic [ENTRY_W-1:0] hand_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -440,13 +452,17 @@ module pz_term_seq
             start: start_time_q,
             tag: start_tag_q,
             due: '0,
+            comb: '0,
             pass: PASS_W'(1)
         };
       end
       // The due cycle follows the start by the latency controller's own
       // pipeline, which is shorter than any block.
       if (due_valid_q) begin
-        entry_q[started_q ? free_q : input_entry_q].due <= due_q;
+        entry_q[started_q?free_q : input_entry_q].due <= due_q;
+      end
+      if (blk_done) begin
+        entry_q[input_entry_q].comb <= blk_done_comb;
       end
       if (go_pass.valid && !started_q) begin
         entry_q[go_pass.entry].pass <= go_pass.pass + 1'b1;
@@ -465,28 +481,74 @@ module pz_term_seq
   // ===========================================================================
 
   typedef struct packed {
-    logic               running;
-    pass_t              pass;
-    logic [BEAT_W-1:0]  beats_m1;
-    logic [LINE_W-1:0]  last_line;
-    logic [LANE_W-1:0]  void_lines;
-    code_cfg_t          code;
+    logic              running;
+    pass_t             pass;
+    logic [BEAT_W-1:0] beats_m1;
+    logic [LINE_W-1:0] last_line;
+    logic [LANE_W-1:0] void_lines;
+    code_cfg_t         code;
   } frame_t;
 
-  frame_t            frame_q;
-  logic [BEAT_W-1:0] beat_q;
-  logic [LINE_W-1:0] line_q;
-  logic              line_end;
-  logic              frame_end;
-  logic              frame_kill;
+  frame_t               go_frame;
+  frame_t               eng_frame;
+  logic                 eng_go;
+  pass_t                eng_pass;
+  frame_t               frame_q;
+  logic    [BEAT_W-1:0] beat_q;
+  logic    [LINE_W-1:0] line_q;
+  logic                 line_end;
+  logic                 frame_end;
+  logic                 frame_kill;
+  logic                 eng_abort_q;
+  logic    [ SEQ_W-1:0] eng_abort_seq_q;
   // verilator lint_off UNUSEDSIGNAL
-  pz_cfg_t           go_cfg;
+  pz_cfg_t              go_cfg;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign go_cfg     = started_q ? start_cfg_q : run_cfg_q;
-  assign line_end   = beat_q == frame_q.beats_m1;
-  assign frame_end  = line_end && line_q == frame_q.last_line;
-  assign frame_kill = abort_q && frame_q.pass.pass == '0 && frame_q.pass.entry == input_entry_q;
+  assign go_cfg = started_q ? start_cfg_q : run_cfg_q;
+
+  always_comb begin
+    go_frame            = '0;
+    go_frame.running    = go_pass.valid;
+    go_frame.pass       = go_pass;
+    go_frame.beats_m1   = go_pass.pass[0] ? go_shape.bc_m1 : go_shape.br_m1;
+    go_frame.last_line  = {go_pass.pass[0] ? go_shape.br_m1 : go_shape.bc_m1, LANE_W'(LANES - 1)};
+    go_frame.void_lines = go_pass.pass[0] ? go_shape.col_void : go_shape.row_void;
+    go_frame.code       = go_pass.pass[0] ? go_cfg.col : go_cfg.row;
+  end
+
+  // The frame is taken whole into the delay, because after an abort and a
+  // drain the next block can reload the run configuration before an aborted
+  // pass 0 reaches the engine.
+  pz_seq_delay #(
+      .DEPTH (L_COMB),
+      .data_t(frame_t)
+  ) u_go_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (go_pass.valid),
+      .in_data  (go_frame),
+      .out_valid(eng_go),
+      .out_data (eng_frame)
+  );
+
+  assign eng_pass = eng_frame.pass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_abort_q     <= 1'b0;
+      eng_abort_seq_q <= '0;
+    end else begin
+      eng_abort_q <= eng_abort;
+      if (eng_abort) begin
+        eng_abort_seq_q <= eng_abort_seq;
+      end
+    end
+  end
+
+  assign line_end = beat_q == frame_q.beats_m1;
+  assign frame_end = line_end && line_q == frame_q.last_line;
+  assign frame_kill = eng_abort_q && frame_q.pass.pass == '0 && frame_q.pass.seq == eng_abort_seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -494,15 +556,10 @@ module pz_term_seq
       beat_q  <= '0;
       line_q  <= '0;
     end else begin
-      if (go_pass.valid) begin
-        frame_q.running    <= 1'b1;
-        frame_q.pass       <= go_pass;
-        frame_q.beats_m1   <= go_pass.pass[0] ? go_shape.bc_m1 : go_shape.br_m1;
-        frame_q.last_line  <= {go_pass.pass[0] ? go_shape.br_m1 : go_shape.bc_m1, LANE_W'(LANES - 1)};
-        frame_q.void_lines <= go_pass.pass[0] ? go_shape.col_void : go_shape.row_void;
-        frame_q.code       <= go_pass.pass[0] ? go_cfg.col : go_cfg.row;
-        beat_q             <= '0;
-        line_q             <= '0;
+      if (eng_go) begin
+        frame_q <= eng_frame;
+        beat_q  <= '0;
+        line_q  <= '0;
       end else if (frame_q.running) begin
         if (frame_end || frame_kill) begin
           frame_q.running <= 1'b0;
@@ -550,15 +607,15 @@ module pz_term_seq
 
   hold_t [1:0] hold_q;
   logic        hold_turn_q;
-  logic [1:0]  hold_fire;
-  logic [1:0]  hold_kill;
+  logic  [1:0] hold_fire;
+  logic  [1:0] hold_kill;
   pass_t       fire_pass;
 
   always_comb begin
     fire_pass = '0;
     for (int index = 0; index < 2; index++) begin
-      hold_kill[index] = abort_q && hold_q[index].pass.pass == '0
-          && hold_q[index].pass.entry == input_entry_q;
+      hold_kill[index] = eng_abort_q && hold_q[index].pass.pass == '0
+          && hold_q[index].pass.seq == eng_abort_seq_q;
       hold_fire[index] = hold_q[index].valid && hold_q[index].count == '0 && !hold_kill[index];
       if (hold_fire[index]) begin
         fire_pass = hold_q[index].pass;
@@ -575,26 +632,26 @@ module pz_term_seq
       hold_turn_q <= 1'b0;
     end else begin
       for (int index = 0; index < 2; index++) begin
-        if (go_pass.valid && hold_turn_q == 1'(index)) begin
+        if (eng_go && hold_turn_q == 1'(index)) begin
           hold_q[index].valid <= 1'b1;
           hold_q[index].count <= HOLD_W'(L_ENG - 1);
-          hold_q[index].pass  <= go_pass;
+          hold_q[index].pass  <= eng_pass;
         end else if (hold_fire[index] || hold_kill[index]) begin
           hold_q[index].valid <= 1'b0;
         end else if (hold_q[index].valid) begin
           hold_q[index].count <= hold_q[index].count - 1'b1;
         end
       end
-      if (go_pass.valid) begin
+      if (eng_go) begin
         hold_turn_q <= !hold_turn_q;
       end
     end
   end
 
   // transpose write start and output routing
-  logic              wr_sob_q;
-  logic [SEQ_W-1:0]  wr_seq_q;
-  logic              abort_seq_hit;
+  logic             wr_sob_q;
+  logic [SEQ_W-1:0] wr_seq_q;
+  logic             abort_seq_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -616,16 +673,8 @@ module pz_term_seq
 
   // A pass-0 block that aborts in the cycle of its first output beat, or in
   // the cycle before, has no beat left for the transpose to write.
-  logic [SEQ_W-1:0] abort_seq_q;
-
-  always_ff @(posedge clk) begin
-    if (blk_abort) begin
-      abort_seq_q <= abort_seq;
-    end
-  end
-
-  assign abort_seq_hit = (blk_abort && abort_seq == wr_seq_q)
-      || (abort_q && abort_seq_q == wr_seq_q);
+  assign abort_seq_hit = (eng_abort && eng_abort_seq == wr_seq_q)
+      || (eng_abort_q && eng_abort_seq_q == wr_seq_q);
   assign tp_wr_sob = wr_sob_q && !abort_seq_hit;
   assign tp_wr_seq = wr_seq_q;
 
@@ -633,39 +682,70 @@ module pz_term_seq
   // Transpose read start
   // ===========================================================================
 
+  typedef struct packed {
+    logic [TIME_W-1:0] w0;
+    logic [BEAT_W-1:0] bw_m1;
+    logic [BEAT_W-1:0] rb_m1;
+  } read_t;
+
   // verilator lint_off UNUSEDSIGNAL
   entry_t next_entry;
   // verilator lint_on UNUSEDSIGNAL
   logic   read_next;
+  read_t  read_q;
+  read_t  eng_read;
 
   assign next_entry = entry_q[owner_q[1]];
   assign read_next  = phase_q == rd_phase_q && occ_q[1];
 
+  // The read is planned on the s_axis grid and issued L_COMB cycles later,
+  // where the engine slot lies. w0 is the previous pass's write start in
+  // engine time.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tp_rd_start <= 1'b0;
-      tp_rd_w0    <= '0;
-      tp_rd_bw_m1 <= '0;
-      tp_rd_rb_m1 <= '0;
-    end else begin
-      tp_rd_start <= read_next;
-      if (read_next) begin
-        tp_rd_w0    <= now + TIME_W'(RD_AHEAD + FMT_LAT + 1 + L_ENG) - slot_kt_q;
-        tp_rd_bw_m1 <= next_entry.pass[0] ? run_q.br_m1 : run_q.bc_m1;
-        tp_rd_rb_m1 <= next_entry.pass[0] ? run_q.bc_m1 : run_q.br_m1;
-      end
+      read_q <= '0;
+    end else if (read_next) begin
+      read_q.w0    <= now + TIME_W'(RD_AHEAD + L_IN + 1 + L_ENG) - slot_kt_q;
+      read_q.bw_m1 <= next_entry.pass[0] ? run_q.br_m1 : run_q.bc_m1;
+      read_q.rb_m1 <= next_entry.pass[0] ? run_q.bc_m1 : run_q.br_m1;
     end
   end
+
+  logic read_next_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_next_q <= 1'b0;
+    end else begin
+      read_next_q <= read_next;
+    end
+  end
+
+  pz_seq_delay #(
+      .DEPTH (L_COMB),
+      .data_t(read_t)
+  ) u_read_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_next_q),
+      .in_data  (read_q),
+      .out_valid(tp_rd_start),
+      .out_data (eng_read)
+  );
+
+  assign tp_rd_w0    = eng_read.w0;
+  assign tp_rd_bw_m1 = eng_read.bw_m1;
+  assign tp_rd_rb_m1 = eng_read.rb_m1;
 
   // ===========================================================================
   // Descriptor to the output stage
   // ===========================================================================
 
   // verilator lint_off UNUSEDSIGNAL
-  entry_t            hand_q;
+  entry_t              hand_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic              release_wait_q;
-  logic [TIME_W-1:0] release_end_q;
+  logic                release_wait_q;
+  logic   [TIME_W-1:0] release_end_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -692,10 +772,12 @@ module pz_term_seq
     desc.seq           = hand_q.seq;
     desc.start         = hand_q.start;
     desc.tag           = hand_q.tag;
+    desc.comb          = hand_q.comb;
     desc.cfg.row       = run_cfg_q.row;
     desc.cfg.col       = run_cfg_q.col;
     desc.cfg.patterns  = run_cfg_q.patterns;
     desc.cfg.rule      = run_cfg_q.rule;
+    desc.cfg.comb_rule = run_cfg_q.comb_rule;
     desc.cfg.hi        = run_cfg_q.hi[HI_LINK-1:0];
     desc.cfg.cfg_index = run_index_q;
   end
@@ -714,7 +796,7 @@ module pz_term_seq
   // one engine input beat per cycle: a pass starts only as the last one ends
   a_frame_single :
   assert property (@(posedge clk) disable iff (!rst_n)
-      go_pass.valid |-> !frame_q.running || frame_end || frame_kill);
+      eng_go |-> !frame_q.running || frame_end || frame_kill);
 
   a_start_open :
   assert property (@(posedge clk) disable iff (!rst_n) blk_start |-> slot_open);
@@ -724,7 +806,19 @@ module pz_term_seq
 
   a_hold_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      go_pass.valid |-> !hold_q[hold_turn_q].valid || hold_fire[hold_turn_q]);
+      eng_go |-> !hold_q[hold_turn_q].valid || hold_fire[hold_turn_q]);
+
+  // an abort names the block at the input
+  a_abort_input :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_abort |-> input_busy_q && abort_seq == start_seq_q);
+
+  // the engine side takes passes and aborts exactly L_COMB cycles late
+  a_go_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) go_pass.valid |-> ##L_COMB eng_go);
+
+  a_eng_abort_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_abort |-> ##L_COMB eng_abort);
 
   a_read_owner :
   assert property (@(posedge clk) disable iff (!rst_n)

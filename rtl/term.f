@@ -26,5 +26,6 @@ rtl/pz_out_pack.sv
 rtl/pz_out_release.sv
 rtl/pz_out_fifo.sv
 rtl/pz_out_stage.sv
+rtl/pz_seq_delay.sv
 rtl/pz_term_seq.sv
 rtl/pz_term_top.sv

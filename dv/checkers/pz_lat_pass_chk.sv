@@ -14,7 +14,7 @@ module pz_lat_pass_chk
     // verilator lint_on SYNCASYNCNET
     input logic [TIME_W-1:0] now,
 
-    // block events, as the sequencer takes them
+    // block starts as the sequencer takes them, aborts as the engine does
     input logic                blk_start,
     input logic    [SEQ_W-1:0] blk_seq,
     input pz_cfg_t             blk_cfg,
@@ -32,6 +32,7 @@ module pz_lat_pass_chk
 );
 
   localparam int L_ENG = eng_lat(N_MAX);
+  localparam int L_IN = FMT_LAT + comb_lat(N_MAX);
 
   function automatic int line_beats(code_cfg_t code);
     return (code_n(code.code) - int'(code.short_len) + LANES - 1) / LANES;
@@ -48,7 +49,7 @@ module pz_lat_pass_chk
   // Blocks in flight
   // ===========================================================================
 
-  // Pass p of a block enters the engine at t0 + L_FMT + p*K*T, and the
+  // Pass p of a block enters the engine at t0 + L_FMT + L_COMB + p*K*T, and the
   // descriptor of its last pass leaves L_ENG after that pass's first beat.
   blk_t blocks[logic [SEQ_W-1:0]];
 
@@ -86,7 +87,7 @@ module pz_lat_pass_chk
     return int'(pass_index) == blocks[pass_seq].taken
         && blocks[pass_seq].taken < blocks[pass_seq].passes
         && now + 1'b1 == blocks[pass_seq].start
-                         + TIME_W'(FMT_LAT + blocks[pass_seq].taken * blocks[pass_seq].step)
+                         + TIME_W'(L_IN + blocks[pass_seq].taken * blocks[pass_seq].step)
         && pass_last == (blocks[pass_seq].taken == blocks[pass_seq].passes - 1);
   endfunction
 
@@ -96,7 +97,7 @@ module pz_lat_pass_chk
     end
     return blocks[desc_seq].taken == blocks[desc_seq].passes
         && now == blocks[desc_seq].start
-                  + TIME_W'(FMT_LAT + L_ENG + (blocks[desc_seq].passes - 1) * blocks[desc_seq].step);
+                  + TIME_W'(L_IN + L_ENG + (blocks[desc_seq].passes - 1) * blocks[desc_seq].step);
   endfunction
 
   // a block that is due for a pass or its hand-over and does not get it
@@ -105,13 +106,13 @@ module pz_lat_pass_chk
       if (!(blk_abort && abort_seq == seq)) begin
         if (!hand_over && blocks[seq].taken < blocks[seq].passes
             && now + 1'b1 == blocks[seq].start
-                             + TIME_W'(FMT_LAT + blocks[seq].taken * blocks[seq].step)
+                             + TIME_W'(L_IN + blocks[seq].taken * blocks[seq].step)
             && !(pass_valid && pass_seq == seq)) begin
           return 1'b1;
         end
         if (hand_over && blocks[seq].taken == blocks[seq].passes
             && now == blocks[seq].start
-                      + TIME_W'(FMT_LAT + L_ENG + (blocks[seq].passes - 1) * blocks[seq].step)
+                      + TIME_W'(L_IN + L_ENG + (blocks[seq].passes - 1) * blocks[seq].step)
             && !(desc_valid && desc_seq == seq)) begin
           return 1'b1;
         end
@@ -138,7 +139,7 @@ module pz_lat_pass_chk
   // Assertions
   // ===========================================================================
 
-  // every pass K*T after the one before it, the first at t0 + L_FMT
+  // every pass K*T after the one before it, the first at t0 + L_FMT + L_COMB
   a_pass_time :
   assert property (@(posedge clk) disable iff (!rst_n) pass_ok);
 

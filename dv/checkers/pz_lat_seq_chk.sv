@@ -31,11 +31,12 @@ module pz_lat_seq_chk
     input logic      [TIME_W-1:0]             desc_due
 );
 
+  localparam int L_IN = FMT_LAT + comb_lat(N_MAX);
   localparam int STAGE_STEP = eng_lat(N_MAX) + tp_lat(N_MAX);
-  localparam int OUT_OFFSET = FMT_LAT + (STAGES - 1) * STAGE_STEP + eng_lat(N_MAX);
+  localparam int OUT_OFFSET = L_IN + (STAGES - 1) * STAGE_STEP + eng_lat(N_MAX);
 
   function automatic int stage_offset(int stage);
-    return FMT_LAT + (stage - 1) * STAGE_STEP;
+    return L_IN + (stage - 1) * STAGE_STEP;
   endfunction
 
   function automatic int line_beats(code_cfg_t code);
@@ -62,9 +63,10 @@ module pz_lat_seq_chk
   // Blocks in flight
   // ===========================================================================
 
-  // Stage k takes a block's T beats from t0 + stage_offset(k), and E1 drops
-  // them from the abort cycle on. The output stage gets the descriptor at
-  // t0 + OUT_OFFSET.
+  // Stage k takes a block's T beats from t0 + stage_offset(k). A block that
+  // aborts a cycles after t0 has its first a - L_FMT beats at E1, which drops
+  // the rest L_COMB cycles after the abort. The output stage gets the
+  // descriptor at t0 + OUT_OFFSET.
   logic open_valid;
   blk_t open_blk;
   blk_t stage_queue[STAGES][$];
@@ -89,13 +91,12 @@ module pz_lat_seq_chk
         void'(desc_queue.pop_front());
       end
       if (blk_abort && open_valid && stage_queue[0].size() != 0) begin
-        // beats from the abort cycle on never reach E1
         int age;
         age = age_of(now, stage_queue[0][$].start);
-        if (age <= stage_offset(1)) begin
+        if (age <= FMT_LAT) begin
           void'(stage_queue[0].pop_back());
         end else begin
-          stage_queue[0][$].beats = age - stage_offset(1);
+          stage_queue[0][$].beats = age - FMT_LAT;
         end
       end
       if (blk_done && open_valid) begin
@@ -147,11 +148,6 @@ module pz_lat_seq_chk
             && age_of(now, stage_queue[k][0].start) < stage_offset(k + 1) + stage_queue[k][0].beats;
         stage_seq[k] = stage_queue[k][0].seq;
       end
-    end
-    // an abort removes the open block's beat in its own cycle
-    if (blk_abort && open_valid && stage_queue[0].size() != 0
-        && stage_queue[0][$].seq == stage_seq[0]) begin
-      stage_expected[0] = 1'b0;
     end
     desc_expected = 1'b0;
     desc_front    = '{seq: '0, start: '0, due: '0, beats: 0, cfg: '0, tag: '0};

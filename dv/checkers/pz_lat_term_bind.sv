@@ -32,12 +32,12 @@ bind pz_term_seq pz_lat_pass_chk #(
     .blk_start (blk_start),
     .blk_seq   (blk_seq),
     .blk_cfg   (blk_cfg),
-    .blk_abort (blk_abort),
-    .abort_seq (abort_seq),
-    .pass_valid(go_pass.valid),
-    .pass_index(go_pass.pass),
-    .pass_seq  (go_pass.seq),
-    .pass_last (go_pass.last),
+    .blk_abort (eng_abort),
+    .abort_seq (eng_abort_seq),
+    .pass_valid(eng_go),
+    .pass_index(eng_pass.pass),
+    .pass_seq  (eng_pass.seq),
+    .pass_last (eng_pass.last),
     .desc_valid(desc_valid),
     .desc_seq  (desc.seq)
 );

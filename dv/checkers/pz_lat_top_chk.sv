@@ -45,11 +45,11 @@ module pz_lat_top_chk
     int block_time;
     int interleave;
     if (BUILD == BUILD_LINK) begin
-      return FMT_LAT + 8 * eng_lat(N_MAX) + 8 * tp_lat(N_MAX) + out_lat(N_MAX);
+      return FMT_LAT + comb_lat(N_MAX) + 8 * eng_lat(N_MAX) + 8 * tp_lat(N_MAX) + out_lat(N_MAX);
     end
     block_time = LANES * line_beats(block_cfg.row) * line_beats(block_cfg.col);
     interleave = block_time == LANES ? 3 : 2;
-    return FMT_LAT + (2 * int'(block_cfg.iterations) - 1) * interleave * block_time
+    return FMT_LAT + comb_lat(N_MAX) + (2 * int'(block_cfg.iterations) - 1) * interleave * block_time
         + eng_lat(N_MAX) + tp_lat(N_MAX) + OUT_LAT_T;
   endfunction
 

@@ -4,5 +4,6 @@ rtl/pz_ram_sp.sv
 rtl/pz_seq_next.sv
 rtl/pz_seq_stage.sv
 rtl/pz_seq_store.sv
+rtl/pz_seq_delay.sv
 rtl/pz_iter_seq.sv
 dv/tb/iter_seq/tb_iter_seq.sv

@@ -11,10 +11,12 @@ module tb_iter_seq;
 
   localparam int STAGES = HI_LINK;
   localparam int L_FMT = 2;
+  localparam int L_COMB = 10;
+  localparam int L_IN = L_FMT + L_COMB;
   localparam int L_ENG = 28;
   localparam int L_TP = 520;
   localparam int RD_LEAD = 8;
-  localparam int L_LINK = 4554;
+  localparam int L_LINK = 4564;
   localparam int P_MAX = 1024;
   localparam int TIME_MOD = 1 << TIME_W;
 
@@ -22,7 +24,7 @@ module tb_iter_seq;
   localparam int NOW0 = TIME_MOD - 30000;
 
   function automatic int stage_first(int t0, int stage);
-    return t0 + L_FMT + (stage - 1) * (L_ENG + L_TP);
+    return t0 + L_IN + (stage - 1) * (L_ENG + L_TP);
   endfunction
 
   // ===========================================================================
@@ -37,6 +39,7 @@ module tb_iter_seq;
     blk_cfg_t  cfg;
     bit [7:0]  seq;
     bit [63:0] tag;
+    blk_comb_t comb;
     int        delay;     // L_LINK or the constant-delay total
     bit        complete;
     int        abort_at;  // cycle of the abort
@@ -99,6 +102,7 @@ module tb_iter_seq;
     cfg.col      = pick_code(bc, max_short);
     cfg.patterns = pat_t'($urandom_range(2));
     cfg.rule     = rule_t'($urandom_range(1));
+    cfg.comb_rule = comb_rule_t'($urandom_range(1));
     for (int h = 0; h < HI_LINK; h++) begin
       cfg.hi[h].alpha = ALPHA_W'($urandom);
       cfg.hi[h].beta  = BETA_W'($urandom);
@@ -117,7 +121,8 @@ module tb_iter_seq;
   endfunction
 
   // abort_beat 0 means complete; otherwise the block stops at that beat,
-  // by a gap or by the next block's start-of-block (marker)
+  // by a gap or by the next block's start-of-block (marker). E1 sees the
+  // abort L_COMB cycles later, and its first abort_beat - L_FMT beats.
   function automatic void add_block(int br, int bc, int idle, int abort_beat, bit marker,
                                     bit max_short = 0);
     block_t block;
@@ -129,6 +134,7 @@ module tb_iter_seq;
     block.t0       = cursor + (marker_pending ? 0 : idle);
     block.seq      = next_seq;
     block.tag      = {$urandom, $urandom};
+    block.comb     = blk_comb_t'($urandom);
     block.delay    = $urandom_range(1) == 0 ? L_LINK : L_LINK + $urandom_range(P_MAX);
     block.complete = abort_beat == 0;
     block.abort_at = abort_beat == 0 ? -1 : block.t0 + abort_beat;
@@ -250,12 +256,12 @@ module tb_iter_seq;
         int beats;
         if (k > 1 && !block.complete) continue;
         first = stage_first(block.t0, k);
-        beats = block.complete ? block.size : block.abort_at - first;
+        beats = block.complete ? block.size : block.abort_at + L_COMB - first;
         for (int q = 0; q < beats; q++) begin
           if (first + q < block.lost_at) put_event(eng_at[k-1], first + q, b, "engine beat");
         end
         if (k < STAGES && first + L_ENG < block.lost_at
-            && (block.complete || block.abort_at > first + L_ENG)) begin
+            && (block.complete || block.abort_at + L_COMB > first + L_ENG)) begin
           put_event(sob_at[k-1], first + L_ENG, b, "transpose write");
         end
         if (k > 1 && first - RD_LEAD < block.lost_at) begin
@@ -311,8 +317,11 @@ module tb_iter_seq;
   logic      [TIME_W-1:0]             blk_start_due;
   logic                               blk_done;
   logic      [ SEQ_W-1:0]             blk_done_seq;
+  blk_comb_t                          blk_done_comb;
   logic                               blk_abort;
   logic      [ SEQ_W-1:0]             blk_abort_seq;
+  logic                               e1_abort;
+  logic      [ SEQ_W-1:0]             e1_abort_seq;
   logic      [STAGES-1:0]             eng_valid;
   logic      [STAGES-1:0]             eng_sol;
   logic      [STAGES-1:0]             eng_eol;
@@ -341,8 +350,11 @@ module tb_iter_seq;
       .blk_start_due(blk_start_due),
       .blk_done     (blk_done),
       .blk_done_seq (blk_done_seq),
+      .blk_done_comb(blk_done_comb),
       .blk_abort    (blk_abort),
       .blk_abort_seq(blk_abort_seq),
+      .e1_abort     (e1_abort),
+      .e1_abort_seq (e1_abort_seq),
       .eng_valid    (eng_valid),
       .eng_sol      (eng_sol),
       .eng_eol      (eng_eol),
@@ -425,8 +437,12 @@ module tb_iter_seq;
     if (desc_at.exists(cycle)) begin
       automatic block_t block = blocks[desc_at[cycle]];
       check(desc_valid === 1'b1 && desc.seq === block.seq && desc.start === time_of(block.t0
-            ) && desc.cfg === block.cfg && desc.tag === block.tag && desc_due === time_of(
-            block.t0 + block.delay), cycle, $sformatf("descriptor of seq %0d", block.seq));
+            ) && desc.cfg === block.cfg && desc.tag === block.tag && desc.comb === block.comb
+            && desc_due === time_of(
+            block.t0 + block.delay), cycle, $sformatf(
+            "descriptor of seq %0d: got seq %0d start %0d comb %b tag %h, cfg %s",
+            block.seq, desc.seq, desc.start, desc.comb, desc.tag,
+            desc.cfg === block.cfg ? "equal" : "differs"));
     end else begin
       check(desc_valid === 1'b0, cycle, "descriptor not expected");
     end
@@ -454,6 +470,7 @@ module tb_iter_seq;
     blk_start = 1'b0;
     blk_done  = 1'b0;
     blk_abort = 1'b0;
+    e1_abort  = 1'b0;
     now       = time_of(0);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -477,8 +494,13 @@ module tb_iter_seq;
       end
       blk_done      = done_at.exists(cycle);
       blk_done_seq  = blk_done ? blocks[done_at[cycle]].seq : 'x;
+      blk_done_comb = blk_done ? blocks[done_at[cycle]].comb : 'x;
       blk_abort     = abort_ev.exists(cycle);
       blk_abort_seq = blk_abort ? blocks[abort_ev[cycle]].seq : 'x;
+      // the combining store's delayed abort, lost in a reset like its beats
+      e1_abort      = abort_ev.exists(cycle - L_COMB)
+          && !(cycle - L_COMB < reset_from && cycle >= reset_from);
+      e1_abort_seq  = e1_abort ? blocks[abort_ev[cycle-L_COMB]].seq : 'x;
       #1;
       check_cycle(cycle);
     end

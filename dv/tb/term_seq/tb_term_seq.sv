@@ -7,6 +7,7 @@ module tb_term_seq;
 
   localparam int N_MAX = TERM_N_MAX;
   localparam int L_ENG = eng_lat(N_MAX);
+  localparam int L_COMB = comb_lat(N_MAX);
   localparam int RD_LAT = TERM_TP_RD_LAT;
   localparam int HALF = 5;
 
@@ -20,6 +21,8 @@ module tb_term_seq;
   logic                   blk_due_valid = 1'b0;
   logic                   blk_done = 1'b0;
   logic                   blk_abort = 1'b0;
+  logic [     L_COMB-1:0] abort_delay = '0;
+  logic [      SEQ_W-1:0] abort_seq_delay[L_COMB];
   logic                   slot_open;
   logic                   drained;
   logic                   eng_valid;
@@ -46,6 +49,20 @@ module tb_term_seq;
 
   always_ff @(posedge clk) now <= now + 1'b1;
 
+  // the combining store passes the abort on L_COMB cycles later
+  always_ff @(posedge clk) begin
+    abort_delay        <= {abort_delay[L_COMB-2:0], blk_abort};
+    abort_seq_delay[0] <= blk_seq;
+    for (int stage = 1; stage < L_COMB; stage++) begin
+      abort_seq_delay[stage] <= abort_seq_delay[stage-1];
+    end
+  end
+
+  // a combining field per block, as the store reports it at the block's end
+  function automatic blk_comb_t comb_of(logic [SEQ_W-1:0] seq);
+    return blk_comb_t'(seq * 5 + 3);
+  endfunction
+
   pz_term_seq #(
       .N_MAX (N_MAX),
       .RD_LAT(RD_LAT)
@@ -61,8 +78,11 @@ module tb_term_seq;
       .blk_due_valid(blk_due_valid),
       .blk_due      (now + TIME_W'(100000)),
       .blk_done     (blk_done),
+      .blk_done_comb(comb_of(blk_seq)),
       .blk_abort    (blk_abort),
       .abort_seq    (blk_seq),
+      .eng_abort    (abort_delay[L_COMB-1]),
+      .eng_abort_seq(abort_seq_delay[L_COMB-1]),
       .commit_wait  (1'b0),
       .out_idle     (1'b1),
       .slot_open    (slot_open),
@@ -123,7 +143,7 @@ module tb_term_seq;
   // schedule of a block accepted at t0 (section 13.2)
   task automatic expect_block(int t0);
     for (int pass = 0; pass < passes; pass++) begin
-      int s_p = t0 + FMT_LAT + pass * interleave * block_time;
+      int s_p = t0 + FMT_LAT + L_COMB + pass * interleave * block_time;
       if (pass > 0) want_rd.push_back(s_p - RD_LAT);
       if (pass < passes - 1) want_wr.push_back(s_p + L_ENG);
       else want_desc.push_back(s_p + L_ENG);
@@ -135,6 +155,7 @@ module tb_term_seq;
       if (tp_rd_start) check(queue_pop(want_rd, int'(now)), $sformatf("unexpected read start at %0d", now));
       if (tp_wr_sob) check(queue_pop(want_wr, int'(now)), $sformatf("unexpected write start at %0d", now));
       if (desc_valid) check(queue_pop(want_desc, int'(now)), $sformatf("unexpected descriptor at %0d", now));
+      if (desc_valid) check(desc.comb == comb_of(desc.seq), $sformatf("descriptor of seq %0d lost its combining field", desc.seq));
       foreach (want_rd[i]) check(want_rd[i] >= int'(now), $sformatf("missed read start %0d", want_rd[i]));
       foreach (want_wr[i]) check(want_wr[i] >= int'(now), $sformatf("missed write start %0d", want_wr[i]));
       foreach (want_desc[i]) check(want_desc[i] >= int'(now), $sformatf("missed descriptor %0d", want_desc[i]));
