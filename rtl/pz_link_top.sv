@@ -8,6 +8,7 @@ module pz_link_top
     parameter  int N_MAX      = LINK_N_MAX,
     parameter  int TP_DEPTH   = link_tp_depth(N_MAX),
     parameter  int MACRO_BITS = 4096,
+    parameter  int NB         = LINK_NB,
     localparam int STAGES     = HI_LINK,
     localparam int SYM_W      = R_W + W_W,
     localparam int L_LINK     = link_latency(N_MAX),
@@ -20,45 +21,45 @@ module pz_link_top
     input logic rst_n,
 
     // soft input
-    input  logic                     s_axis_tvalid,
-    output logic                     s_axis_tready,
-    input  logic [  LANES*R_W-1:0]   s_axis_tdata,
-    input  logic [      TAG_W:0]     s_axis_tuser,
+    input  logic                 s_axis_tvalid,
+    output logic                 s_axis_tready,
+    input  logic [LANES*R_W-1:0] s_axis_tdata,
+    input  logic [ S_USER_W-1:0] s_axis_tuser,
 
     // hard output
-    output logic                     m_axis_tvalid,
-    input  logic                     m_axis_tready,
-    output logic [      LANES-1:0]   m_axis_tdata,
-    output logic                     m_axis_tlast,
-    output logic [   M_USER_W-1:0]   m_axis_tuser,
-    output logic [   M_SOFT_W-1:0]   m_axis_tsoft,
+    output logic                m_axis_tvalid,
+    input  logic                m_axis_tready,
+    output logic [   LANES-1:0] m_axis_tdata,
+    output logic                m_axis_tlast,
+    output logic [M_USER_W-1:0] m_axis_tuser,
+    output logic [M_SOFT_W-1:0] m_axis_tsoft,
 
     // APB4
-    input  logic                     psel,
-    input  logic                     penable,
-    input  logic                     pwrite,
-    input  logic [             11:0] paddr,
-    input  logic [             31:0] pwdata,
-    input  logic [              3:0] pstrb,
-    input  logic [              2:0] pprot,
-    output logic                     pready,
-    output logic [             31:0] prdata,
-    output logic                     pslverr,
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [11:0] paddr,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    input  logic [ 2:0] pprot,
+    output logic        pready,
+    output logic [31:0] prdata,
+    output logic        pslverr,
 
-    output logic                     irq,
+    output logic irq,
 
     // information input
-    input  logic                     s_axis_info_tvalid,
-    output logic                     s_axis_info_tready,
-    input  logic [      LANES-1:0]   s_axis_info_tdata,
-    input  logic                     s_axis_info_tuser,
+    input  logic             s_axis_info_tvalid,
+    output logic             s_axis_info_tready,
+    input  logic [LANES-1:0] s_axis_info_tdata,
+    input  logic             s_axis_info_tuser,
 
     // code output
-    output logic                     m_axis_code_tvalid,
-    input  logic                     m_axis_code_tready,
-    output logic [      LANES-1:0]   m_axis_code_tdata,
-    output logic                     m_axis_code_tuser,
-    output logic                     m_axis_code_tlast
+    output logic             m_axis_code_tvalid,
+    input  logic             m_axis_code_tready,
+    output logic [LANES-1:0] m_axis_code_tdata,
+    output logic             m_axis_code_tuser,
+    output logic             m_axis_code_tlast
 );
 
   // ===========================================================================
@@ -79,82 +80,94 @@ module pz_link_top
   // Registers and latency
   // ===========================================================================
 
-  logic enc_blk_start;
-  logic enc_blk_done;
-  logic enc_error;
-  logic enc_discard;
+  logic                        enc_blk_start;
+  logic                        enc_blk_done;
+  logic                        enc_error;
+  logic                        enc_discard;
 
-  pz_cfg_t                    cfg_blk;
-  logic    [CFG_INDEX_W-1:0]  cfg_blk_index;
-  pz_cfg_t                    lat_act_cfg;
-  pz_cfg_t                    lat_chk_cfg;
-  logic                       lat_chk_ok;
-  logic                       lat_chk_ready;
+  pz_cfg_t                     cfg_blk;
+  logic      [CFG_INDEX_W-1:0] cfg_blk_index;
+  pz_cfg_t                     lat_act_cfg;
+  pz_cfg_t                     lat_chk_cfg;
+  logic                        lat_chk_ok;
+  logic                        lat_chk_ready;
 
   // The link build never waits for drain, and its due cycle is valid in the
   // block start cycle.
   // verilator lint_off UNUSEDSIGNAL
-  logic                       cfg_wait;
-  logic                       blk_due_valid;
-  logic                       out_idle;
+  logic                        cfg_wait;
+  logic                        blk_due_valid;
+  logic                        out_idle;
   // verilator lint_on UNUSEDSIGNAL
-  pz_cfg_t                    enc_cfg_blk;
-  logic    [    TOTAL_W-1:0]  lat_natural;
-  logic    [     TIME_W-1:0]  blk_due;
+  pz_cfg_t                     enc_cfg_blk;
+  logic      [    TOTAL_W-1:0] lat_natural;
+  logic      [     TIME_W-1:0] blk_due;
 
-  logic                       blk_start;
-  logic    [      SEQ_W-1:0]  blk_seq;
-  logic    [      TAG_W-1:0]  blk_tag;
-  blk_cfg_t                   blk_cfg;
-  logic                       blk_done;
-  logic    [      SEQ_W-1:0]  done_seq;
-  logic                       blk_abort;
-  logic    [      SEQ_W-1:0]  abort_seq;
-  logic    [      TAG_W-1:0]  abort_tag;
-  logic                       discard;
-  logic                       in_block_beat;
-  logic                       out_overrun;
-  logic                       out_fail;
+  logic                        blk_start;
+  logic      [      SEQ_W-1:0] blk_seq;
+  logic      [      TAG_W-1:0] blk_tag;
+  comb_req_t                   blk_req;
+  blk_cfg_t                    blk_cfg;
+  logic                        blk_done;
+  logic      [      SEQ_W-1:0] done_seq;
+  logic                        blk_abort;
+  logic      [      SEQ_W-1:0] abort_seq;
+  logic      [      TAG_W-1:0] abort_tag;
+  logic                        discard;
+  logic                        in_block_beat;
+  logic                        out_overrun;
+  logic                        out_fail;
+  logic      [         NB-1:0] comb_held;
+  logic                        comb_missed;
+  logic                        comb_not_kept;
+  logic                        comb_rel_valid;
+  logic      [         NB-1:0] comb_rel_mask;
 
   pz_regs #(
       .N_MAX(N_MAX),
-      .BUILD(1)
+      .BUILD(1),
+      .NB   (NB)
   ) u_regs (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .pready       (pready),
-      .prdata       (prdata),
-      .pslverr      (pslverr),
-      .lat_natural  (lat_natural),
-      .lat_act_cfg  (lat_act_cfg),
-      .lat_chk_cfg  (lat_chk_cfg),
-      .lat_chk_ok   (lat_chk_ok),
-      .lat_chk_ready(lat_chk_ready),
-      .cfg_blk      (cfg_blk),
-      .cfg_blk_index(cfg_blk_index),
-      .blk_start    (blk_start),
-      .in_block_beat(in_block_beat),
-      .cfg_wait     (cfg_wait),
-      .drained      (1'b0),
-      .enc_cfg_blk  (enc_cfg_blk),
-      .enc_blk_start(enc_blk_start),
-      .ev_blk_done  (blk_done),
-      .ev_blk_abort (blk_abort),
-      .ev_abort_tag (abort_tag),
-      .ev_discard   (discard),
-      .ev_overrun   (out_overrun),
-      .ev_fail      (out_fail),
-      .enc_blk_done (enc_blk_done),
-      .enc_error    (enc_error),
-      .enc_discard  (enc_discard),
-      .irq          (irq)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .pready        (pready),
+      .prdata        (prdata),
+      .pslverr       (pslverr),
+      .lat_natural   (lat_natural),
+      .lat_act_cfg   (lat_act_cfg),
+      .lat_chk_cfg   (lat_chk_cfg),
+      .lat_chk_ok    (lat_chk_ok),
+      .lat_chk_ready (lat_chk_ready),
+      .cfg_blk       (cfg_blk),
+      .cfg_blk_index (cfg_blk_index),
+      .blk_start     (blk_start),
+      .in_block_beat (in_block_beat),
+      .cfg_wait      (cfg_wait),
+      .drained       (1'b0),
+      .enc_cfg_blk   (enc_cfg_blk),
+      .enc_blk_start (enc_blk_start),
+      .ev_blk_done   (blk_done),
+      .ev_blk_abort  (blk_abort),
+      .ev_abort_tag  (abort_tag),
+      .ev_discard    (discard),
+      .ev_overrun    (out_overrun),
+      .ev_fail       (out_fail),
+      .enc_blk_done  (enc_blk_done),
+      .enc_error     (enc_error),
+      .enc_discard   (enc_discard),
+      .comb_held     (comb_held),
+      .ev_comb_missed(comb_missed),
+      .ev_not_kept   (comb_not_kept),
+      .comb_rel_valid(comb_rel_valid),
+      .comb_rel_mask (comb_rel_mask),
+      .irq           (irq)
   );
 
   pz_lat_ctrl #(
@@ -180,12 +193,12 @@ module pz_link_top
   // Input formatter
   // ===========================================================================
 
-  logic                        fmt_valid;
-  logic                        fmt_sol;
-  logic                        fmt_eol;
-  logic [BEAT_W-1:0]           fmt_beat;
-  logic [ LANES-1:0][R_W-1:0]  fmt_r;
-  logic [ SEQ_W-1:0]           fmt_seq;
+  logic                       fmt_valid;
+  logic                       fmt_sol;
+  logic                       fmt_eol;
+  logic [BEAT_W-1:0]          fmt_beat;
+  logic [ LANES-1:0][R_W-1:0] fmt_r;
+  logic [ SEQ_W-1:0]          fmt_seq;
 
   pz_in_fmt #(
       .N_MAX(N_MAX)
@@ -202,6 +215,7 @@ module pz_link_top
       .blk_start    (blk_start),
       .blk_seq      (blk_seq),
       .blk_tag      (blk_tag),
+      .blk_req      (blk_req),
       .blk_cfg      (blk_cfg),
       .blk_done     (blk_done),
       .done_seq     (done_seq),
@@ -216,6 +230,90 @@ module pz_link_top
       .e1_beat      (fmt_beat),
       .e1_r         (fmt_r),
       .e1_seq       (fmt_seq)
+  );
+
+  // ===========================================================================
+  // Soft combining
+  // ===========================================================================
+
+  logic                                comb_valid;
+  logic                                comb_sol;
+  logic                                comb_eol;
+  logic      [    BEAT_W-1:0]          comb_beat;
+  logic      [     LANES-1:0][R_W-1:0] comb_r;
+  logic      [     SEQ_W-1:0]          comb_seq;
+  logic                                comb_abort;
+  logic      [     SEQ_W-1:0]          comb_abort_seq;
+  blk_comb_t                           comb_cur;
+
+  logic                                comb_taken;
+  logic      [COMB_IDX_W-1:0]          comb_index;
+  logic                                chk_valid;
+  logic                                chk_pass;
+  logic                                chk_keep;
+  logic                                chk_taken;
+  logic      [COMB_IDX_W-1:0]          chk_index;
+  logic                                rep_valid;
+  logic                                rep_dropped;
+  logic      [COMB_IDX_W-1:0]          rep_index;
+
+  logic                                out_desc_valid;
+  blk_desc_t                           out_desc;
+  logic      [    STAGES-1:0]          eng_out_valid;
+  eng_rsp_t  [    STAGES-1:0]          eng_rsp;
+
+  pz_comb #(
+      .N_MAX     (N_MAX),
+      .NB        (NB),
+      .MACRO_BITS(MACRO_BITS)
+  ) u_comb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .blk_start      (blk_start),
+      .blk_seq        (blk_seq),
+      .blk_req        (blk_req),
+      .blk_cfg        (blk_cfg),
+      .blk_done       (blk_done),
+      .done_seq       (done_seq),
+      .blk_abort      (blk_abort),
+      .abort_seq      (abort_seq),
+      .cur_comb       (comb_cur),
+      .in_valid       (fmt_valid),
+      .in_sol         (fmt_sol),
+      .in_eol         (fmt_eol),
+      .in_beat        (fmt_beat),
+      .in_r           (fmt_r),
+      .in_seq         (fmt_seq),
+      .out_valid      (comb_valid),
+      .out_sol        (comb_sol),
+      .out_eol        (comb_eol),
+      .out_beat       (comb_beat),
+      .out_r          (comb_r),
+      .out_seq        (comb_seq),
+      .out_abort_valid(comb_abort),
+      .out_abort_seq  (comb_abort_seq),
+      .wr_valid       (eng_out_valid[STAGES-1]),
+      .wr_first       (out_desc_valid),
+      .wr_desc        (out_desc),
+      .wr_sol         (eng_rsp[STAGES-1].sol),
+      .wr_eol         (eng_rsp[STAGES-1].eol),
+      .wr_beat        (eng_rsp[STAGES-1].beat),
+      .wr_r           (eng_rsp[STAGES-1].r),
+      .wr_taken       (comb_taken),
+      .wr_index       (comb_index),
+      .chk_valid      (chk_valid),
+      .chk_pass       (chk_pass),
+      .chk_keep       (chk_keep),
+      .chk_taken      (chk_taken),
+      .chk_index      (chk_index),
+      .rep_valid      (rep_valid),
+      .rep_dropped    (rep_dropped),
+      .rep_index      (rep_index),
+      .rel_valid      (comb_rel_valid),
+      .rel_mask       (comb_rel_mask),
+      .held           (comb_held),
+      .ev_missed      (comb_missed),
+      .ev_not_kept    (comb_not_kept)
   );
 
   // ===========================================================================
@@ -237,8 +335,6 @@ module pz_link_top
   logic     [STAGES-2:0][BEAT_W-1:0] tp_rd_bw_m1;
   logic     [STAGES-2:0][BEAT_W-1:0] tp_rd_rb_m1;
 
-  logic                              out_desc_valid;
-  blk_desc_t                         out_desc;
   logic     [TIME_W-1:0]             out_due;
 
   pz_iter_seq #(
@@ -257,8 +353,11 @@ module pz_link_top
       .blk_start_due(blk_due),
       .blk_done     (blk_done),
       .blk_done_seq (done_seq),
+      .blk_done_comb(comb_cur),
       .blk_abort    (blk_abort),
       .blk_abort_seq(abort_seq),
+      .e1_abort     (comb_abort),
+      .e1_abort_seq (comb_abort_seq),
       .eng_valid    (seq_valid),
       .eng_sol      (seq_sol),
       .eng_eol      (seq_eol),
@@ -283,8 +382,6 @@ module pz_link_top
 
   logic     [STAGES-1:0]                        eng_in_valid;
   eng_req_t [STAGES-1:0]                        eng_req;
-  logic     [STAGES-1:0]                        eng_out_valid;
-  eng_rsp_t [STAGES-1:0]                        eng_rsp;
 
   logic     [STAGES-2:0]                        tp_rd_valid;
   logic     [STAGES-2:0]                        tp_rd_sol;
@@ -293,15 +390,15 @@ module pz_link_top
   logic     [STAGES-2:0][ LANES-1:0][SYM_W-1:0] tp_rd_data;
   logic     [STAGES-2:0][ LANES-1:0][SYM_W-1:0] tp_wr_data;
 
-  // first stage, fed by the formatter
+  // first stage, fed by the combining store
   always_comb begin
-    eng_in_valid[0]  = fmt_valid;
-    eng_req[0].sol   = fmt_sol;
-    eng_req[0].eol   = fmt_eol;
-    eng_req[0].beat  = fmt_beat;
-    eng_req[0].ctx   = seq_ctx[0];
-    eng_req[0].r     = fmt_r;
-    eng_req[0].w     = '0;
+    eng_in_valid[0] = comb_valid;
+    eng_req[0].sol  = comb_sol;
+    eng_req[0].eol  = comb_eol;
+    eng_req[0].beat = comb_beat;
+    eng_req[0].ctx  = seq_ctx[0];
+    eng_req[0].r    = comb_r;
+    eng_req[0].w    = '0;
   end
 
   // later stages, fed by the transposes
@@ -324,8 +421,8 @@ module pz_link_top
     logic [SEQ_W-1:0] stage_abort_seq;
 
     // only E1 can hold a block that aborts
-    assign stage_abort     = (k == 0) ? blk_abort : 1'b0;
-    assign stage_abort_seq = abort_seq;
+    assign stage_abort     = (k == 0) ? comb_abort : 1'b0;
+    assign stage_abort_seq = comb_abort_seq;
 
     pz_hi_engine #(
         .N_MAX(N_MAX),
@@ -346,7 +443,7 @@ module pz_link_top
   for (genvar k = 0; k < STAGES - 1; k++) begin : g_transpose
     logic stage_abort;
 
-    assign stage_abort = (k == 0) ? blk_abort : 1'b0;
+    assign stage_abort = (k == 0) ? comb_abort : 1'b0;
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_pack
       assign tp_wr_data[k][lane] = {eng_rsp[k].r[lane], eng_rsp[k].w[lane]};
@@ -369,7 +466,7 @@ module pz_link_top
         .wr_seq     (tp_wr_seq[k]),
         .wr_data    (tp_wr_data[k]),
         .abort_valid(stage_abort),
-        .abort_seq  (abort_seq),
+        .abort_seq  (comb_abort_seq),
         .rd_start   (tp_rd_start[k]),
         .rd_w0      (tp_rd_w0[k]),
         .rd_bw_m1   (tp_rd_bw_m1[k]),
@@ -401,6 +498,16 @@ module pz_link_top
       .desc_valid   (out_desc_valid),
       .desc         (out_desc),
       .due          (out_due),
+      .comb_taken   (comb_taken),
+      .comb_index   (comb_index),
+      .chk_valid    (chk_valid),
+      .chk_pass     (chk_pass),
+      .chk_keep     (chk_keep),
+      .chk_taken    (chk_taken),
+      .chk_index    (chk_index),
+      .rep_valid    (rep_valid),
+      .rep_dropped  (rep_dropped),
+      .rep_index    (rep_index),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tdata (m_axis_tdata),
@@ -442,14 +549,14 @@ module pz_link_top
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // the formatter and the sequencer agree on E1's framing, except for the
-  // beat that E1 drops in an abort cycle
+  // the combining store and the sequencer agree on E1's framing, except for
+  // the beat that E1 drops in an abort cycle
   a_e1_framing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(blk_abort && fmt_seq == abort_seq) |->
-      fmt_valid == seq_valid[0]
-      && (!fmt_valid || (fmt_sol == seq_sol[0] && fmt_eol == seq_eol[0]
-                         && fmt_beat == seq_beat[0] && fmt_seq == seq_ctx[0].seq)));
+      !(comb_abort && comb_seq == comb_abort_seq) |->
+      comb_valid == seq_valid[0]
+      && (!comb_valid || (comb_sol == seq_sol[0] && comb_eol == seq_eol[0]
+                          && comb_beat == seq_beat[0] && comb_seq == seq_ctx[0].seq)));
 
   // every transpose read lines up with the sequencer's framing
   for (genvar k = 1; k < STAGES; k++) begin : g_check_feed

@@ -8,6 +8,7 @@ module pz_term_top
     parameter  int N_MAX      = TERM_N_MAX,
     parameter  int TP_DEPTH   = term_tp_depth(N_MAX),
     parameter  int MACRO_BITS = 4096,
+    parameter  int NB         = TERM_NB,
     localparam int SYM_W      = R_W + W_W,
     localparam int L_TP       = tp_lat(N_MAX),
     localparam int L_OUT      = out_lat(N_MAX),
@@ -18,31 +19,31 @@ module pz_term_top
     input logic rst_n,
 
     // soft input
-    input  logic                     s_axis_tvalid,
-    output logic                     s_axis_tready,
-    input  logic [  LANES*R_W-1:0]   s_axis_tdata,
-    input  logic [      TAG_W:0]     s_axis_tuser,
+    input  logic                 s_axis_tvalid,
+    output logic                 s_axis_tready,
+    input  logic [LANES*R_W-1:0] s_axis_tdata,
+    input  logic [ S_USER_W-1:0] s_axis_tuser,
 
     // hard output
-    output logic                     m_axis_tvalid,
-    input  logic                     m_axis_tready,
-    output logic [      LANES-1:0]   m_axis_tdata,
-    output logic                     m_axis_tlast,
-    output logic [   M_USER_W-1:0]   m_axis_tuser,
+    output logic                m_axis_tvalid,
+    input  logic                m_axis_tready,
+    output logic [   LANES-1:0] m_axis_tdata,
+    output logic                m_axis_tlast,
+    output logic [M_USER_W-1:0] m_axis_tuser,
 
     // APB4
-    input  logic                     psel,
-    input  logic                     penable,
-    input  logic                     pwrite,
-    input  logic [             11:0] paddr,
-    input  logic [             31:0] pwdata,
-    input  logic [              3:0] pstrb,
-    input  logic [              2:0] pprot,
-    output logic                     pready,
-    output logic [             31:0] prdata,
-    output logic                     pslverr,
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [11:0] paddr,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    input  logic [ 2:0] pprot,
+    output logic        pready,
+    output logic [31:0] prdata,
+    output logic        pslverr,
 
-    output logic                     irq
+    output logic irq
 );
 
   localparam int BUILD_TERM = 2;
@@ -65,75 +66,87 @@ module pz_term_top
   // Registers and latency
   // ===========================================================================
 
-  pz_cfg_t                    cfg_blk;
-  logic    [CFG_INDEX_W-1:0]  cfg_blk_index;
-  pz_cfg_t                    lat_act_cfg;
-  pz_cfg_t                    lat_chk_cfg;
-  logic                       lat_chk_ok;
-  logic                       lat_chk_ready;
-  logic    [    TOTAL_W-1:0]  lat_natural;
-  logic                       blk_due_valid;
-  logic    [     TIME_W-1:0]  blk_due;
-  logic                       cfg_wait;
-  logic                       drained;
+  pz_cfg_t                     cfg_blk;
+  logic      [CFG_INDEX_W-1:0] cfg_blk_index;
+  pz_cfg_t                     lat_act_cfg;
+  pz_cfg_t                     lat_chk_cfg;
+  logic                        lat_chk_ok;
+  logic                        lat_chk_ready;
+  logic      [    TOTAL_W-1:0] lat_natural;
+  logic                        blk_due_valid;
+  logic      [     TIME_W-1:0] blk_due;
+  logic                        cfg_wait;
+  logic                        drained;
 
-  logic                       blk_start;
-  logic    [      SEQ_W-1:0]  blk_seq;
-  logic    [      TAG_W-1:0]  blk_tag;
-  logic                       blk_done;
-  logic    [      SEQ_W-1:0]  done_seq;
-  logic                       blk_abort;
-  logic    [      SEQ_W-1:0]  abort_seq;
-  logic    [      TAG_W-1:0]  abort_tag;
-  logic                       discard;
-  logic                       in_block_beat;
-  logic                       out_overrun;
-  logic                       out_fail;
+  logic                        blk_start;
+  logic      [      SEQ_W-1:0] blk_seq;
+  logic      [      TAG_W-1:0] blk_tag;
+  comb_req_t                   blk_req;
+  logic                        blk_done;
+  logic      [      SEQ_W-1:0] done_seq;
+  logic                        blk_abort;
+  logic      [      SEQ_W-1:0] abort_seq;
+  logic      [      TAG_W-1:0] abort_tag;
+  logic                        discard;
+  logic                        in_block_beat;
+  logic                        out_overrun;
+  logic                        out_fail;
+  logic      [         NB-1:0] comb_held;
+  logic                        comb_missed;
+  logic                        comb_not_kept;
+  logic                        comb_rel_valid;
+  logic      [         NB-1:0] comb_rel_mask;
 
   // no encoder in this build
   // verilator lint_off UNUSEDSIGNAL
-  pz_cfg_t                    unused_enc_cfg;
+  pz_cfg_t                     unused_enc_cfg;
   // verilator lint_on UNUSEDSIGNAL
 
   pz_regs #(
       .N_MAX(N_MAX),
-      .BUILD(BUILD_TERM)
+      .BUILD(BUILD_TERM),
+      .NB   (NB)
   ) u_regs (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .pready       (pready),
-      .prdata       (prdata),
-      .pslverr      (pslverr),
-      .lat_natural  (lat_natural),
-      .lat_act_cfg  (lat_act_cfg),
-      .lat_chk_cfg  (lat_chk_cfg),
-      .lat_chk_ok   (lat_chk_ok),
-      .lat_chk_ready(lat_chk_ready),
-      .cfg_blk      (cfg_blk),
-      .cfg_blk_index(cfg_blk_index),
-      .blk_start    (blk_start),
-      .in_block_beat(in_block_beat),
-      .cfg_wait     (cfg_wait),
-      .drained      (drained),
-      .enc_cfg_blk  (unused_enc_cfg),
-      .enc_blk_start(1'b0),
-      .ev_blk_done  (blk_done),
-      .ev_blk_abort (blk_abort),
-      .ev_abort_tag (abort_tag),
-      .ev_discard   (discard),
-      .ev_overrun   (out_overrun),
-      .ev_fail      (out_fail),
-      .enc_blk_done (1'b0),
-      .enc_error    (1'b0),
-      .enc_discard  (1'b0),
-      .irq          (irq)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .pready        (pready),
+      .prdata        (prdata),
+      .pslverr       (pslverr),
+      .lat_natural   (lat_natural),
+      .lat_act_cfg   (lat_act_cfg),
+      .lat_chk_cfg   (lat_chk_cfg),
+      .lat_chk_ok    (lat_chk_ok),
+      .lat_chk_ready (lat_chk_ready),
+      .cfg_blk       (cfg_blk),
+      .cfg_blk_index (cfg_blk_index),
+      .blk_start     (blk_start),
+      .in_block_beat (in_block_beat),
+      .cfg_wait      (cfg_wait),
+      .drained       (drained),
+      .enc_cfg_blk   (unused_enc_cfg),
+      .enc_blk_start (1'b0),
+      .ev_blk_done   (blk_done),
+      .ev_blk_abort  (blk_abort),
+      .ev_abort_tag  (abort_tag),
+      .ev_discard    (discard),
+      .ev_overrun    (out_overrun),
+      .ev_fail       (out_fail),
+      .enc_blk_done  (1'b0),
+      .enc_error     (1'b0),
+      .enc_discard   (1'b0),
+      .comb_held     (comb_held),
+      .ev_comb_missed(comb_missed),
+      .ev_not_kept   (comb_not_kept),
+      .comb_rel_valid(comb_rel_valid),
+      .comb_rel_mask (comb_rel_mask),
+      .irq           (irq)
   );
 
   pz_lat_ctrl #(
@@ -160,22 +173,15 @@ module pz_term_top
   // Input formatter
   // ===========================================================================
 
-  logic                       slot_open;
-  logic                       fmt_valid;
-  logic                       fmt_sol;
-  logic                       fmt_eol;
-  logic [BEAT_W-1:0]          fmt_beat;
-  logic [ LANES-1:0][R_W-1:0] fmt_r;
-  logic [ SEQ_W-1:0]          fmt_seq;
+  logic                           slot_open;
+  logic                           fmt_valid;
+  logic                           fmt_sol;
+  logic                           fmt_eol;
+  logic     [BEAT_W-1:0]          fmt_beat;
+  logic     [ LANES-1:0][R_W-1:0] fmt_r;
+  logic     [ SEQ_W-1:0]          fmt_seq;
 
-  // The sequencer keeps the whole configuration, so the link-build snapshot
-  // and the done sequence number stay unread here.
-  // verilator lint_off UNUSEDSIGNAL
-  blk_cfg_t                   fmt_blk_cfg;
-  logic [ SEQ_W-1:0]          unused_done_seq;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign unused_done_seq = done_seq;
+  blk_cfg_t                       fmt_blk_cfg;
 
   pz_in_fmt #(
       .N_MAX   (N_MAX),
@@ -193,6 +199,7 @@ module pz_term_top
       .blk_start    (blk_start),
       .blk_seq      (blk_seq),
       .blk_tag      (blk_tag),
+      .blk_req      (blk_req),
       .blk_cfg      (fmt_blk_cfg),
       .blk_done     (blk_done),
       .done_seq     (done_seq),
@@ -210,31 +217,113 @@ module pz_term_top
   );
 
   // ===========================================================================
+  // Soft combining
+  // ===========================================================================
+
+  logic                                comb_valid;
+  logic                                comb_sol;
+  logic                                comb_eol;
+  logic      [    BEAT_W-1:0]          comb_beat;
+  logic      [     LANES-1:0][R_W-1:0] comb_r;
+  logic      [     SEQ_W-1:0]          comb_seq;
+  logic                                comb_abort;
+  logic      [     SEQ_W-1:0]          comb_abort_seq;
+  blk_comb_t                           comb_cur;
+
+  logic                                comb_taken;
+  logic      [COMB_IDX_W-1:0]          comb_index;
+  logic                                chk_valid;
+  logic                                chk_pass;
+  logic                                chk_keep;
+  logic                                chk_taken;
+  logic      [COMB_IDX_W-1:0]          chk_index;
+  logic                                rep_valid;
+  logic                                rep_dropped;
+  logic      [COMB_IDX_W-1:0]          rep_index;
+
+  logic                                out_desc_valid;
+  blk_desc_t                           out_desc;
+  logic                                out_to_stage;
+  logic                                eng_out_valid;
+  eng_rsp_t                            eng_rsp;
+
+  pz_comb #(
+      .N_MAX     (N_MAX),
+      .NB        (NB),
+      .MACRO_BITS(MACRO_BITS)
+  ) u_comb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .blk_start      (blk_start),
+      .blk_seq        (blk_seq),
+      .blk_req        (blk_req),
+      .blk_cfg        (fmt_blk_cfg),
+      .blk_done       (blk_done),
+      .done_seq       (done_seq),
+      .blk_abort      (blk_abort),
+      .abort_seq      (abort_seq),
+      .cur_comb       (comb_cur),
+      .in_valid       (fmt_valid),
+      .in_sol         (fmt_sol),
+      .in_eol         (fmt_eol),
+      .in_beat        (fmt_beat),
+      .in_r           (fmt_r),
+      .in_seq         (fmt_seq),
+      .out_valid      (comb_valid),
+      .out_sol        (comb_sol),
+      .out_eol        (comb_eol),
+      .out_beat       (comb_beat),
+      .out_r          (comb_r),
+      .out_seq        (comb_seq),
+      .out_abort_valid(comb_abort),
+      .out_abort_seq  (comb_abort_seq),
+      .wr_valid       (eng_out_valid && out_to_stage),
+      .wr_first       (out_desc_valid),
+      .wr_desc        (out_desc),
+      .wr_sol         (eng_rsp.sol),
+      .wr_eol         (eng_rsp.eol),
+      .wr_beat        (eng_rsp.beat),
+      .wr_r           (eng_rsp.r),
+      .wr_taken       (comb_taken),
+      .wr_index       (comb_index),
+      .chk_valid      (chk_valid),
+      .chk_pass       (chk_pass),
+      .chk_keep       (chk_keep),
+      .chk_taken      (chk_taken),
+      .chk_index      (chk_index),
+      .rep_valid      (rep_valid),
+      .rep_dropped    (rep_dropped),
+      .rep_index      (rep_index),
+      .rel_valid      (comb_rel_valid),
+      .rel_mask       (comb_rel_mask),
+      .held           (comb_held),
+      .ev_missed      (comb_missed),
+      .ev_not_kept    (comb_not_kept)
+  );
+
+  // ===========================================================================
   // Sequencer
   // ===========================================================================
 
-  logic                seq_valid;
-  logic                seq_sol;
-  logic                seq_eol;
-  logic   [BEAT_W-1:0] seq_beat;
-  eng_ctx_t            seq_ctx;
-  logic                seq_from_fmt;
-  logic                out_to_stage;
+  logic                  seq_valid;
+  logic                  seq_sol;
+  logic                  seq_eol;
+  logic     [BEAT_W-1:0] seq_beat;
+  eng_ctx_t              seq_ctx;
+  logic                  seq_from_fmt;
 
-  logic                tp_wr_sob;
-  logic   [BEAT_W-1:0] tp_wr_bw_m1;
-  logic   [BEAT_W-1:0] tp_wr_rb_m1;
-  logic   [ SEQ_W-1:0] tp_wr_seq;
-  logic                tp_rd_start;
-  logic   [TIME_W-1:0] tp_rd_w0;
-  logic   [BEAT_W-1:0] tp_rd_bw_m1;
-  logic   [BEAT_W-1:0] tp_rd_rb_m1;
+  logic                  tp_wr_sob;
+  logic     [BEAT_W-1:0] tp_wr_bw_m1;
+  logic     [BEAT_W-1:0] tp_wr_rb_m1;
+  logic     [ SEQ_W-1:0] tp_wr_seq;
+  logic                  tp_rd_start;
+  logic     [TIME_W-1:0] tp_rd_w0;
+  logic     [BEAT_W-1:0] tp_rd_bw_m1;
+  logic     [BEAT_W-1:0] tp_rd_rb_m1;
 
-  logic                out_desc_valid;
-  blk_desc_t           out_desc;
-  logic   [TIME_W-1:0] out_due;
-  logic                out_released;
-  logic                out_idle;
+  logic     [TIME_W-1:0] out_due;
+  logic                  out_released;
+  logic                  out_idle;
 
   pz_term_seq #(
       .N_MAX (N_MAX),
@@ -251,8 +340,11 @@ module pz_term_top
       .blk_due_valid(blk_due_valid),
       .blk_due      (blk_due),
       .blk_done     (blk_done),
+      .blk_done_comb(comb_cur),
       .blk_abort    (blk_abort),
       .abort_seq    (abort_seq),
+      .eng_abort    (comb_abort),
+      .eng_abort_seq(comb_abort_seq),
       .commit_wait  (cfg_wait),
       .out_idle     (out_idle),
       .slot_open    (slot_open),
@@ -282,27 +374,25 @@ module pz_term_top
   // Engine
   // ===========================================================================
 
-  logic                                eng_in_valid;
-  eng_req_t                            eng_req;
-  logic                                eng_out_valid;
-  eng_rsp_t                            eng_rsp;
+  logic                             eng_in_valid;
+  eng_req_t                         eng_req;
 
-  logic                                tp_rd_valid;
-  logic                                tp_rd_sol;
-  logic                                tp_rd_eol;
-  logic     [BEAT_W-1:0]               tp_rd_beat;
-  logic     [ LANES-1:0][SYM_W-1:0]    tp_rd_data;
-  logic     [ LANES-1:0][SYM_W-1:0]    tp_wr_data;
+  logic                             tp_rd_valid;
+  logic                             tp_rd_sol;
+  logic                             tp_rd_eol;
+  logic     [BEAT_W-1:0]            tp_rd_beat;
+  logic     [ LANES-1:0][SYM_W-1:0] tp_rd_data;
+  logic     [ LANES-1:0][SYM_W-1:0] tp_wr_data;
 
-  // pass 0 from the formatter, later passes from the transpose
+  // pass 0 from the combining store, later passes from the transpose
   always_comb begin
     eng_req.ctx = seq_ctx;
     if (seq_from_fmt) begin
-      eng_in_valid = fmt_valid;
-      eng_req.sol  = fmt_sol;
-      eng_req.eol  = fmt_eol;
-      eng_req.beat = fmt_beat;
-      eng_req.r    = fmt_r;
+      eng_in_valid = comb_valid;
+      eng_req.sol  = comb_sol;
+      eng_req.eol  = comb_eol;
+      eng_req.beat = comb_beat;
+      eng_req.r    = comb_r;
       eng_req.w    = '0;
     end else begin
       eng_in_valid = tp_rd_valid;
@@ -325,8 +415,8 @@ module pz_term_top
       .rst_n      (rst_n),
       .in_valid   (eng_in_valid),
       .in_req     (eng_req),
-      .abort_valid(blk_abort),
-      .abort_seq  (abort_seq),
+      .abort_valid(comb_abort),
+      .abort_seq  (comb_abort_seq),
       .out_valid  (eng_out_valid),
       .out_rsp    (eng_rsp)
   );
@@ -355,8 +445,8 @@ module pz_term_top
       .wr_rb_m1   (tp_wr_rb_m1),
       .wr_seq     (tp_wr_seq),
       .wr_data    (tp_wr_data),
-      .abort_valid(blk_abort),
-      .abort_seq  (abort_seq),
+      .abort_valid(comb_abort),
+      .abort_seq  (comb_abort_seq),
       .rd_start   (tp_rd_start),
       .rd_w0      (tp_rd_w0),
       .rd_bw_m1   (tp_rd_bw_m1),
@@ -395,6 +485,16 @@ module pz_term_top
       .desc_valid   (out_desc_valid),
       .desc         (out_desc),
       .due          (out_due),
+      .comb_taken   (comb_taken),
+      .comb_index   (comb_index),
+      .chk_valid    (chk_valid),
+      .chk_pass     (chk_pass),
+      .chk_keep     (chk_keep),
+      .chk_taken    (chk_taken),
+      .chk_index    (chk_index),
+      .rep_valid    (rep_valid),
+      .rep_dropped  (rep_dropped),
+      .rep_index    (rep_index),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tdata (m_axis_tdata),
@@ -411,11 +511,11 @@ module pz_term_top
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // the formatter and the sequencer agree on pass 0 framing
+  // the combining store and the sequencer agree on pass 0 framing
   a_fmt_framing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fmt_valid |-> seq_valid && seq_from_fmt && fmt_sol == seq_sol && fmt_eol == seq_eol
-      && fmt_beat == seq_beat && fmt_seq == seq_ctx.seq);
+      comb_valid |-> seq_valid && seq_from_fmt && comb_sol == seq_sol && comb_eol == seq_eol
+      && comb_beat == seq_beat && comb_seq == seq_ctx.seq);
 
   // transpose reads land exactly on the later passes' framing
   a_read_framing :
@@ -425,11 +525,10 @@ module pz_term_top
 
   // one engine input beat per cycle
   a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fmt_valid && tp_rd_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(comb_valid && tp_rd_valid));
 
   a_read_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seq_valid && !seq_from_fmt |-> tp_rd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_valid && !seq_from_fmt |-> tp_rd_valid);
 
   // the descriptor meets the last pass's first output beat
   a_desc_first_beat :
