@@ -38,6 +38,7 @@ B_MAX           4       8         beats per line, largest code
 T_MAX           512     2048      cycles per block, largest code
 L_ENG           28      32        engine latency, B_MAX + 24
 L_TP            520     2056      transpose latency, T_MAX + 8
+L_COMB          10      14        combining store read lead, B_MAX + 6
 P_MAX           1024    65536     largest constant-delay pad
 HI              8       16        half-iteration parameter sets
 ==============  ======  ========  ==========================================
@@ -444,8 +445,12 @@ sized for the largest block.
 
 For a block whose first beat is accepted at cycle t0:
 
-* E1 receives beat q at t0 + L_FMT + q, with L_FMT = 2.
-* Ek receives its first beat at s_k = t0 + L_FMT + (k-1)*(L_ENG + L_TP).
+* The combining store (section 16) receives beat q from the formatter at
+  t0 + L_FMT + q, with L_FMT = 2.
+* E1 receives beat q at t0 + L_FMT + L_COMB + q, for every block whether
+  it is combined or not.
+* Ek receives its first beat at
+  s_k = t0 + L_FMT + L_COMB + (k-1)*(L_ENG + L_TP).
 * Ek gives beat q at s_k + L_ENG + q, and Tk writes it.
 * Tk gives read beat q at s_k + L_ENG + L_TP + q = s_(k+1) + q.
 * The output transpose starts its read at s_8 + L_ENG + L_TP.
@@ -455,11 +460,11 @@ For a block whose first beat is accepted at cycle t0:
 The natural latency, from the first accepted input beat to the first output
 beat with the sink ready, is therefore the same for every code:
 
-  L_LINK = L_FMT + 8*L_ENG + 8*L_TP + L_OUT
-         = 2 + 8*28 + 8*520 + 168 = 4,554 cycles at N_MAX = 128.
+  L_LINK = L_FMT + L_COMB + 8*L_ENG + 8*L_TP + L_OUT
+         = 2 + 10 + 8*28 + 8*520 + 168 = 4,564 cycles at N_MAX = 128.
 
 This meets the requirement of at most 5,000 cycles for (128,120) at four
-iterations with 446 cycles of margin. L_OUT must cover more than the first
+iterations with 436 cycles of margin. L_OUT must cover more than the first
 beat. The reader delivers one row word per cycle, and rows whose
 information bits fill only part of their words give fewer than one packed
 beat per read. Every beat j of a frame must still be packed by due + j. At
@@ -469,25 +474,28 @@ row), whose last beat is packed 160 cycles after the read starts.
 L_OUT = 168 adds the release and FIFO pipeline.
 
 A link top built at a smaller N_MAX takes every term of the formula from its
-own size, with L_ENG = B_MAX + 24, L_TP = T_MAX + 8 and L_OUT from section
-8.5. The terms of each size are given below. P_MAX is 1,024 at every size,
-and TOTAL, LATENCY and ACTIVE_TOTAL reset to the size's own L_LINK.
+own size, with L_COMB = B_MAX + 6, L_ENG = B_MAX + 24, L_TP = T_MAX + 8 and
+L_OUT from section 8.5. The terms of each size are given below. P_MAX is
+1,024 at every size, and TOTAL, LATENCY and ACTIVE_TOTAL reset to the size's
+own L_LINK.
 
-=====  =====  =====  =====  =====  ======
-N_MAX  B_MAX  L_ENG  L_TP   L_OUT  L_LINK
-=====  =====  =====  =====  =====  ======
-32     1      25     40     41     563
-64     2      26     136    86     1,384
-128    4      28     520    168    4,554
-=====  =====  =====  =====  =====  ======
+=====  =====  ======  =====  =====  =====  ======
+N_MAX  B_MAX  L_COMB  L_ENG  L_TP   L_OUT  L_LINK
+=====  =====  ======  =====  =====  =====  ======
+32     1      7       25     40     41     570
+64     2      8       26     136    86     1,392
+128    4      10      28     520    168    4,564
+=====  =====  ======  =====  =====  =====  ======
 
 6.3 Descriptors and configuration snapshot
 ------------------------------------------
 
 The sequencer (``pz_iter_seq``) gives every block a sequence number at its
 start-of-block. When a block's input completes, it stores a descriptor
-(``blk_desc_t``: sequence number, start cycle, configuration snapshot and
-tag). Aborted blocks get no descriptor, so only complete blocks, each at
+(``blk_desc_t``: sequence number, start cycle, configuration snapshot,
+combining field and tag). The combining field (keep and outcome, section
+16.4) is the combining store's ``cur_comb`` in the cycle of the block's
+T-th beat. Aborted blocks get no descriptor, so only complete blocks, each at
 least 32 cycles long, occupy the store. The store holds
 ceil((L_LINK + P_MAX)/32) + 1 descriptors or more, which is 176 at
 N_MAX = 128. Every later stage reads the descriptor at its own start and
@@ -528,10 +536,12 @@ input beat to its first output beat.
    block once, in order, with the fields that were written for it, before
    the cycle in which its holder fires, and skips only aborted blocks.
 3. The holder of stage k fires for the block it holds in cycle s_k - 1,
-   so Ek takes the block's first beat at s_k. The read of T(k-1) starts
-   RD_LAT cycles before that beat, for the block whose first write
-   was L_ENG cycles after its first beat at stage k - 1. The output stage
-   gets the descriptor and due at s_8 + L_ENG.
+   so Ek takes the block's first beat at s_k. Stage 1's holder is loaded
+   from the block's start delayed by L_COMB, and later holders from the
+   store. The read of T(k-1) starts RD_LAT cycles before that beat, for
+   the block whose first write was L_ENG cycles after its first beat at
+   stage k - 1. The output stage gets the descriptor and due at
+   s_8 + L_ENG.
 4. An engine gives every beat it keeps exactly L_ENG cycles after it
    entered, whatever its data, and drops the beats of an aborted block.
 5. A transpose gives read beat q exactly RD_LAT + q cycles after its read
@@ -551,7 +561,8 @@ input beat to its first output beat.
 
 A terminal block takes the same path with the terminal constants. Part 1
 gives due seven cycles after the start (section 15.3). In place of parts 2
-and 3, pass p of the block enters the engine at S_p = t0 + L_FMT + p*K*T,
+and 3, pass p of the block enters the engine at
+S_p = t0 + L_FMT + L_COMB + p*K*T,
 each pass K*T cycles after the one before, and the descriptor and due
 leave with the first output beat of the last pass, at S_(2I-1) + L_ENG.
 Parts 4 and 5 hold with the terminal transpose's RD_LAT, and parts 6 to 8
@@ -661,8 +672,9 @@ Checker                 Bound into               Property
 ``pz_lat_release_chk``  ``pz_out_release``       beat j packed by due + j - 2, buffer head
                                                  valid when released, start at due - 1,
                                                  one beat per cycle, pushed unless cut
-``pz_lat_pass_chk``     ``pz_term_seq``          pass p at t0 + L_FMT + p*K*T, none
-                                                 missed, descriptor at S_(2I-1) + L_ENG
+``pz_lat_pass_chk``     ``pz_term_seq``          pass p at t0 + L_FMT + L_COMB + p*K*T,
+                                                 none missed, descriptor at
+                                                 S_(2I-1) + L_ENG
 ``pz_hi_engine``        its assertion section    every beat leaves at exactly L_ENG
 ======================  =======================  =====================================
 
@@ -1328,7 +1340,7 @@ latency L of the shadow configuration, L <= L_TOTAL <= L + P_MAX.
 Build      L                                                   P_MAX
 =========  ==================================================  =========
 link       L_LINK (section 6.2), for every configuration       1,024
-terminal   L_TERM = 2 + (2I - 1)*K*T + 32 + 2,056 + L_OUT_T    65,536
+terminal   L_TERM = 16 + (2I - 1)*K*T + 32 + 2,056 + L_OUT_T   65,536
 =========  ==================================================  =========
 
 In L_TERM, T = 32*Br*Bc with Br = ceil((n2 - s2)/32) and
@@ -1382,7 +1394,8 @@ and one transpose memory, both sized for N_MAX = 256. A block makes 2I passes
 through the engine, where I (1 to 8) is the iteration field of its
 configuration. Pass p decodes rows when p is even and columns when p is odd,
 and uses the half-iteration parameter set HIp. Pass 0 takes its beats from
-the input formatter with W = 0. Every later pass takes R and W from the
+the combining store, which passes the formatter's beats on L_COMB cycles
+later (section 16), with W = 0. Every later pass takes R and W from the
 transpose memory, which the previous pass wrote. The last pass (2I - 1,
 always a column pass) feeds the output stage, which is the link build's
 unit sized by parameter.
@@ -1413,7 +1426,11 @@ share one configuration (section 13.6), so they share T and K.
 With t0 the cycle in which the start-of-block beat is accepted, the first
 beat of pass p enters the engine at
 
-  S_p = t0 + L_FMT + p*K*T.
+  S_p = t0 + L_FMT + L_COMB + p*K*T,
+
+with L_COMB = 14. The slot grid is kept on the ``s_axis`` timeline
+(section 13.4), and each pass it schedules reaches the engine L_COMB cycles
+later, with its transpose read start and its abort.
 
 The events of pass p are listed below.
 
@@ -1435,7 +1452,7 @@ The passes use the engine and the transpose memory as follows.
 ======================  ====================  =======  ==  ====  ===============
 Pass                    Engine input          Lines    B   Set   Engine output
 ======================  ====================  =======  ==  ====  ===============
-0                       formatter beats       rows     Br  HI0   transpose write
+0                       combining store       rows     Br  HI0   transpose write
 2, 4, ..., 2I-2         transpose read beats  rows     Br  HIp   transpose write
 1, 3, ..., 2I-3         transpose read beats  columns  Bc  HIp   transpose write
 2I-1                    transpose read beats  columns  Bc  HIp   output stage
@@ -1453,8 +1470,8 @@ blocks.
 A block's natural latency, from the cycle its start-of-block beat is accepted
 to its first output beat with the sink ready, is
 
-  L_TERM = L_FMT + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T
-         = 2 + (2I - 1)*K*T + 32 + 2,056 + L_OUT_T.
+  L_TERM = L_FMT + L_COMB + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T
+         = 2 + 14 + (2I - 1)*K*T + 32 + 2,056 + L_OUT_T.
 
 L_TP = T_MAX + 8 = 2,056 is the output transpose's fixed read delay, the same
 rule as in the link build, so one output stage serves both builds. L_OUT_T
@@ -1463,9 +1480,9 @@ is the terminal output lead (section 8). The extremes are given below.
 =====================  ====  =====  ====  ============================
 Code                   I     T      K     L_TERM
 =====================  ====  =====  ====  ============================
-(32,26) x (32,26)      1     32     3     2,186 + L_OUT_T
-(128,120) x (128,120)  4     512    2     9,258 + L_OUT_T
-(256,247) x (256,247)  8     2048   2     63,530 + L_OUT_T
+(32,26) x (32,26)      1     32     3     2,200 + L_OUT_T
+(128,120) x (128,120)  4     512    2     9,272 + L_OUT_T
+(256,247) x (256,247)  8     2048   2     63,544 + L_OUT_T
 =====================  ====  =====  ====  ============================
 
 The spread is 61,344 cycles, below P_MAX = 65,536, so any two terminal
@@ -1478,8 +1495,8 @@ The formula is the sum of the steps of a block through the terminal build,
 and each step is a part of the latency proof of section 6.4. The lat_due
 run proves that the due cycle is t0 + L_TERM, or t0 + L_TOTAL. The lat_pass
 run proves, to its bound, that pass p enters the engine at
-t0 + L_FMT + p*K*T and that the descriptor of the last pass leaves at
-t0 + L_FMT + (2I - 1)*K*T + L_ENG. From there the output transpose adds
+t0 + L_FMT + L_COMB + p*K*T and that the descriptor of the last pass leaves
+at t0 + L_FMT + L_COMB + (2I - 1)*K*T + L_ENG. From there the output transpose adds
 L_TP and the output stage L_OUT_T, as in the link build.
 
 13.4 Input ready
@@ -1489,11 +1506,13 @@ The sequencer keeps a bitmap of the slots from the current one on, with one
 bit for each slot that a block already started will use (at most
 2*8*3 = 48 slots). Slot s is a free pass-0 slot when the slots s, s + K, ...,
 s + (2I - 1)*K are all unused. On the ``s_axis`` timeline a slot starts
-L_FMT cycles before its engine slot.
+L_FMT + L_COMB cycles before its engine slot.
 
 The decoder is idle in a cycle when no block is at the input and every block
-that was accepted and not aborted has given its last engine output beat
-(the cycle is later than S_(2I-1) + L_ENG + T - 1). While the decoder is
+that was accepted and not aborted is within L_COMB cycles of its last engine
+output beat (the cycle is later than S_(2I-1) - L_COMB + L_ENG + T - 1). The
+rule is kept on the ``s_axis`` timeline because a block accepted in that
+cycle also reaches the engine L_COMB cycles later. While the decoder is
 idle, every cycle counts as the start of a free slot, and the slot grid is
 anchored at the next accepted start-of-block. Otherwise slots start every T
 cycles on the grid of the last anchor.
@@ -1793,11 +1812,14 @@ accepted at ``s_axis``.
 --------------------
 
 ``pz_in_fmt`` accepts ``s_axis`` and gives, L_FMT = 2 cycles after a beat is
-accepted, an E1 beat (R of 32 lanes with empty lanes filled, ``sol``,
-``eol`` and ``beat`` of the grid row). In the cycle a start-of-block is
-accepted it pulses ``blk_start`` with the block's sequence number (one more
-than the previous block's, wrapping), its tag and the configuration it runs
-with, which it takes from the register block's ``cfg_blk``. In the cycle of
+accepted, a grid beat (R of 32 lanes with empty lanes filled, ``sol``,
+``eol`` and ``beat`` of the grid row) to the combining store, which passes
+it on to E1 L_COMB cycles later. In the cycle a start-of-block is accepted it
+pulses ``blk_start`` with the block's sequence number (one more than the
+previous block's, wrapping), its tag (``s_axis_tuser[64:1]``), its combining
+request (``blk_req``, ``s_axis_tuser[69:65]``) and the configuration it runs
+with, which it takes from the register block's ``cfg_blk``. The tag and the
+request of later beats are ignored. In the cycle of
 the T-th beat it pulses ``blk_done``. In the cycle of a gap or of a
 start-of-block inside a block it pulses ``blk_abort`` with the aborted
 block's sequence number and tag. A beat outside a block pulses ``discard``.
@@ -1877,6 +1899,15 @@ and the read start command L_TP - RD_LAT cycles after the block's first
 write, RD_LAT = B_MAX + 4 being the read lead (8 at N_MAX = 128). For the
 output stage it gives the block's descriptor and due cycle in
 the cycle of E8's first output beat of the block.
+
+E1 is framed on the combining store's timeline. The sequencer delays each
+start-of-block by L_COMB before it loads stage 1, and it takes E1's abort
+(``e1_abort``, ``e1_abort_seq``) from the store's ``out_abort_valid`` and
+``out_abort_seq``, which are the formatter's abort L_COMB cycles later. E1
+and T1 take the same abort. The formatter's own abort (``blk_abort``) only
+ends the open block, which then gets no descriptor. The descriptor's
+combining field comes from ``blk_done_comb``, the store's ``cur_comb``, in
+the cycle of ``blk_done``.
 
 15.5 Transpose memory
 ---------------------
@@ -2006,11 +2037,15 @@ enc_discard           out  1      beat without start-of-block outside a block
 
 ``pz_term_seq`` runs the pass schedule of section 13. It keeps the slot
 bitmap, the slot grid, four block descriptors and the configuration of the
-blocks in flight, which it takes at every accepted start-of-block. Its ports
-are listed below. Every output is driven from registers, except
-``slot_open`` and ``drained``, which also follow ``commit_wait`` and
-``out_idle`` in the same cycle, and ``tp_wr_sob``, which is dropped in the
-cycle of an abort of its own block.
+blocks in flight, which it takes at every accepted start-of-block. The slot
+grid, the bitmap, the descriptors and ``slot_open`` run on the ``s_axis``
+timeline. Each pass that the grid schedules, with its line framing, and each
+transpose read start pass through a delay of L_COMB cycles to the engine
+side, where the framing, the output holders, the transpose write and the
+descriptor hand-over run. Its ports are listed below. Every output is driven
+from registers, except ``slot_open`` and ``drained``, which also follow
+``commit_wait`` and ``out_idle`` in the same cycle, and ``tp_wr_sob``, which
+is dropped in the cycle in which ``eng_abort`` names its own block.
 
 ==================  ===  =====================================================
 Port                Dir  Meaning
@@ -2019,8 +2054,11 @@ now                 in   cycle counter
 blk_start           in   start-of-block accepted, with the block's
                          ``blk_seq``, ``blk_tag``, ``blk_cfg`` (``pz_cfg_t``),
                          ``blk_cfg_index`` and ``blk_due``
-blk_done            in   the block's T-th beat accepted
+blk_done            in   the block's T-th beat accepted, with the combining
+                         store's ``cur_comb`` on ``blk_done_comb``
 blk_abort           in   the block at the input aborts, ``abort_seq``
+eng_abort           in   the same abort L_COMB cycles later, from the
+                         combining store, ``eng_abort_seq``
 commit_wait         in   a valid commit is pending in the register block
 out_idle            in   the output stage holds no block
 slot_open           out  first cycle of a free pass-0 slot on the ``s_axis``
@@ -2028,8 +2066,8 @@ slot_open           out  first cycle of a free pass-0 slot on the ``s_axis``
 drained             out  decoder idle and ``out_idle`` (section 13.6)
 eng_valid           out  framing of the engine input beat: valid, ``eng_sol``,
                          ``eng_eol``, ``eng_beat`` and ``eng_ctx``
-eng_from_fmt        out  the engine input is the formatter's beat (pass 0),
-                         otherwise the transpose read beat
+eng_from_fmt        out  the engine input is the combining store's beat
+                         (pass 0), otherwise the transpose read beat
 out_to_stage        out  the engine output beat belongs to a last pass and
                          goes to the output stage, otherwise to the transpose
 tp_wr_sob           out  transpose write start-of-block at S_p + L_ENG, with
