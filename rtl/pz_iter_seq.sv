@@ -223,9 +223,9 @@ module pz_iter_seq
   logic       [STAGES-1:0][BEAT_W-1:0] wr_rb_m1;
   logic       [STAGES-1:0][ SEQ_W-1:0] wr_seq;
 
-  // Stage 1 runs from the start-of-block, delayed as the beats are by the
-  // combining store, so that it meets E1's abort in the same cycles as before.
-  // Every later stage runs from the store.
+  // Stage 1 runs from the start-of-block, delayed by L_COMB as the beats are
+  // in the combining store, so that its framing meets those beats and E1's
+  // abort. Every later stage runs from the store.
   stage_blk_t                          start_blk;
   stage_blk_t                          first_blk;
   logic                                first_valid;
