@@ -228,19 +228,23 @@ module pz_iter_seq
   // abort. Every later stage runs from the store.
   stage_blk_t                          start_blk;
   stage_blk_t                          first_blk;
+  stage_blk_t                          first_load;
   logic                                first_valid;
   logic       [TIME_W-1:0]             first_start;
 
-  assign start_blk = stage_blk(
+  // The start cycle is left out of the delay and restored from the time base.
+  always_comb begin
+    start_blk = stage_blk(
       blk_start_seq,
-      now,
+      '0,
       blk_start_cfg.row,
       blk_start_cfg.col,
       blk_start_cfg.patterns,
       blk_start_cfg.rule,
       blk_start_cfg.hi[0],
       1
-  );
+    );
+  end
 
   pz_seq_delay #(
       .DEPTH (L_COMB),
@@ -254,10 +258,15 @@ module pz_iter_seq
       .out_data (first_blk)
   );
 
+  always_comb begin
+    first_load       = first_blk;
+    first_load.start = first_start;
+  end
+
   assign first_start   = now - TIME_W'(L_COMB);
   assign load_valid[0] = first_valid;
   assign load_time[0]  = first_start + stage_offset(1) - 1'b1;
-  assign load_blk[0]   = first_blk;
+  assign load_blk[0]   = first_load;
   assign kill[0]       = e1_abort && e1_abort_seq == next_blk[0].seq;
 
   for (genvar k = 1; k < STAGES; k++) begin : g_load
@@ -428,11 +437,6 @@ module pz_iter_seq
   // E1 takes the formatter's abort exactly L_COMB cycles late
   a_e1_abort_delay :
   assert property (@(posedge clk) disable iff (!rst_n) blk_abort |-> ##L_COMB e1_abort);
-
-  // the delayed start carries the cycle of the block's first beat
-  a_first_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      first_valid |-> first_blk.start == first_start);
 
   // stage 1 fires or drops its block in the cycle after its delayed start
   a_first_prompt :

@@ -77,7 +77,6 @@ module pz_term_seq
   // ===========================================================================
 
   localparam int L_COMB = comb_lat(N_MAX);
-  localparam int L_IN = in_lat(N_MAX);
   localparam int L_ENG = eng_lat(N_MAX);
   localparam int TURN = L_ENG + 8;  // write-to-read delay beyond T
   localparam int K_MAX = 3;
@@ -683,7 +682,6 @@ module pz_term_seq
   // ===========================================================================
 
   typedef struct packed {
-    logic [TIME_W-1:0] w0;
     logic [BEAT_W-1:0] bw_m1;
     logic [BEAT_W-1:0] rb_m1;
   } read_t;
@@ -692,50 +690,46 @@ module pz_term_seq
   entry_t next_entry;
   // verilator lint_on UNUSEDSIGNAL
   logic   read_next;
-  read_t  read_q;
+  read_t  read_shape;
+  logic   eng_read_next;
   read_t  eng_read;
 
-  assign next_entry = entry_q[owner_q[1]];
-  assign read_next  = phase_q == rd_phase_q && occ_q[1];
+  assign next_entry       = entry_q[owner_q[1]];
+  assign read_next        = phase_q == rd_phase_q && occ_q[1];
+  assign read_shape.bw_m1 = next_entry.pass[0] ? run_q.br_m1 : run_q.bc_m1;
+  assign read_shape.rb_m1 = next_entry.pass[0] ? run_q.bc_m1 : run_q.br_m1;
 
   // The read is planned on the s_axis grid and issued L_COMB cycles later,
-  // where the engine slot lies. w0 is the previous pass's write start in
-  // engine time.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_q <= '0;
-    end else if (read_next) begin
-      read_q.w0    <= now + TIME_W'(RD_AHEAD + L_IN + 1 + L_ENG) - slot_kt_q;
-      read_q.bw_m1 <= next_entry.pass[0] ? run_q.br_m1 : run_q.bc_m1;
-      read_q.rb_m1 <= next_entry.pass[0] ? run_q.bc_m1 : run_q.br_m1;
-    end
-  end
-
-  logic read_next_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_next_q <= 1'b0;
-    end else begin
-      read_next_q <= read_next;
-    end
-  end
-
+  // where the engine slot lies. w0 is taken then, so it is the previous
+  // pass's write start in engine time. The blocks in flight keep slot_kt_q,
+  // because a commit drains them first.
   pz_seq_delay #(
       .DEPTH (L_COMB),
       .data_t(read_t)
   ) u_read_delay (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (read_next_q),
-      .in_data  (read_q),
-      .out_valid(tp_rd_start),
+      .in_valid (read_next),
+      .in_data  (read_shape),
+      .out_valid(eng_read_next),
       .out_data (eng_read)
   );
 
-  assign tp_rd_w0    = eng_read.w0;
-  assign tp_rd_bw_m1 = eng_read.bw_m1;
-  assign tp_rd_rb_m1 = eng_read.rb_m1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_rd_start <= 1'b0;
+      tp_rd_w0    <= '0;
+      tp_rd_bw_m1 <= '0;
+      tp_rd_rb_m1 <= '0;
+    end else begin
+      tp_rd_start <= eng_read_next;
+      if (eng_read_next) begin
+        tp_rd_w0    <= now + TIME_W'(RD_AHEAD + FMT_LAT + 1 + L_ENG) - slot_kt_q;
+        tp_rd_bw_m1 <= eng_read.bw_m1;
+        tp_rd_rb_m1 <= eng_read.rb_m1;
+      end
+    end
+  end
 
   // ===========================================================================
   // Descriptor to the output stage
