@@ -50,6 +50,11 @@ module pz_out_release
     // last beat of a block taken from the buffer, released or discarded
     output logic released,
 
+    // a frame with status.kept starts, dropped whole if its first beat is cut
+    output logic                  rep_valid,
+    output logic                  rep_dropped,
+    output logic [COMB_IDX_W-1:0] rep_index,
+
     output logic overrun,
     output logic fail
 );
@@ -175,6 +180,12 @@ module pz_out_release
   assign header = {blk_head.tag, blk_head.status};
   assign released = buffer_pop && buffer_head.last;
 
+  // The report is combinational with the start, so the combining buffer
+  // changes state at the end of the cycle that pushes or drops the frame.
+  assign rep_valid = start && blk_head.status.kept;
+  assign rep_dropped = cut;
+  assign rep_index = blk_head.status.kept_index;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state   <= REL_IDLE;
@@ -238,6 +249,10 @@ module pz_out_release
 
   a_no_gap :
   assert property (@(posedge clk) disable iff (!rst_n) state != REL_IDLE |-> buffer_valid);
+
+  a_rep_on_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_valid |-> out_first && (rep_dropped == !header_push));
 
   a_stream_not_first :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -35,6 +35,10 @@ module pz_out_stage
     // verilator lint_on UNUSEDSIGNAL
     input logic      [TIME_W-1:0] due,
 
+    // combining buffer taken for the block, with desc_valid
+    input logic                  comb_taken,
+    input logic [COMB_IDX_W-1:0] comb_index,
+
     // hard output
     output logic                m_axis_tvalid,
     input  logic                m_axis_tready,
@@ -42,6 +46,18 @@ module pz_out_stage
     output logic                m_axis_tlast,
     output logic [M_USER_W-1:0] m_axis_tuser,
     output logic [M_SOFT_W-1:0] m_axis_tsoft,
+
+    // final check result, one per block in order
+    output logic                  chk_valid,
+    output logic                  chk_pass,
+    output logic                  chk_keep,
+    output logic                  chk_taken,
+    output logic [COMB_IDX_W-1:0] chk_index,
+
+    // start of a kept block's frame in the release buffer
+    output logic                  rep_valid,
+    output logic                  rep_dropped,
+    output logic [COMB_IDX_W-1:0] rep_index,
 
     // no block held, for drain detection
     output logic idle,
@@ -63,13 +79,23 @@ module pz_out_stage
     logic [TIME_W-1:0]      due;
     logic [TAG_W-1:0]       tag;
     logic [CFG_INDEX_W-1:0] cfg_index;
+    blk_comb_t              comb;
+    logic                   taken;
+    logic [COMB_IDX_W-1:0]  index;
   } blk_info_t;
 
   out_shape_t shape;
   blk_info_t  info;
 
   assign shape = out_shape(desc.cfg);
-  assign info  = '{due: due, tag: desc.tag, cfg_index: desc.cfg.cfg_index};
+  assign info = '{
+          due: due,
+          tag: desc.tag,
+          cfg_index: desc.cfg.cfg_index,
+          comb: desc.comb,
+          taken: comb_taken,
+          index: comb_index
+      };
 
   // ===========================================================================
   // Final check
@@ -99,14 +125,24 @@ module pz_out_stage
       .result_info     (result_info)
   );
 
+  logic result_kept;
+
+  assign result_kept = result_info.taken && !result_pass;
+
   assign result_status = '{
           cfg_index: result_info.cfg_index,
-          kept_index: '0,
-          kept: 1'b0,
-          comb: COMB_NONE,
+          kept_index: result_kept ? result_info.index : '0,
+          kept: result_kept,
+          comb: result_info.comb.outcome,
           corrected: result_corrected,
           pass: result_pass
       };
+
+  assign chk_valid = result_valid;
+  assign chk_pass = result_pass;
+  assign chk_keep = result_info.comb.keep;
+  assign chk_taken = result_info.taken;
+  assign chk_index = result_info.index;
 
   // ===========================================================================
   // Output transpose
@@ -260,6 +296,9 @@ module pz_out_stage
       .out_full     (out_full),
       .out_pop      (out_pop),
       .released     (released),
+      .rep_valid    (rep_valid),
+      .rep_dropped  (rep_dropped),
+      .rep_index    (rep_index),
       .overrun      (overrun),
       .fail         (fail)
   );
@@ -352,6 +391,18 @@ module pz_out_stage
 
   a_desc_with_beat :
   assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> in_valid);
+
+  // a buffer is taken only for a block that asked to be kept
+  a_taken_with_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid && comb_taken |-> desc.comb.keep);
+
+  a_chk_taken_with_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_valid && chk_taken |-> chk_keep);
+
+  a_kept_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> result_status.kept == (chk_taken && !chk_pass)
+          && (result_status.kept || result_status.kept_index == '0));
 
   // one header per frame held in the output FIFO
   a_headers_no_overflow :

@@ -7,7 +7,8 @@ module pz_regs
 #(
     parameter int N_MAX = LINK_N_MAX,
     parameter int BUILD = 1,
-    parameter logic [15:0] VERSION = 16'h0001,
+    parameter int NB = LINK_NB,
+    parameter logic [15:0] VERSION = 16'h0002,
     localparam int ADDR_W = 12,
     localparam int DATA_W = 32,
     localparam int STRB_W = DATA_W / 8
@@ -63,6 +64,13 @@ module pz_regs
     input logic             enc_discard,
     // verilator lint_on UNUSEDSIGNAL
 
+    // soft combining
+    input  logic [NB-1:0] comb_held,
+    output logic          comb_rel_valid,
+    output logic [NB-1:0] comb_rel_mask,
+    input  logic          ev_comb_missed,
+    input  logic          ev_not_kept,
+
     output logic irq
 );
 
@@ -91,6 +99,10 @@ module pz_regs
   localparam logic [ADDR_W-1:0] ADDR_ABORT_TAG_HI = 12'h0A4;
   localparam logic [ADDR_W-1:0] ADDR_LATENCY = 12'h0B0;
   localparam logic [ADDR_W-1:0] ADDR_ACTIVE_TOTAL = 12'h0B4;
+  localparam logic [ADDR_W-1:0] ADDR_COMB_HELD = 12'h0C0;
+  localparam logic [ADDR_W-1:0] ADDR_COMB_RELEASE = 12'h0C4;
+  localparam logic [ADDR_W-1:0] ADDR_COMB_MISSES = 12'h0C8;
+  localparam logic [ADDR_W-1:0] ADDR_NOT_KEPT = 12'h0CC;
 
   localparam int HI_SEL_W = $clog2(HI_MAX);
   localparam int HI_BASE_LSB = 2 + HI_SEL_W;
@@ -118,8 +130,10 @@ module pz_regs
   localparam int IRQ_ENC_DONE = 6;
   localparam int IRQ_ENC_ERROR = 7;
   localparam int IRQ_ENC_DISCARD = 8;
-  localparam int IRQS = 9;
-  localparam logic [IRQS-1:0] IRQ_BUILT = HAS_ENC ? 9'h1FF : 9'h03F;
+  localparam int IRQ_COMB_MISSED = 9;
+  localparam int IRQ_NOT_KEPT = 10;
+  localparam int IRQS = 11;
+  localparam logic [IRQS-1:0] IRQ_BUILT = HAS_ENC ? 11'h7FF : 11'h63F;
 
   // counters
   localparam int CNT_BLOCKS = 0;
@@ -129,7 +143,9 @@ module pz_regs
   localparam int CNT_FAILS = 4;
   localparam int CNT_ENC_BLOCKS = 5;
   localparam int CNT_ENC_DISCARDS = 6;
-  localparam int COUNTERS = 7;
+  localparam int CNT_COMB_MISSES = 7;
+  localparam int CNT_NOT_KEPT = 8;
+  localparam int COUNTERS = 9;
 
   localparam logic [DATA_W-1:0] COUNT_MAX = '1;
 
@@ -148,11 +164,13 @@ module pz_regs
   endfunction
 
   function automatic logic [DATA_W-1:0] decode_word(
-      pat_t patterns, rule_t rule, logic [ITER_W-1:0] iterations, logic const_delay);
+      pat_t patterns, rule_t rule, comb_rule_t comb_rule, logic [ITER_W-1:0] iterations,
+      logic const_delay);
     logic [DATA_W-1:0] word;
     word       = '0;
     word[1:0]  = patterns;
     word[4]    = rule;
+    word[5]    = comb_rule;
     word[11:8] = iterations;
     word[16]   = const_delay;
     return word;
@@ -264,6 +282,7 @@ module pz_regs
     logic                total;
     logic                enc_code;
     logic                hi;
+    logic                comb_release;
     logic [COUNTERS-1:0] count;
   } target_t;
 
@@ -281,6 +300,7 @@ module pz_regs
     target.total                   = paddr == ADDR_TOTAL;
     target.enc_code                = paddr == ADDR_ENC_CODE && HAS_ENC;
     target.hi                      = hi_hit;
+    target.comb_release            = paddr == ADDR_COMB_RELEASE;
     target.count[CNT_BLOCKS]       = paddr == ADDR_BLOCKS;
     target.count[CNT_ABORTS]       = paddr == ADDR_ABORTS;
     target.count[CNT_OVERRUNS]     = paddr == ADDR_OVERRUNS;
@@ -288,6 +308,8 @@ module pz_regs
     target.count[CNT_FAILS]        = paddr == ADDR_FAILS;
     target.count[CNT_ENC_BLOCKS]   = paddr == ADDR_ENC_BLOCKS;
     target.count[CNT_ENC_DISCARDS] = paddr == ADDR_ENC_DISCARDS;
+    target.count[CNT_COMB_MISSES]  = paddr == ADDR_COMB_MISSES;
+    target.count[CNT_NOT_KEPT]     = paddr == ADDR_NOT_KEPT;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -330,6 +352,7 @@ module pz_regs
       if (written.decode) begin
         shadow_q.patterns    <= pat_t'(write_word[1:0]);
         shadow_q.rule        <= rule_t'(write_word[4]);
+        shadow_q.comb_rule   <= comb_rule_t'(write_word[5]);
         shadow_q.iterations  <= write_word[11:8];
         shadow_q.const_delay <= write_word[16];
       end
@@ -369,6 +392,18 @@ module pz_regs
   assign commit_ok = commit && dec_ok;
   assign enc_commit_ok = enc_commit && enc_ok;
   assign cfg_error = (commit && !dec_ok) || (enc_commit && !enc_ok);
+
+  // ===========================================================================
+  // Combining release
+  // ===========================================================================
+
+  assign comb_rel_valid = written.comb_release;
+
+  always_comb begin
+    for (int i = 0; i < NB; i++) begin
+      comb_rel_mask[i] = written.comb_release && pstrb[i/8] && pwdata[i];
+    end
+  end
 
   // ===========================================================================
   // Pending and active copies
@@ -423,6 +458,8 @@ module pz_regs
   assign count_event[CNT_FAILS] = ev_fail;
   assign count_event[CNT_ENC_BLOCKS] = enc_blk_done && HAS_ENC;
   assign count_event[CNT_ENC_DISCARDS] = enc_discard && HAS_ENC;
+  assign count_event[CNT_COMB_MISSES] = ev_comb_missed;
+  assign count_event[CNT_NOT_KEPT] = ev_not_kept;
 
   assign count_clear = written.count;
 
@@ -481,7 +518,6 @@ module pz_regs
 
   logic [IRQS-1:0] irq_event;
   logic [IRQS-1:0] irq_clear;
-  logic irq_clear_high;
   logic [IRQS-1:0] irq_status_q;
   logic [IRQS-1:0] irq_status_d;
   logic [IRQS-1:0] irq_enable_d;
@@ -496,11 +532,17 @@ module pz_regs
   assign irq_event[IRQ_ENC_DONE] = enc_blk_done && HAS_ENC;
   assign irq_event[IRQ_ENC_ERROR] = enc_error && HAS_ENC;
   assign irq_event[IRQ_ENC_DISCARD] = enc_discard && HAS_ENC;
+  assign irq_event[IRQ_COMB_MISSED] = ev_comb_missed;
+  assign irq_event[IRQ_NOT_KEPT] = ev_not_kept;
 
-  // bit 8 sits in the second byte and follows its own strobe
-  assign irq_clear = written.irq_status && pstrb[0] ? pwdata[IRQS-1:0] : '0;
-  assign irq_clear_high = written.irq_status && pstrb[1] && pwdata[IRQ_ENC_DISCARD];
-  assign irq_status_d = (irq_status_q & ~{irq_clear_high, irq_clear[IRQS-2:0]}) | irq_event;
+  // bits 8 to 10 sit in the second byte and follow its strobe
+  always_comb begin
+    for (int i = 0; i < IRQS; i++) begin
+      irq_clear[i] = written.irq_status && pstrb[i/8] && pwdata[i];
+    end
+  end
+
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
 
   // irq follows the status and enable registers without a cycle of lag
   assign irq_enable_d = written.irq_enable ? write_word[IRQS-1:0] & IRQ_BUILT : irq_enable_q;
@@ -547,8 +589,13 @@ module pz_regs
       ADDR_IRQ_ENABLE: read_data = DATA_W'(irq_enable_q);
       ADDR_CODE: read_data = code_word(shadow_q.row, shadow_q.col);
       ADDR_DECODE:
-      read_data =
-          decode_word(shadow_q.patterns, shadow_q.rule, shadow_q.iterations, shadow_q.const_delay);
+      read_data = decode_word(
+        shadow_q.patterns,
+        shadow_q.rule,
+        shadow_q.comb_rule,
+        shadow_q.iterations,
+        shadow_q.const_delay
+      );
       ADDR_TOTAL: read_data = DATA_W'(shadow_q.total);
       ADDR_ENC_CODE: begin
         read_hit  = HAS_ENC;
@@ -571,6 +618,10 @@ module pz_regs
       ADDR_ABORT_TAG_HI: read_data = abort_tag_q[63:32];
       ADDR_LATENCY: read_data = DATA_W'(lat_natural);
       ADDR_ACTIVE_TOTAL: read_data = DATA_W'(active_total);
+      ADDR_COMB_HELD: read_data = DATA_W'(comb_held);
+      ADDR_COMB_RELEASE: read_data = '0;
+      ADDR_COMB_MISSES: read_data = count_q[CNT_COMB_MISSES];
+      ADDR_NOT_KEPT: read_data = count_q[CNT_NOT_KEPT];
       default: begin
         read_hit  = hi_hit;
         read_data = hi_hit ? hi_word(shadow_q.hi[hi_sel]) : '0;
@@ -656,6 +707,9 @@ module pz_regs
       encoder_offered
   ));
 
+  a_release_with_write :
+  assert property (@(posedge clk) disable iff (!rst_n) comb_rel_mask != '0 |-> comb_rel_valid);
+
   a_unbuilt_irq_clear :
   assert property (@(posedge clk) disable iff (!rst_n) (irq_status_q & ~IRQ_BUILT) == '0);
 
@@ -667,6 +721,6 @@ module pz_regs
 
   // pprot and the data bits that no register holds are ignored
   logic unused_ok;
-  assign unused_ok = ^{pprot, write_word[23:22], irq_clear[IRQS-1]};
+  assign unused_ok = ^{pprot, write_word[23:22]};
 
 endmodule

@@ -5,89 +5,99 @@
 module fv_regs
   import pz_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   psel,
-    input logic                   penable,
-    input logic                   pwrite,
-    input logic [           11:0] paddr,
-    input logic [           31:0] pwdata,
-    input logic [            3:0] pstrb,
-    input logic [            2:0] pprot,
-    input logic [    TOTAL_W-1:0] lat_natural,
-    input logic                   lat_chk_ok,
-    input logic                   lat_chk_ready,
-    input logic                   drained,
-    input logic                   blk_start,
-    input logic                   in_block_beat,
-    input logic                   enc_blk_start,
-    input logic                   ev_blk_done,
-    input logic                   ev_blk_abort,
-    input logic [      TAG_W-1:0] ev_abort_tag,
-    input logic                   ev_discard,
-    input logic                   ev_overrun,
-    input logic                   ev_fail,
-    input logic                   enc_blk_done,
-    input logic                   enc_error,
-    input logic                   enc_discard
+    input logic               clk,
+    input logic               rst_n,
+    input logic               psel,
+    input logic               penable,
+    input logic               pwrite,
+    input logic [       11:0] paddr,
+    input logic [       31:0] pwdata,
+    input logic [        3:0] pstrb,
+    input logic [        2:0] pprot,
+    input logic [TOTAL_W-1:0] lat_natural,
+    input logic               lat_chk_ok,
+    input logic               lat_chk_ready,
+    input logic               drained,
+    input logic               blk_start,
+    input logic               in_block_beat,
+    input logic               enc_blk_start,
+    input logic               ev_blk_done,
+    input logic               ev_blk_abort,
+    input logic [  TAG_W-1:0] ev_abort_tag,
+    input logic               ev_discard,
+    input logic               ev_overrun,
+    input logic               ev_fail,
+    input logic               enc_blk_done,
+    input logic               enc_error,
+    input logic               enc_discard,
+    input logic [LINK_NB-1:0] comb_held,
+    input logic               ev_comb_missed,
+    input logic               ev_not_kept
 );
 
   // ===========================================================================
   // Unit under proof
   // ===========================================================================
 
-  logic                   pready;
-  logic [           31:0] prdata;
-  logic                   pslverr;
-  pz_cfg_t                lat_chk_cfg;
-  pz_cfg_t                lat_act_cfg;
-  pz_cfg_t                enc_cfg_blk;
-  logic                   cfg_wait;
-  pz_cfg_t                cfg_blk;
-  logic [CFG_INDEX_W-1:0] cfg_blk_index;
-  logic                   irq;
-  pz_cfg_t                active;
+  logic                      pready;
+  logic    [           31:0] prdata;
+  logic                      pslverr;
+  pz_cfg_t                   lat_chk_cfg;
+  pz_cfg_t                   lat_act_cfg;
+  pz_cfg_t                   enc_cfg_blk;
+  logic                      cfg_wait;
+  pz_cfg_t                   cfg_blk;
+  logic    [CFG_INDEX_W-1:0] cfg_blk_index;
+  logic                      irq;
+  pz_cfg_t                   active;
+  logic                      comb_rel_valid;
+  logic    [    LINK_NB-1:0] comb_rel_mask;
 
   pz_regs u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .pready       (pready),
-      .prdata       (prdata),
-      .pslverr      (pslverr),
-      .lat_natural  (lat_natural),
-      .lat_act_cfg  (lat_act_cfg),
-      .lat_chk_cfg  (lat_chk_cfg),
-      .lat_chk_ok   (lat_chk_ok),
-      .lat_chk_ready(lat_chk_ready),
-      .cfg_blk      (cfg_blk),
-      .cfg_blk_index(cfg_blk_index),
-      .blk_start    (blk_start),
-      .in_block_beat(in_block_beat),
-      .cfg_wait     (cfg_wait),
-      .drained      (drained),
-      .enc_cfg_blk  (enc_cfg_blk),
-      .enc_blk_start(enc_blk_start),
-      .ev_blk_done  (ev_blk_done),
-      .ev_blk_abort (ev_blk_abort),
-      .ev_abort_tag (ev_abort_tag),
-      .ev_discard   (ev_discard),
-      .ev_overrun   (ev_overrun),
-      .ev_fail      (ev_fail),
-      .enc_blk_done (enc_blk_done),
-      .enc_error    (enc_error),
-      .enc_discard  (enc_discard),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .pready        (pready),
+      .prdata        (prdata),
+      .pslverr       (pslverr),
+      .lat_natural   (lat_natural),
+      .lat_act_cfg   (lat_act_cfg),
+      .lat_chk_cfg   (lat_chk_cfg),
+      .lat_chk_ok    (lat_chk_ok),
+      .lat_chk_ready (lat_chk_ready),
+      .cfg_blk       (cfg_blk),
+      .cfg_blk_index (cfg_blk_index),
+      .blk_start     (blk_start),
+      .in_block_beat (in_block_beat),
+      .cfg_wait      (cfg_wait),
+      .drained       (drained),
+      .enc_cfg_blk   (enc_cfg_blk),
+      .enc_blk_start (enc_blk_start),
+      .ev_blk_done   (ev_blk_done),
+      .ev_blk_abort  (ev_blk_abort),
+      .ev_abort_tag  (ev_abort_tag),
+      .ev_discard    (ev_discard),
+      .ev_overrun    (ev_overrun),
+      .ev_fail       (ev_fail),
+      .enc_blk_done  (enc_blk_done),
+      .enc_error     (enc_error),
+      .enc_discard   (enc_discard),
+      .comb_held     (comb_held),
+      .comb_rel_valid(comb_rel_valid),
+      .comb_rel_mask (comb_rel_mask),
+      .ev_comb_missed(ev_comb_missed),
+      .ev_not_kept   (ev_not_kept),
 `ifdef FORMAL
       // exposed from the unit's active copy by the proof script
-      .active_q     (active),
+      .active_q      (active),
 `endif
-      .irq          (irq)
+      .irq           (irq)
   );
 
 `ifndef FORMAL
@@ -124,18 +134,18 @@ module fv_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      known          <= 1'b0;
-      start_last     <= 1'b0;
-      enc_start_last <= 1'b0;
-      active_last    <= '0;
-      started_last   <= '0;
+      known            <= 1'b0;
+      start_last       <= 1'b0;
+      enc_start_last   <= 1'b0;
+      active_last      <= '0;
+      started_last     <= '0;
       enc_started_last <= '0;
     end else begin
-      known          <= 1'b1;
-      start_last     <= blk_start;
-      enc_start_last <= enc_blk_start;
-      active_last    <= active;
-      started_last   <= cfg_blk;
+      known            <= 1'b1;
+      start_last       <= blk_start;
+      enc_start_last   <= enc_blk_start;
+      active_last      <= active;
+      started_last     <= cfg_blk;
       enc_started_last <= enc_cfg_blk;
     end
   end
@@ -147,7 +157,7 @@ module fv_regs
 
   assign decoder_held = decoder_part(active) == decoder_part(active_last);
   assign encoder_held = encoder_part(active) == encoder_part(active_last);
-  assign start_taken  = decoder_part(active) == decoder_part(started_last);
+  assign start_taken = decoder_part(active) == decoder_part(started_last);
   assign enc_start_taken = encoder_part(active) == encoder_part(enc_started_last);
 
 `ifdef FORMAL
@@ -204,8 +214,7 @@ module fv_regs
   assert property (@(posedge clk) disable iff (!rst_n) known && start_last |-> start_taken);
 
   a_enc_start_takes_setting :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      known && enc_start_last |-> enc_start_taken);
+  assert property (@(posedge clk) disable iff (!rst_n) known && enc_start_last |-> enc_start_taken);
 
 `endif
 
