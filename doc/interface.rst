@@ -16,7 +16,7 @@ rst_n                       in   1      asynchronous reset, active low, release 
 s_axis_tvalid               in   1      soft input valid
 s_axis_tready               out  1      soft input ready, high outside reset (link build)
 s_axis_tdata                in   160    32 lanes of R, lane i in bits 5i+4 to 5i
-s_axis_tuser                in   65     bit 0 start-of-block, bits 64 to 1 tag (read on the start beat)
+s_axis_tuser                in   70     bit 0 start-of-block, bits 64 to 1 tag, bits 69 to 65 combining request (read on the start beat, section 2.1)
 m_axis_tvalid               out  1      hard output valid
 m_axis_tready               in   1      hard output ready
 m_axis_tdata                out  32     32 information bits, first bit in bit 0
@@ -85,6 +85,19 @@ A block ends after its T-th beat, so a start-of-block that arrives right
 after it starts a new block with no abort. The first block after reset gets
 sequence number 0.
 
+The start beat also carries the block's combining request, whose fields are
+given below. With all three fields zero the block is decoded as without soft
+combining. Section 5 gives the outcomes.
+
+=======  =========  ======================================================
+Bits     Field      Meaning
+=======  =========  ======================================================
+65       keep       keep the block in a free buffer if it fails its final
+                    check
+66       combine    combine the block with buffer ``index``
+69:67    index      buffer to combine with
+=======  =========  ======================================================
+
 The rules above are those of the link build. In the terminal build a block
 can start only at a free pass-0 slot of the one engine, so
 ``s_axis_tready`` is high only in the first cycle of a free slot and during
@@ -110,7 +123,10 @@ Bits      Field       Meaning
 ========  ==========  ===================================================
 0         pass        every row and column of the decisions is a codeword
 17:1      corrected   decisions that differ from the sign of R
-23:18     reserved    zero
+19:18     comb        combining outcome: 0 none, 1 combined, 2 missed,
+                      3 refused
+20        kept        the block failed and is held in buffer kept_index
+23:21     kept_index  buffer that holds the block, zero when kept is 0
 31:24     cfg_index   configuration index the block ran with
 ========  ==========  ===================================================
 
@@ -176,7 +192,7 @@ the encoder waits for a start-of-block.
 
 While ``rst_n`` is low, ``s_axis_tready``, ``pready``, ``pslverr``,
 ``m_axis_tvalid`` and ``irq`` are low. At the first rising edge with
-``rst_n`` high the block leaves reset. An APB access or a stream beat
+``rst_n`` high the block leaves reset with every combining buffer free. An APB access or a stream beat
 presented in the cycle after that edge completes at the next edge, except
 a COMMIT in the terminal build, which takes the wait states of section 4.6.
 Every register takes its reset value of section 4.1, and an access cut
@@ -203,8 +219,8 @@ only.
 =======  ============  ======  ============  =========================================================
 Offset   Name          Access  Reset         Contents
 =======  ============  ======  ============  =========================================================
-0x000    ID            RO      0x00010001,   [31:16] build (1 link, 2 terminal), [15:0] version 1
-                               0x00020001
+0x000    ID            RO      0x00010002,   [31:16] build (1 link, 2 terminal), [15:0] version 2
+                               0x00020002
 0x004    CTRL          W1      0x00000000    [0] COMMIT, [1] ENC_COMMIT (link)
 0x008    STATUS        RO      0x00000000    [0] commit pending, [1] encoder commit pending (link),
                                              [2] constant-delay active, [3] encoder error (link),
@@ -212,11 +228,12 @@ Offset   Name          Access  Reset         Contents
 0x00C    IRQ_STATUS    W1C     0x00000000    [0] abort, [1] overrun, [2] configuration error,
                                              [3] discard, [4] block failed, [5] commit applied,
                                              [6] encoder block done (link), [7] encoder error (link),
-                                             [8] encoder discard (link)
+                                             [8] encoder discard (link), [9] combining missed or
+                                             refused, [10] block not kept
 0x010    IRQ_ENABLE    RW      0x00000000    same bits as IRQ_STATUS
 0x014    CODE          RW      0x00000000    [1:0] row code, [15:8] s2, [17:16] column code, [31:24] s1
-0x018    DECODE        RW      0x00000402    [1:0] patterns, [4] rule, [11:8] iterations,
-                                             [16] constant delay
+0x018    DECODE        RW      0x00000402    [1:0] patterns, [4] rule, [5] combining rule,
+                                             [11:8] iterations, [16] constant delay
 0x01C    TOTAL         RW      see below     [19:0] programmed total, cycles
 0x020    ENC_CODE      RW      0x00000000    encoder codes, same layout as CODE (link)
 0x040    HI0 to HI15   RW      section 4.2   at 0x040 + 4i: [4:0] alpha, [13:8] beta, [21:16] gamma
@@ -231,11 +248,17 @@ Offset   Name          Access  Reset         Contents
 0x0A4    ABORT_TAG_HI  RO      0x00000000    last aborted tag [63:32]
 0x0B0    LATENCY       RO      see below     [19:0] natural latency of the active configuration
 0x0B4    ACTIVE_TOTAL  RO      see below     [19:0] total in force, LATENCY when constant delay is off
+0x0C0    COMB_HELD     RO      0x00000000    [NB-1:0] buffer b is HELD (section 5)
+0x0C4    COMB_RELEASE  W1      0x00000000    [NB-1:0] free buffer b (section 5)
+0x0C8    COMB_MISSES   RC      0x00000000    combining requests missed or refused
+0x0CC    NOT_KEPT      RC      0x00000000    failed blocks to keep that found no free buffer
 =======  ============  ======  ============  =========================================================
 
 Code values are those of the specification's code table (0 for (32,26) to 3
 for (256,247)). Patterns are 0 for 4, 1 for 8 and 2 for 16. Rule 0 is the
-competitor rule and 1 the simplified rule. The link build reads HI0 to HI7 and
+competitor rule and 1 the simplified rule. Combining rule 0 is the saturated
+sum and 1 the rounded mean. NB is 8 in the link build and 4 in the terminal
+build. The link build reads HI0 to HI7 and
 ignores the iteration field. The terminal build reads HI0 to HI15, one set per
 pass.
 
@@ -243,10 +266,10 @@ Fields not listed read zero and ignore writes. STATUS[3] is IRQ_STATUS[7]
 seen through STATUS, so it is cleared only through IRQ_STATUS.
 
 In the link build TOTAL, LATENCY and ACTIVE_TOTAL reset to L_LINK, which
-follows the top's N_MAX (Penzance-TPC specification, section 6.2) as the
-table below gives. In the terminal build TOTAL resets to
-4,554 (0x000011CA) at every N_MAX, and LATENCY and ACTIVE_TOTAL reset to
-L_TERM of the reset configuration, 2,762 + L_OUT_T cycles (3,101 at
+follows the top's N_MAX (Penzance-TPC specification, sections 6.2 and 16.5)
+as the table below gives. In the terminal build TOTAL resets to
+4,564 (0x000011D4) at every N_MAX, and LATENCY and ACTIVE_TOTAL reset to
+L_TERM of the reset configuration, 2,776 + L_OUT_T cycles (3,115 at
 N_MAX = 256), and follow a configuration applied at a block start from the
 sixth cycle after that start.
 
@@ -255,9 +278,9 @@ The link build's reset values at each N_MAX are listed below.
 =====  ======  ==========
 N_MAX  L_LINK  Reset word
 =====  ======  ==========
-32     563     0x00000233
-64     1,384   0x00000568
-128    4,554   0x000011CA
+32     570     0x0000023A
+64     1,392   0x00000570
+128    4,564   0x000011D4
 =====  ======  ==========
 
 4.2 Reset values
@@ -310,7 +333,8 @@ cycle.
 ``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE. Both are registers, so
 ``irq`` changes in the cycle after the event or write that changes them.
 Bit 5 is set only by decoder commits. Bits 6 to 8 and their enables read
-zero in the terminal build.
+zero in the terminal build. Bits 8 to 10 sit in the second byte and are
+cleared only with the strobe of that byte.
 
 4.6 COMMIT wait states (terminal build)
 ---------------------------------------
@@ -358,6 +382,69 @@ counter read and increment in one cycle                     read returns the old
 counter clear and increment in one cycle                    counter reads 1
 W1C and new event of the same bit in one cycle              bit stays set
 IRQ_ENABLE write and event in one cycle                     ``irq`` follows both in the next cycle
+COMB_RELEASE of buffer b during a combining read of b       the release takes effect when the read ends, and b
+                                                            is then FREE whether the block completed or aborted
+COMB_RELEASE of a FREE or FILLING buffer                    no effect
+start-of-block that combines with b, and a change of b's    the start sees b's state before the change
+state (release, kept frame start, combining end) in one
+cycle
+COMB_HELD read in the cycle of a change of a buffer         read returns the state in the APB setup cycle
 LATENCY or ACTIVE_TOTAL read within 5 cycles of a           terminal build: may return the value before the
 start that applies a commit                                 commit
 ==========================================================  ======================================================
+
+5 Soft combining
+================
+
+5.1 Buffers
+-----------
+
+The block holds NB buffers, each of which can keep the soft input R of one
+failed block. A buffer is FREE, FILLING or HELD, and every buffer is FREE
+after reset. A block with keep set takes the FREE buffer of lowest index at
+its last half-iteration. If the block passes its final check the buffer
+returns to FREE. If it fails, its frame's status word has kept set and
+kept_index naming the buffer, and the buffer becomes HELD in the cycle in
+which the frame's first beat is valid on ``m_axis``. A frame that is dropped
+whole by an overrun frees its buffer instead. A block with keep set that
+fails while no buffer is FREE is not kept. Its frame has kept = 0, NOT_KEPT
+increments and IRQ_STATUS[10] is set.
+
+COMB_HELD shows the HELD buffers. A FILLING buffer reads as 0, so a buffer
+reads 1 only after its index has been reported in a status word.
+
+5.2 Combining
+-------------
+
+A block with combine set is decoded from the combination of its own R with
+the R held in buffer ``index``, by the combining rule of DECODE[5]
+(Penzance-TPC specification, section 16.3). The request is decided on the
+start beat from the buffer states of the cycle before, as the table below
+gives. The outcome is reported in the status word's comb field.
+
+==============================================  ==========  =========================================
+Request on the start beat                       comb        Buffer
+==============================================  ==========  =========================================
+combine = 0                                     0 none      none read
+combine = 1, index < NB, buffer HELD with the   1 combined  FREE in the cycle after the block's T-th
+block's codes and shortenings                               beat is accepted, still HELD if the block
+                                                            aborts
+combine = 1, index < NB, buffer FREE or         2 missed    unchanged
+FILLING, or codes or shortenings differ
+combine = 1, index >= NB                        3 refused   nothing read or written
+==============================================  ==========  =========================================
+
+A missed or refused block increments COMB_MISSES and sets IRQ_STATUS[9] when
+its T-th beat is accepted. An aborted block is never counted. A combined
+block is never written back into its buffer. If it fails again and has keep
+set, it is kept in a newly taken buffer, which can be the one it freed.
+
+5.3 Release
+-----------
+
+A write of 1 to bit b of COMB_RELEASE frees buffer b if it is HELD. If a
+combining read of b is in progress, the release takes effect when that read
+ends, and b is then FREE whether the block completed or aborted. A release
+of a FREE or FILLING buffer has no effect, and bits at and above NB are
+ignored. Section 4.7 gives the cases in which a release meets other
+requests.

@@ -904,6 +904,16 @@ number of unshortened grid positions whose final decision differs from the
 sign of R. The pass flag, the count and the tag are known before the output
 transpose is read.
 
+The check also carries each block's combining fields, taken in the cycle of
+its first E8 beat: the keep flag and the combining outcome of the
+descriptor, and the buffer that ``pz_comb`` took for the block, if any
+(``comb_taken`` and ``comb_index``). A block is kept when a buffer was taken
+and the block failed. Its status word then has kept set and kept_index equal
+to the buffer, and otherwise both are zero. The combining outcome is copied
+into the status word unchanged. In the cycle of each check result the stage
+hands ``pz_comb`` the pass, keep and taken flags and the buffer index, one
+result per block in block order.
+
 8.2 Output format
 -----------------
 
@@ -1107,6 +1117,12 @@ it also takes the beats of the sink. Its ``tlast`` and truncated bits are
 therefore held in the FIFO's framing flops, and only its bits and soft fields
 sit in RAM.
 
+The release buffer reports the start of every frame whose status has kept
+set, in the cycle in which the frame's first beat is released into the FIFO
+or dropped. The report carries the buffer index and a dropped flag, which is
+set when the cut falls on the first beat. ``pz_comb`` then frees the buffer,
+because the host never learns its index (section 16.2).
+
 8.7 Sizes
 ---------
 
@@ -1234,7 +1250,8 @@ the iteration count is outside 1 to 8 (terminal build), or constant-delay mode
 is selected with a total outside [natural, natural + P_MAX]. A refused commit
 sets the sticky configuration-error bit, raises its interrupt and leaves the
 pending and active copies unchanged. A valid commit replaces any commit still
-pending.
+pending. The combining rule (DECODE[5]) is not checked, since both of its
+values are valid, and it travels with the other decoder fields.
 
 A pending commit is applied at the first start-of-block accepted after the
 cycle of the COMMIT write. A start-of-block in the same cycle as the COMMIT
@@ -1354,6 +1371,11 @@ beat outside a block            discarded and counted
 FIFO full at a release          block cut (section 8.4), overrun counted
 invalid COMMIT                  refused, sticky error, interrupt
 no codeword in a line           Cd = y, F = beta
+combining missed or refused     decoded with R_in, counted, interrupt
+                                (section 16.4)
+block to keep with no buffer    not kept, counted, interrupt (section 16.4)
+free
+kept frame dropped whole        its buffer is freed (section 16.2)
 ==============================  ================================================
 
 An abort is signalled by the input formatter in the cycle of the gap or of
@@ -1364,7 +1386,9 @@ entries. Later stages never see the block because it has no descriptor.
 ========
 
 ``rst_n`` resets every control register, counter, pipeline valid bit and the
-configuration to its reset value. SRAM contents are not reset and nothing
+configuration to its reset value. Every combining buffer is FREE after
+reset, so COMB_HELD reads zero, and a block that asks to combine with a
+buffer held before reset is reported as missed. SRAM contents are not reset and nothing
 depends on them after reset. While ``rst_n`` is low no port accepts a
 transfer (``s_axis_tready``, ``pready``, ``m_axis_tvalid`` and ``irq`` are
 low). Ready signals rise at the first rising edge of ``clk`` at which
@@ -1819,7 +1843,9 @@ formatter holds ``s_axis_tready`` high outside reset and ignores
 the current cycle runs with (the pending copy when it may apply now,
 otherwise the active one), and loads it into the active copy when
 ``blk_start`` pulses. It takes the event pulses of the other units for its
-counters and interrupts. Its ports beyond APB are listed below.
+counters and interrupts. Its parameters are N_MAX, BUILD, NB (LINK_NB,
+and the terminal top passes TERM_NB) and VERSION (2). Its ports beyond APB
+are listed below.
 
 =============  ===  ===========  ==========================================================
 Port           Dir  Type         Meaning
@@ -1841,6 +1867,12 @@ ev_blk_abort   in   1            decoder block aborted, with ev_abort_tag
 ev_discard     in   1            beat outside a block
 ev_overrun     in   1            frame cut or dropped
 ev_fail        in   1            frame released with pass = 0
+comb_held      in   NB           HELD buffers of ``pz_comb``, read as COMB_HELD
+comb_rel_valid out  1            COMB_RELEASE write, in its APB access cycle
+comb_rel_mask  out  NB           bits written as 1 with their byte strobe, with
+                                 ``comb_rel_valid``
+ev_comb_missed in   1            combining missed or refused (section 16.4)
+ev_not_kept    in   1            block to keep failed with no buffer taken
 lat_act_cfg    out  pz_cfg_t     active copy, to the latency controller
 lat_chk_cfg    out  pz_cfg_t     shadow copy, to the latency controller
 lat_natural    in   20 bits      natural latency of the active configuration
@@ -1968,13 +2000,29 @@ in_rsp         in   -        E8 output beat (``eng_rsp_t``)
 desc_valid     in   1        first E8 beat of a block, with ``desc`` and ``due``
 desc           in   -        block descriptor (``blk_desc_t``)
 due            in   24       cycle in which the first ``m_axis`` beat is due
+comb_taken     in   1        ``pz_comb`` took a buffer for the block, with
+                             ``desc_valid``
+comb_index     in   3        buffer taken, with ``comb_taken``
 m_axis_*       out  -        hard output stream (interface document, section 2.2)
+chk_valid      out  1        final check result of a block, one per block in order
+chk_pass       out  1        the block passed
+chk_keep       out  1        the block asked to be kept
+chk_taken      out  1        a buffer was taken for the block
+chk_index      out  3        buffer taken
+rep_valid      out  1        first beat of a frame with kept set released or dropped
+rep_dropped    out  1        the frame is dropped whole, with ``rep_valid``
+rep_index      out  3        kept buffer of the frame, with ``rep_valid``
 idle           out  1        the stage holds no block (section 8.8)
 overrun        out  1        pulse, a block was cut or dropped
 fail           out  1        pulse, a block failed its final check
 =============  ===  =======  ======================================================
 
-``idle``, ``overrun`` and ``fail`` are driven from registers.
+``idle``, ``overrun`` and ``fail`` are driven from registers. The ``chk_*``
+outputs are registers of the final check, valid in the cycle of its result,
+which is before the block's reads start. The ``rep_*`` outputs are
+combinational in the cycle of the frame's release start, because
+``rep_dropped`` follows the cut, which depends on ``m_axis_tready`` in the
+same cycle.
 
 15.8 Encoder
 ------------

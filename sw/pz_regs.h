@@ -32,6 +32,10 @@
 #define PZ_ABORT_TAG_HI_OFFSET  0x0A4u
 #define PZ_LATENCY_OFFSET       0x0B0u
 #define PZ_ACTIVE_TOTAL_OFFSET  0x0B4u
+#define PZ_COMB_HELD_OFFSET     0x0C0u
+#define PZ_COMB_RELEASE_OFFSET  0x0C4u
+#define PZ_COMB_MISSES_OFFSET   0x0C8u
+#define PZ_NOT_KEPT_OFFSET      0x0CCu
 
 #define PZ_HI_COUNT             16u
 
@@ -70,8 +74,10 @@
 #define PZ_IRQ_ENC_DONE         0x00000040u
 #define PZ_IRQ_ENC_ERROR        0x00000080u
 #define PZ_IRQ_ENC_DISCARD      0x00000100u
-#define PZ_IRQ_ALL_LINK         0x000001FFu
-#define PZ_IRQ_ALL_TERMINAL     0x0000003Fu
+#define PZ_IRQ_COMB_MISSED      0x00000200u
+#define PZ_IRQ_NOT_KEPT         0x00000400u
+#define PZ_IRQ_ALL_LINK         0x000007FFu
+#define PZ_IRQ_ALL_TERMINAL     0x0000063Fu
 
 /* CODE and ENC_CODE */
 #define PZ_CODE_ROW_SHIFT       0u
@@ -94,6 +100,8 @@
 #define PZ_DECODE_PATTERNS_MASK     0x00000003u
 #define PZ_DECODE_RULE_SHIFT        4u
 #define PZ_DECODE_RULE_MASK         0x00000010u
+#define PZ_DECODE_COMB_RULE_SHIFT   5u
+#define PZ_DECODE_COMB_RULE_MASK    0x00000020u
 #define PZ_DECODE_ITERATIONS_SHIFT  8u
 #define PZ_DECODE_ITERATIONS_MASK   0x00000F00u
 #define PZ_DECODE_CONST_DELAY_SHIFT 16u
@@ -104,6 +112,8 @@
 #define PZ_PATTERNS_16          2u
 #define PZ_RULE_COMPETITOR      0u
 #define PZ_RULE_SIMPLIFIED      1u
+#define PZ_COMB_RULE_SUM        0u
+#define PZ_COMB_RULE_MEAN       1u
 
 /* TOTAL, LATENCY and ACTIVE_TOTAL */
 #define PZ_TOTAL_SHIFT          0u
@@ -117,10 +127,41 @@
 #define PZ_HI_GAMMA_SHIFT       16u
 #define PZ_HI_GAMMA_MASK        0x003F0000u
 
+/* COMB_HELD and COMB_RELEASE, bit b for buffer b */
+#define PZ_COMB_BUFFER(b)       (1u << (unsigned)(b))
+#define PZ_COMB_BUFFERS_LINK    8u
+#define PZ_COMB_BUFFERS_TERM    4u
+
 /* ===========================================================================
  * Output stream fields
  * ===========================================================================
  */
+
+/* status word, m_axis_tuser[31:0] of a frame's first beat */
+#define PZ_STATUS_WORD_PASS             0x00000001u
+#define PZ_STATUS_WORD_CORRECTED_SHIFT  1u
+#define PZ_STATUS_WORD_CORRECTED_MASK   0x0003FFFEu
+#define PZ_STATUS_WORD_COMB_SHIFT       18u
+#define PZ_STATUS_WORD_COMB_MASK        0x000C0000u
+#define PZ_STATUS_WORD_KEPT             0x00100000u
+#define PZ_STATUS_WORD_KEPT_INDEX_SHIFT 21u
+#define PZ_STATUS_WORD_KEPT_INDEX_MASK  0x00E00000u
+#define PZ_STATUS_WORD_CFG_INDEX_SHIFT  24u
+#define PZ_STATUS_WORD_CFG_INDEX_MASK   0xFF000000u
+
+/* combining outcome in the status word */
+#define PZ_COMB_NONE            0u
+#define PZ_COMB_COMBINED        1u
+#define PZ_COMB_MISSED          2u
+#define PZ_COMB_REFUSED         3u
+
+/* s_axis_tuser of a start-of-block beat, bit positions */
+#define PZ_S_USER_START_BIT     0u
+#define PZ_S_USER_TAG_SHIFT     1u
+#define PZ_S_USER_KEEP_BIT      65u
+#define PZ_S_USER_COMBINE_BIT   66u
+#define PZ_S_USER_INDEX_SHIFT   67u
+#define PZ_S_USER_INDEX_BITS    3u
 
 /* m_axis_tsoft (link build): field i is the soft value of m_axis_tdata bit
  * i, 7-bit two's complement from -63 to +63, positive for a decision 0 */
@@ -136,16 +177,16 @@
 
 /* L_LINK of the shipped link build (N_MAX = 128) and of reduced link tops,
  * whose TOTAL, LATENCY and ACTIVE_TOTAL reset to their own figure */
-#define PZ_LINK_LATENCY         4554u
-#define PZ_LINK_LATENCY_N64     1384u
-#define PZ_LINK_LATENCY_N32     563u
+#define PZ_LINK_LATENCY         4564u
+#define PZ_LINK_LATENCY_N64     1392u
+#define PZ_LINK_LATENCY_N32     570u
 #define PZ_LINK_PAD_MAX         1024u
 #define PZ_TERM_PAD_MAX         65536u
 #define PZ_TERM_ITERATIONS_MAX  8u
 
 /* L_TERM = PZ_TERM_LATENCY_BASE + (2I - 1)*K*T + L_OUT_T, cycles, at
  * N_MAX = 256 */
-#define PZ_TERM_LATENCY_BASE    2090u
+#define PZ_TERM_LATENCY_BASE    2104u
 
 /* a COMMIT after a change of a checked field completes no earlier than this
  * many rising edges after that write (terminal build) */
@@ -156,8 +197,8 @@
  * ===========================================================================
  */
 
-#define PZ_ID_LINK_RESET        0x00010001u
-#define PZ_ID_TERMINAL_RESET    0x00020001u
+#define PZ_ID_LINK_RESET        0x00010002u
+#define PZ_ID_TERMINAL_RESET    0x00020002u
 #define PZ_CTRL_RESET           0x00000000u
 #define PZ_STATUS_RESET         0x00000000u
 #define PZ_IRQ_STATUS_RESET     0x00000000u
@@ -170,6 +211,7 @@
 #define PZ_ABORT_TAG_RESET      0x00000000u
 #define PZ_LATENCY_LINK_RESET   PZ_LINK_LATENCY
 #define PZ_ACTIVE_TOTAL_RESET   PZ_LINK_LATENCY
+#define PZ_COMB_HELD_RESET      0x00000000u
 
 /* terminal LATENCY and ACTIVE_TOTAL: L_TERM of (32,26)^2 at 4 iterations */
 #define PZ_LATENCY_TERMINAL_RESET(out_lat)  (PZ_TERM_LATENCY_BASE + 672u + (out_lat))
