@@ -26,23 +26,33 @@ module tb_out_stage
   // Design under test
   // ===========================================================================
 
-  logic                     clk = 1'b0;
-  logic                     rst_n;
-  logic      [  TIME_W-1:0] now;
-  logic                     in_valid;
-  eng_rsp_t                 in_rsp;
-  logic                     desc_valid;
-  blk_desc_t                desc;
-  logic      [  TIME_W-1:0] due;
-  logic                     m_axis_tvalid;
-  logic                     m_axis_tready;
-  logic      [   LANES-1:0] m_axis_tdata;
-  logic                     m_axis_tlast;
-  logic      [M_USER_W-1:0] m_axis_tuser;
-  logic      [M_SOFT_W-1:0] m_axis_tsoft;
-  logic                     idle;
-  logic                     overrun;
-  logic                     fail;
+  logic                       clk = 1'b0;
+  logic                       rst_n;
+  logic      [    TIME_W-1:0] now;
+  logic                       in_valid;
+  eng_rsp_t                   in_rsp;
+  logic                       desc_valid;
+  blk_desc_t                  desc;
+  logic      [    TIME_W-1:0] due;
+  logic                       comb_taken;
+  logic      [COMB_IDX_W-1:0] comb_index;
+  logic                       chk_valid;
+  logic                       chk_pass;
+  logic                       chk_keep;
+  logic                       chk_taken;
+  logic      [COMB_IDX_W-1:0] chk_index;
+  logic                       rep_valid;
+  logic                       rep_dropped;
+  logic      [COMB_IDX_W-1:0] rep_index;
+  logic                       m_axis_tvalid;
+  logic                       m_axis_tready;
+  logic      [     LANES-1:0] m_axis_tdata;
+  logic                       m_axis_tlast;
+  logic      [  M_USER_W-1:0] m_axis_tuser;
+  logic      [  M_SOFT_W-1:0] m_axis_tsoft;
+  logic                       idle;
+  logic                       overrun;
+  logic                       fail;
 
   always #HALF clk = ~clk;
 
@@ -62,6 +72,16 @@ module tb_out_stage
       .desc_valid   (desc_valid),
       .desc         (desc),
       .due          (due),
+      .comb_taken   (comb_taken),
+      .comb_index   (comb_index),
+      .chk_valid    (chk_valid),
+      .chk_pass     (chk_pass),
+      .chk_keep     (chk_keep),
+      .chk_taken    (chk_taken),
+      .chk_index    (chk_index),
+      .rep_valid    (rep_valid),
+      .rep_dropped  (rep_dropped),
+      .rep_index    (rep_index),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .m_axis_tdata (m_axis_tdata),
@@ -123,18 +143,22 @@ module tb_out_stage
   // ===========================================================================
 
   class block_c;
-    int                  col_code,              s1,  row_code, s2;
-    int                  n1,                    n2,  k1,       k2, bc, br, t;
-    int                  e0,                    due;
-    logic [        63:0] tag;
-    logic [         7:0] cfg_index;
-    bit                  pass;
-    int                  corrected;
-    bit                  grid_d    [256] [256];
-    logic [         4:0] grid_r    [256] [256];
-    logic [         6:0] grid_soft [256] [256];
-    logic [        31:0] beats     [  $];
-    logic [M_SOFT_W-1:0] beats_soft[  $];
+    int                           col_code,              s1,  row_code, s2;
+    int                           n1,                    n2,  k1,       k2, bc, br, t;
+    int                           e0,                    due;
+    logic          [        63:0] tag;
+    logic          [         7:0] cfg_index;
+    bit                           pass;
+    int                           corrected;
+    bit                           keep;
+    bit                           taken;
+    int                           index;
+    comb_outcome_t                outcome;
+    bit                           grid_d    [256] [256];
+    logic          [         4:0] grid_r    [256] [256];
+    logic          [         6:0] grid_soft [256] [256];
+    logic          [        31:0] beats     [  $];
+    logic          [M_SOFT_W-1:0] beats_soft[  $];
 
     function new(int col_code, int s1, int row_code, int s2, int content);
       this.col_code = col_code;
@@ -150,6 +174,10 @@ module tb_out_stage
       t             = 32 * bc * br;
       tag           = {draw(32'hffff_ffff), draw(32'hffff_ffff)};
       cfg_index     = 8'(draw(256));
+      keep          = draw(2) == 0;
+      taken         = keep && draw(4) != 0;
+      index         = int'(draw(8));
+      outcome       = comb_outcome_t'(draw(4));
       fill(content);
       expect_result();
     endfunction
@@ -275,8 +303,12 @@ module tb_out_stage
       return (k1 - s1) * (k2 - s2);
     endfunction
 
+    function bit kept();
+      return taken && !pass;
+    endfunction
+
     function logic [31:0] status();
-      return {cfg_index, 6'b0, 17'(corrected), pass};
+      return {cfg_index, kept() ? 3'(index) : 3'd0, kept(), 2'(outcome), 17'(corrected), pass};
     endfunction
   endclass
 
@@ -295,6 +327,12 @@ module tb_out_stage
     blk.due = blk.e0 + NATURAL + pad;
     next_e0 = blk.e0 + blk.t;
     blocks.push_back(blk);
+  endfunction
+
+  function automatic void keep_block(int block, int index);
+    blocks[block].keep  = 1;
+    blocks[block].taken = 1;
+    blocks[block].index = index;
   endfunction
 
   function automatic int max_short(int code);
@@ -350,6 +388,8 @@ module tb_out_stage
     in_valid      <= 1'b0;
     desc_valid    <= 1'b0;
     in_rsp        <= '0;
+    comb_taken    <= 1'(draw(2));
+    comb_index    <= 3'(draw(8));
     m_axis_tready <= sink_ready(cycle);
     while (drive_index < blocks.size() && cycle >= blocks[drive_index].e0 + blocks[drive_index].t)
     drive_index++;
@@ -382,7 +422,11 @@ module tb_out_stage
         d.cfg.row.short_len = 8'(blk.s2);
         d.cfg.cfg_index     = blk.cfg_index;
         d.tag               = blk.tag;
+        d.comb.keep         = blk.keep;
+        d.comb.outcome      = blk.outcome;
         desc_valid <= 1'b1;
+        comb_taken <= blk.taken;
+        comb_index <= 3'(blk.index);
         desc       <= d;
         due        <= TIME_W'(blk.due);
       end
@@ -423,6 +467,10 @@ module tb_out_stage
   int first_beats_on_time = 0;
   int soft_checks = 0;
   int soft_padded = 0;
+  int check_index = 0;
+  int kept_sent = 0;
+  int kept_dropped = 0;
+  int kept_statuses = 0;
 
   function automatic logic [M_USER_W-1:0] expected_user(out_beat_t beat);
     logic [M_USER_W-1:0] user = '0;
@@ -436,6 +484,9 @@ module tb_out_stage
       automatic bit pop;
       automatic bit is_full;
       automatic bit expect_idle;
+      automatic bit expect_rep;
+      automatic bit expect_dropped;
+      automatic int expect_rep_index;
 
       // A block is held from the cycle after its first beat until its last
       // beat has been released or dropped and its frame has left the FIFO.
@@ -494,6 +545,35 @@ module tb_out_stage
       seen_overruns += int'(overrun);
       seen_fails += int'(fail);
 
+      // final check results, one per block in order
+      if (chk_valid === 1'b1) begin
+        checks++;
+        if (check_index >= blocks.size()) begin
+          fault("check result with no block");
+        end else begin
+          automatic block_c blk = blocks[check_index];
+          if (chk_pass !== blk.pass || chk_keep !== blk.keep || chk_taken !== blk.taken
+              || chk_index !== 3'(blk.index)) begin
+            fault($sformatf(
+                  "block %0d check: pass %b keep %b taken %b index %0d, expected %b %b %b %0d",
+                  check_index,
+                  chk_pass,
+                  chk_keep,
+                  chk_taken,
+                  chk_index,
+                  blk.pass,
+                  blk.keep,
+                  blk.taken,
+                  blk.index
+                  ));
+          end
+          if (blk.kept()) kept_statuses++;
+        end
+        check_index++;
+      end else if (chk_valid !== 1'b0) begin
+        fault("chk_valid unknown");
+      end
+
       // FIFO pop, then the beat released in this cycle
       pop = model_fifo.size() != 0 && m_axis_tready;
       is_full = model_fifo.size() == FIFO_DEPTH && !pop;
@@ -501,10 +581,20 @@ module tb_out_stage
         if (model_fifo[0].last) frames_done++;
         void'(model_fifo.pop_front());
       end
+      expect_rep = 0;
+      expect_dropped = 0;
+      expect_rep_index = 0;
       if (release_index < blocks.size() && cycle >= blocks[release_index].due - 1) begin
         automatic block_c blk = blocks[release_index];
         automatic int j = release_beat;
         automatic bit last = j == blk.beats.size() - 1;
+        if (j == 0 && blk.kept()) begin
+          expect_rep = 1;
+          expect_dropped = is_full;
+          expect_rep_index = blk.index;
+          if (is_full) kept_dropped++;
+          else kept_sent++;
+        end
         if (!release_cut) begin
           if (is_full) begin
             release_cut = 1;
@@ -532,6 +622,22 @@ module tb_out_stage
           release_beat = 0;
           release_cut  = 0;
         end
+      end
+
+      // kept frames reported as they start, sent or dropped whole
+      checks++;
+      if (rep_valid !== expect_rep) begin
+        fault($sformatf("rep_valid %b, expected %b", rep_valid, expect_rep));
+      end else if (expect_rep && (rep_dropped !== expect_dropped
+                                  || rep_index !== 3'(expect_rep_index))) begin
+        fault($sformatf(
+              "kept frame of block %0d: dropped %b index %0d, expected %b %0d",
+              release_index,
+              rep_dropped,
+              rep_index,
+              expect_dropped,
+              expect_rep_index
+              ));
       end
     end
     cycle <= cycle + 1;
@@ -589,10 +695,13 @@ module tb_out_stage
     stall_to.push_back(blocks[blocks.size()-1].due + 200);
 
     // cut on a first beat: 64 beats fill the FIFO, the next frame is dropped
+    // and it was kept, then a kept frame right after is sent
     add_block(2, 56, 2, 88, 0, 600, 0);
     stall_from.push_back(blocks[blocks.size()-1].due);
-    add_block(0, 0, 0, 0, 0, 0, 0);
-    add_block(2, 100, 1, 40, 0, 0, 0);
+    add_block(0, 0, 0, 0, 2, 0, 0);
+    keep_block(blocks.size() - 1, 5);
+    add_block(2, 100, 1, 40, 1, 0, 0);
+    keep_block(blocks.size() - 1, 7);
     stall_to.push_back(blocks[blocks.size()-1].due + 2);
 
     // constant delay at the largest pad, then a lower pad after an idle gap
@@ -649,10 +758,13 @@ module tb_out_stage
     stall_to.push_back(blocks[blocks.size()-1].due + 200);
 
     // cut on a first beat: 64 beats fill the FIFO, the next frame is dropped
+    // and it was kept, then a kept frame right after is sent
     add_block(2, 56, 2, 88, 0, 600, 0);
     stall_from.push_back(blocks[blocks.size()-1].due);
-    add_block(0, 0, 0, 0, 0, 0, 0);
-    add_block(3, 200, 1, 40, 0, 0, 0);
+    add_block(0, 0, 0, 0, 2, 0, 0);
+    keep_block(blocks.size() - 1, 3);
+    add_block(3, 200, 1, 40, 1, 0, 0);
+    keep_block(blocks.size() - 1, 0);
     stall_to.push_back(blocks[blocks.size()-1].due + 2);
 
     // constant delay at the largest pad, then the natural latency after an
@@ -720,6 +832,21 @@ module tb_out_stage
       if (soft_checks == 0 || soft_padded == 0) begin
         fault($sformatf("soft beats %0d, padded %0d, both expected", soft_checks, soft_padded));
       end
+    end
+    $display("kept frames sent %0d, dropped %0d, kept statuses %0d", kept_sent, kept_dropped,
+             kept_statuses);
+    checks++;
+    if (check_index != blocks.size()) begin
+      fault($sformatf("%0d check results, expected %0d", check_index, blocks.size()));
+    end
+    checks++;
+    if (kept_sent == 0 || kept_dropped == 0 || kept_sent + kept_dropped != kept_statuses) begin
+      fault($sformatf(
+            "kept frames sent %0d and dropped %0d of %0d, both expected",
+            kept_sent,
+            kept_dropped,
+            kept_statuses
+            ));
     end
     checks++;
     if (idle_high == 0 || idle_low == 0) begin

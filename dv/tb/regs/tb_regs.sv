@@ -15,17 +15,21 @@ module tb_regs #(
   localparam int N_LIMIT = REDUCED ? N_MAX : LINK ? 128 : 256;
   localparam string NAME = N_MAX == 32 ? "regs_32" : N_MAX == 64 ? "regs_64" : LINK ? "regs" : "regs_term";
 
-  // L_LINK = L_FMT + 8*L_ENG + 8*L_TP + L_OUT with B = N_MAX/32, L_ENG = B + 24,
-  // L_TP = 32*B*B + 8 and L_OUT of each size as the specification lists it
+  // L_LINK = L_FMT + L_COMB + 8*L_ENG + 8*L_TP + L_OUT with B = N_MAX/32,
+  // L_COMB = B + 6, L_ENG = B + 24, L_TP = 32*B*B + 8 and L_OUT of each size
+  // as the specification lists it
   localparam int B_LINK = N_LIMIT / 32;
   localparam int L_OUT_LINK = N_LIMIT == 32 ? 41 : N_LIMIT == 64 ? 86 : 168;
-  localparam int L_LINK = LINK ? 2 + 8 * (B_LINK + 24) + 8 * (32 * B_LINK * B_LINK + 8) + L_OUT_LINK
-                               : 4554;
+  localparam int L_LINK = LINK ? 2 + (B_LINK + 6) + 8 * (B_LINK + 24)
+      + 8 * (32 * B_LINK * B_LINK + 8) + L_OUT_LINK : 4564;
   localparam int P_MAX = LINK ? 1024 : 65536;
   localparam int ITER_LIMIT = 8;
+  localparam int NB = LINK ? 8 : 4;
+  localparam logic [31:0] VERSION = 32'h0002;
 
-  // terminal latency terms: L_FMT, L_ENG, L_TP and a packing lead L_OUT_T
+  // terminal latency terms: L_FMT, L_COMB, L_ENG, L_TP and a packing lead L_OUT_T
   localparam int L_FMT = 2;
+  localparam int L_COMB_T = 14;
   localparam int L_ENG_T = 32;
   localparam int L_TP_T = 2056;
   localparam int L_OUT_T = 339;
@@ -60,38 +64,48 @@ module tb_regs #(
   localparam logic [11:0] ABORT_TAG_HI = 12'h0A4;
   localparam logic [11:0] LATENCY = 12'h0B0;
   localparam logic [11:0] ACTIVE_TOTAL = 12'h0B4;
+  localparam logic [11:0] COMB_HELD = 12'h0C0;
+  localparam logic [11:0] COMB_RELEASE = 12'h0C4;
+  localparam logic [11:0] COMB_MISSES = 12'h0C8;
+  localparam logic [11:0] NOT_KEPT = 12'h0CC;
 
   localparam logic [31:0] CODE_MASK = 32'hFF03_FF03;
-  localparam logic [31:0] DECODE_MASK = 32'h0001_0F13;
+  localparam logic [31:0] DECODE_MASK = 32'h0001_0F33;
   localparam logic [31:0] TOTAL_MASK = 32'h000F_FFFF;
   localparam logic [31:0] HI_MASK = 32'h003F_3F1F;
-  localparam logic [31:0] IRQ_MASK = LINK ? 32'h0000_01FF : 32'h0000_003F;
+  localparam logic [31:0] IRQ_MASK = LINK ? 32'h0000_07FF : 32'h0000_063F;
 
-  localparam logic [11:0] COUNTER_ADDR[7] = '{
+  // the encoder counters come last, so the terminal build checks a prefix
+  localparam logic [11:0] COUNTER_ADDR[9] = '{
       BLOCKS,
       ABORTS,
       OVERRUNS,
       DISCARDS,
       FAILS,
+      COMB_MISSES,
+      NOT_KEPT,
       ENC_BLOCKS,
       ENC_DISCARDS
   };
-  localparam int COUNTERS = LINK ? 7 : 5;
-  localparam logic [11:0] READ_ONLY_ADDR[6] = '{
+  localparam int COUNTERS = LINK ? 9 : 7;
+  localparam logic [11:0] READ_ONLY_ADDR[7] = '{
       ID,
       STATUS,
       ABORT_TAG_LO,
       ABORT_TAG_HI,
       LATENCY,
-      ACTIVE_TOTAL
+      ACTIVE_TOTAL,
+      COMB_HELD
   };
-  localparam logic [11:0] UNMAPPED_ADDR[12] = '{
+  localparam logic [11:0] UNMAPPED_ADDR[14] = '{
       12'h024,
       12'h03C,
       12'h09C,
       12'h0A8,
       12'h0AC,
       12'h0B8,
+      12'h0BC,
+      12'h0D0,
       12'h0FC,
       12'h100,
       12'hFFC,
@@ -109,6 +123,8 @@ module tb_regs #(
   localparam int IRQ_ENC_DONE = 6;
   localparam int IRQ_ENC_ERROR = 7;
   localparam int IRQ_ENC_DISCARD = 8;
+  localparam int IRQ_COMB_MISSED = 9;
+  localparam int IRQ_NOT_KEPT = 10;
 
   // alpha, beta, gamma reset values of HI0 and HI1, HI2 to HI15 as HI2
   localparam int HI_ALPHA[3] = '{0, 4, 8};
@@ -157,12 +173,18 @@ module tb_regs #(
   logic                      blk_due_valid;
   logic    [     TIME_W-1:0] now;
   logic    [     TIME_W-1:0] blk_due;
+  logic    [         NB-1:0] comb_held = '0;
+  logic                      comb_rel_valid;
+  logic    [         NB-1:0] comb_rel_mask;
+  logic                      ev_comb_missed;
+  logic                      ev_not_kept;
 
   always #HALF clk = ~clk;
 
   pz_regs #(
       .N_MAX(N_LIMIT),
-      .BUILD(BUILD)
+      .BUILD(BUILD),
+      .NB   (NB)
   ) regs (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -197,8 +219,13 @@ module tb_regs #(
       .ev_fail      (ev_fail),
       .enc_blk_done (enc_blk_done),
       .enc_error    (enc_error),
-      .enc_discard  (enc_discard),
-      .irq          (irq)
+      .enc_discard   (enc_discard),
+      .comb_held     (comb_held),
+      .comb_rel_valid(comb_rel_valid),
+      .comb_rel_mask (comb_rel_mask),
+      .ev_comb_missed(ev_comb_missed),
+      .ev_not_kept   (ev_not_kept),
+      .irq           (irq)
   );
 
   pz_lat_ctrl #(
@@ -276,6 +303,7 @@ module tb_regs #(
     word            = shadow_word[DECODE];
     cfg.patterns    = pat_t'(word[1:0]);
     cfg.rule        = rule_t'(word[4]);
+    cfg.comb_rule   = comb_rule_t'(word[5]);
     cfg.iterations  = word[11:8];
     cfg.const_delay = word[16];
     cfg.total       = shadow_word[TOTAL][19:0];
@@ -309,8 +337,8 @@ module tb_regs #(
     cols       = (length(cfg.col) - int'(cfg.col.short_len) + 31) / 32;
     block_time = 32 * rows * cols;
     interleave = block_time == 32 ? 3 : 2;
-    return L_FMT + (2 * int'(cfg.iterations) - 1) * interleave * block_time + L_ENG_T + L_TP_T
-        + L_OUT_T;
+    return L_FMT + L_COMB_T + (2 * int'(cfg.iterations) - 1) * interleave * block_time + L_ENG_T
+        + L_TP_T + L_OUT_T;
   endfunction
 
   function automatic int effective(pz_cfg_t cfg);
@@ -368,6 +396,8 @@ module tb_regs #(
     bit enc_done;
     bit enc_error;
     bit enc_discard;
+    bit comb_missed;
+    bit not_kept;
     logic [63:0] tag;
   } side_t;
 
@@ -390,6 +420,8 @@ module tb_regs #(
     enc_blk_done  = side.enc_done;
     enc_error     = side.enc_error;
     enc_discard   = side.enc_discard;
+    ev_comb_missed = side.comb_missed;
+    ev_not_kept    = side.not_kept;
   endtask
 
   // Runs one transfer. The side inputs of access_side are applied in the
@@ -399,6 +431,8 @@ module tb_regs #(
   int last_change = -100;
   int last_access;
   int waits;
+  logic access_release;
+  logic [NB-1:0] access_release_mask;
 
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
                      input logic [3:0] strobes, output logic [31:0] rdata, output bit error);
@@ -438,6 +472,8 @@ module tb_regs #(
     #1;
     access_cfg   = cfg_blk;
     access_index = int'(cfg_blk_index);
+    access_release = comb_rel_valid;
+    access_release_mask = comb_rel_mask;
     check(pready === 1'b1, $sformatf("no pready in the access phase at %h", addr));
     check(waits == expected_waits, $sformatf(
           "%0d wait states at %h, expected %0d", waits, addr, expected_waits));
@@ -508,7 +544,8 @@ module tb_regs #(
     logic [31:0] rdata;
     bit error;
     apb(0, ID, 0, 0, rdata, error);
-    check(!error && rdata[31:16] == 16'(BUILD), $sformatf("ID %h, expected build %0d", rdata, BUILD));
+    check(!error && rdata == {16'(BUILD), VERSION[15:0]}, $sformatf(
+          "ID %h, expected build %0d version %0d", rdata, BUILD, VERSION));
     read(CTRL, 0);
     read(STATUS, status_word());
     read(IRQ_STATUS, irq_status);
@@ -519,6 +556,10 @@ module tb_regs #(
     read(OVERRUNS, counter[OVERRUNS]);
     read(DISCARDS, counter[DISCARDS]);
     read(FAILS, counter[FAILS]);
+    read(COMB_HELD, 32'(comb_held));
+    read(COMB_RELEASE, 0);
+    read(COMB_MISSES, counter[COMB_MISSES]);
+    read(NOT_KEPT, counter[NOT_KEPT]);
     if (LINK) begin
       read(ENC_BLOCKS, counter[ENC_BLOCKS]);
       read(ENC_DISCARDS, counter[ENC_DISCARDS]);
@@ -600,6 +641,7 @@ module tb_regs #(
     active.col              = cfg.col;
     active.patterns         = cfg.patterns;
     active.rule             = cfg.rule;
+    active.comb_rule        = cfg.comb_rule;
     active.iterations       = cfg.iterations;
     active.const_delay      = cfg.const_delay;
     active.total            = cfg.total;
@@ -615,6 +657,10 @@ module tb_regs #(
     counter[DISCARDS] += 32'(side.discard);
     counter[OVERRUNS] += 32'(side.overrun);
     counter[FAILS] += 32'(side.fail);
+    counter[COMB_MISSES] += 32'(side.comb_missed);
+    counter[NOT_KEPT] += 32'(side.not_kept);
+    irq_status[IRQ_COMB_MISSED] |= side.comb_missed;
+    irq_status[IRQ_NOT_KEPT] |= side.not_kept;
     if (LINK) begin
       counter[ENC_BLOCKS] += 32'(side.enc_done);
       counter[ENC_DISCARDS] += 32'(side.enc_discard);
@@ -879,6 +925,13 @@ module tb_regs #(
     set_iterations(1);
     term_apply();
     read(LATENCY, natural(active));
+
+    // the combining rule is not a checked field, and applies after drain
+    write_shadow(DECODE, shadow_word[DECODE] | 32'h0000_0020);
+    term_apply();
+    check(active.comb_rule == COMB_MEAN, "combining rule not applied");
+    write_shadow(DECODE, shadow_word[DECODE] & ~32'h0000_0020);
+    term_apply();
     set_iterations(8);
     term_apply();
     read(ACTIVE_TOTAL, effective(active));
@@ -1033,6 +1086,102 @@ module tb_regs #(
     drained = 1'b1;
     start_block(1);
     drained = 1'b0;
+    read_all();
+  endtask
+
+  // ===========================================================================
+  // Soft combining
+  // ===========================================================================
+
+  // every release pulse, counted apart from the APB task
+  int releases_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (comb_rel_valid === 1'b1) releases_seen++;
+      else if (comb_rel_mask !== '0) check(0, "release mask without its valid");
+    end
+  end
+
+  task automatic release_buffers(input logic [31:0] data, input logic [3:0] strobes);
+    logic [NB-1:0] expected;
+    int pulses_before;
+    expected = NB'(data & strobe_mask(strobes));
+    pulses_before   = releases_seen;
+    write(COMB_RELEASE, data, strobes);
+    check(access_release === 1'b1 && access_release_mask === expected, $sformatf(
+          "COMB_RELEASE %h strobes %b gave valid %b mask %b, expected mask %b", data, strobes,
+          access_release, access_release_mask, expected));
+    check(releases_seen == pulses_before + 1, "COMB_RELEASE write did not give exactly one pulse");
+  endtask
+
+  task automatic run_combining();
+    int pulses_before;
+
+    // held buffers, with the bits above NB zero
+    for (int i = 0; i < 20; i++) begin
+      @(negedge clk);
+      comb_held = i == 0 ? '1 : NB'($urandom());
+      read(COMB_HELD, 32'(comb_held));
+    end
+    comb_held = '0;
+
+    // release masks follow the data and the strobe of byte 0
+    release_buffers(32'hFFFF_FFFF, 4'hF);
+    release_buffers(32'hFFFF_FFFF, 4'hE);
+    release_buffers(32'h0000_0000, 4'hF);
+    repeat (30) release_buffers($urandom(), 4'($urandom()));
+
+    // no pulse from other registers or from a read
+    pulses_before = releases_seen;
+    read(COMB_RELEASE, 0);
+    write(COMB_HELD, 32'hFFFF_FFFF);
+    write(COMB_MISSES, 32'hFFFF_FFFF);
+    counter[COMB_MISSES] = 0;
+    write(COUNTER_ADDR[0], 32'hFFFF_FFFF);
+    counter[COUNTER_ADDR[0]] = 0;
+    idle(5);
+    check(releases_seen == pulses_before, "release pulse without a COMB_RELEASE write");
+
+    // a release written while the unit reports a buffer held
+    @(negedge clk);
+    comb_held = NB'(1);
+    release_buffers(32'h1, 4'h1);
+    comb_held = '0;
+
+    // events of both combining bits, cleared through the strobe of byte 1 only
+    write(IRQ_STATUS, IRQ_MASK);
+    irq_status = 0;
+    write(IRQ_ENABLE, 32'h0000_0200);
+    irq_enable = 32'h0000_0200;
+    idle(1, '{not_kept: 1, default: 0});
+    model_events('{not_kept: 1, default: 0});
+    #1;
+    check(irq === 1'b0, "irq raised by a disabled not-kept event");
+    idle(1, '{comb_missed: 1, default: 0});
+    model_events('{comb_missed: 1, default: 0});
+    #1;
+    check(irq === 1'b1, "irq not raised by an enabled combining miss");
+    read(IRQ_STATUS, irq_status);
+    write(IRQ_STATUS, 32'h0000_0600, 4'h1);
+    read(IRQ_STATUS, irq_status);
+    write(IRQ_STATUS, 32'h0000_0200, 4'h2);
+    irq_status[IRQ_COMB_MISSED] = 0;
+    read(IRQ_STATUS, irq_status);
+    #1;
+    check(irq === 1'b0, "irq still high after its bit was cleared");
+    write(IRQ_ENABLE, 32'h0000_0400, 4'h2);
+    irq_enable = 32'h0000_0400;
+    #1;
+    check(irq === 1'b1, "irq not raised when the not-kept enable was set");
+    access_side.not_kept = 1;
+    write(IRQ_STATUS, 32'h0000_0400, 4'h2);
+    model_events('{not_kept: 1, default: 0});
+    read(IRQ_STATUS, irq_status);
+    write(IRQ_STATUS, IRQ_MASK);
+    irq_status = 0;
+    write(IRQ_ENABLE, 0);
+    irq_enable = 0;
     read_all();
   endtask
 
@@ -1231,6 +1380,8 @@ module tb_regs #(
         side.enc_done    = 1'($urandom());
         side.enc_error   = 1'($urandom());
         side.enc_discard = 1'($urandom());
+        side.comb_missed = 1'($urandom());
+        side.not_kept    = 1'($urandom());
         side.tag     = {$urandom(), $urandom()};
         idle(1, side);
         model_events(side);
@@ -1257,6 +1408,8 @@ module tb_regs #(
           fail: 1,
           enc_done: 1,
           enc_discard: 1,
+          comb_missed: 1,
+          not_kept: 1,
           tag: 64'(i),
           default: 0
       };
@@ -1318,13 +1471,16 @@ module tb_regs #(
     write(IRQ_ENABLE, 0);
     irq_enable = 0;
 
+    // ---- soft combining ----
+    run_combining();
+
     if (!LINK) begin
       run_terminal();
     end else begin
     // ---- commits ----
     // a valid commit is pending and offered at once, then applied at a start
     set_code(1, 10, 2, 40);
-    write_shadow(DECODE, 32'h0000_0011);
+    write_shadow(DECODE, 32'h0000_0031);
     write_shadow(HI0 + 12'h0C, 32'h0015_2A07);
     commit();
     read(STATUS, status_word());
