@@ -192,8 +192,9 @@ the encoder waits for a start-of-block.
 
 While ``rst_n`` is low, ``s_axis_tready``, ``pready``, ``pslverr``,
 ``m_axis_tvalid`` and ``irq`` are low. At the first rising edge with
-``rst_n`` high the block leaves reset with every combining buffer free. An APB access or a stream beat
-presented in the cycle after that edge completes at the next edge, except
+``rst_n`` high the block leaves reset with every combining buffer free. An
+APB access or a stream beat presented in the cycle after that edge completes
+at the next edge, except
 a COMMIT in the terminal build, which takes the wait states of section 4.6.
 Every register takes its reset value of section 4.1, and an access cut
 by reset has no effect.
@@ -333,8 +334,7 @@ cycle.
 ``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE. Both are registers, so
 ``irq`` changes in the cycle after the event or write that changes them.
 Bit 5 is set only by decoder commits. Bits 6 to 8 and their enables read
-zero in the terminal build. Bits 8 to 10 sit in the second byte and are
-cleared only with the strobe of that byte.
+zero in the terminal build.
 
 4.6 COMMIT wait states (terminal build)
 ---------------------------------------
@@ -382,9 +382,10 @@ counter read and increment in one cycle                     read returns the old
 counter clear and increment in one cycle                    counter reads 1
 W1C and new event of the same bit in one cycle              bit stays set
 IRQ_ENABLE write and event in one cycle                     ``irq`` follows both in the next cycle
-COMB_RELEASE of buffer b during a combining read of b       the release takes effect when the read ends, and b
-                                                            is then FREE whether the block completed or aborted
-COMB_RELEASE of a FREE or FILLING buffer                    no effect
+COMB_RELEASE of buffer b during a combining read of b, or   the release takes effect when the read ends, and b
+in the cycle of the start-of-block that starts the read     is then FREE whether the block completed or aborted
+COMB_RELEASE of a FREE or FILLING buffer, also in the       no effect, and b becomes HELD as its kept frame
+cycle in which b becomes HELD                               starts
 start-of-block that combines with b, and a change of b's    the start sees b's state before the change
 state (release, kept frame start, combining end) in one
 cycle
@@ -404,9 +405,10 @@ failed block. A buffer is FREE, FILLING or HELD, and every buffer is FREE
 after reset. A block with keep set takes the FREE buffer of lowest index at
 its last half-iteration. If the block passes its final check the buffer
 returns to FREE. If it fails, its frame's status word has kept set and
-kept_index naming the buffer, and the buffer becomes HELD in the cycle in
-which the frame's first beat is valid on ``m_axis``. A frame that is dropped
-whole by an overrun frees its buffer instead. A block with keep set that
+kept_index naming the buffer, and the buffer is HELD from the frame's due
+cycle, the first cycle in which the frame's first beat can be valid on
+``m_axis``. A frame that is dropped whole by an overrun frees its buffer
+instead, from the same cycle. A block with keep set that
 fails while no buffer is FREE is not kept. Its frame has kept = 0, NOT_KEPT
 increments and IRQ_STATUS[10] is set.
 
@@ -434,17 +436,15 @@ FILLING, or codes or shortenings differ
 combine = 1, index >= NB                        3 refused   nothing read or written
 ==============================================  ==========  =========================================
 
-A missed or refused block increments COMB_MISSES and sets IRQ_STATUS[9] when
-its T-th beat is accepted. An aborted block is never counted. A combined
+A missed or refused block increments COMB_MISSES and sets IRQ_STATUS[9]
+once its T-th beat is accepted. An aborted block is never counted. A combined
 block is never written back into its buffer. If it fails again and has keep
 set, it is kept in a newly taken buffer, which can be the one it freed.
 
 5.3 Release
 -----------
 
-A write of 1 to bit b of COMB_RELEASE frees buffer b if it is HELD. If a
-combining read of b is in progress, the release takes effect when that read
-ends, and b is then FREE whether the block completed or aborted. A release
-of a FREE or FILLING buffer has no effect, and bits at and above NB are
-ignored. Section 4.7 gives the cases in which a release meets other
-requests.
+A write of 1 to bit b of COMB_RELEASE frees buffer b at the end of the
+write's access cycle if it is HELD. Bits at and above NB are ignored.
+Section 4.7 gives the cases in which a release meets a combining read or
+another change of the buffer.
