@@ -1847,39 +1847,39 @@ counters and interrupts. Its parameters are N_MAX, BUILD, NB (LINK_NB,
 and the terminal top passes TERM_NB) and VERSION (2). Its ports beyond APB
 are listed below.
 
-=============  ===  ===========  ==========================================================
-Port           Dir  Type         Meaning
-=============  ===  ===========  ==========================================================
-cfg_blk        out  pz_cfg_t     configuration of a decoder block starting this cycle
-cfg_blk_index  out  8 bits       configuration index of that block
-blk_start      in   1            decoder start-of-block accepted
-in_block_beat  in   1            beat accepted inside a block (link, idle count)
-cfg_wait       out  1            terminal: a valid commit waits for drain, low in the link
-drained        in   1            terminal: decoder and output empty, from a register
-enc_cfg_blk    out  pz_cfg_t     link: encoder codes (enc_row, enc_col) of an encoder
-                                 block starting this cycle
-enc_blk_start  in   1            link: encoder start-of-block accepted
-enc_blk_done   in   1            link: last grid beat of an encoder block accepted
-enc_error      in   1            link: start-of-block inside an encoder block
-enc_discard    in   1            link: information beat outside an encoder block
-ev_blk_done    in   1            decoder block input completed
-ev_blk_abort   in   1            decoder block aborted, with ev_abort_tag
-ev_discard     in   1            beat outside a block
-ev_overrun     in   1            frame cut or dropped
-ev_fail        in   1            frame released with pass = 0
-comb_held      in   NB           HELD buffers of ``pz_comb``, read as COMB_HELD
-comb_rel_valid out  1            COMB_RELEASE write, in its APB access cycle
-comb_rel_mask  out  NB           bits written as 1 with their byte strobe, with
-                                 ``comb_rel_valid``
-ev_comb_missed in   1            combining missed or refused (section 16.4)
-ev_not_kept    in   1            block to keep failed with no buffer taken
-lat_act_cfg    out  pz_cfg_t     active copy, to the latency controller
-lat_chk_cfg    out  pz_cfg_t     shadow copy, to the latency controller
-lat_natural    in   20 bits      natural latency of the active configuration
-lat_chk_ok     in   1            total of the shadow within its range
-lat_chk_ready  in   1            lat_chk_ok is valid for the current shadow
-irq            out  1            interrupt
-=============  ===  ===========  ==========================================================
+==============  ===  ===========  ==========================================================
+Port            Dir  Type         Meaning
+==============  ===  ===========  ==========================================================
+cfg_blk         out  pz_cfg_t     configuration of a decoder block starting this cycle
+cfg_blk_index   out  8 bits       configuration index of that block
+blk_start       in   1            decoder start-of-block accepted
+in_block_beat   in   1            beat accepted inside a block (link, idle count)
+cfg_wait        out  1            terminal: a valid commit waits for drain, low in the link
+drained         in   1            terminal: decoder and output empty, from a register
+enc_cfg_blk     out  pz_cfg_t     link: encoder codes (enc_row, enc_col) of an encoder
+                                  block starting this cycle
+enc_blk_start   in   1            link: encoder start-of-block accepted
+enc_blk_done    in   1            link: last grid beat of an encoder block accepted
+enc_error       in   1            link: start-of-block inside an encoder block
+enc_discard     in   1            link: information beat outside an encoder block
+ev_blk_done     in   1            decoder block input completed
+ev_blk_abort    in   1            decoder block aborted, with ev_abort_tag
+ev_discard      in   1            beat outside a block
+ev_overrun      in   1            frame cut or dropped
+ev_fail         in   1            frame released with pass = 0
+comb_held       in   NB           HELD buffers of ``pz_comb``, read as COMB_HELD
+comb_rel_valid  out  1            COMB_RELEASE write, in its APB access cycle
+comb_rel_mask   out  NB           bits written as 1 with their byte strobe, with
+                                  ``comb_rel_valid``
+ev_comb_missed  in   1            combining missed or refused (section 16.4)
+ev_not_kept     in   1            block to keep failed with no buffer taken
+lat_act_cfg     out  pz_cfg_t     active copy, to the latency controller
+lat_chk_cfg     out  pz_cfg_t     shadow copy, to the latency controller
+lat_natural     in   20 bits      natural latency of the active configuration
+lat_chk_ok      in   1            total of the shadow within its range
+lat_chk_ready   in   1            lat_chk_ok is valid for the current shadow
+irq             out  1            interrupt
+==============  ===  ===========  ==========================================================
 
 ``pz_lat_ctrl`` gives the natural latency, checks a total against its range
 and gives each block's due cycle. In the link build ``natural_latency`` is
