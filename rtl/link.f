@@ -32,4 +32,6 @@ rtl/pz_out_fifo.sv
 rtl/pz_out_stage.sv
 rtl/pz_enc_path.sv
 rtl/pz_enc.sv
+rtl/pz_comb_store.sv
+rtl/pz_comb.sv
 rtl/pz_link_top.sv

@@ -26,5 +26,7 @@ rtl/pz_out_pack.sv
 rtl/pz_out_release.sv
 rtl/pz_out_fifo.sv
 rtl/pz_out_stage.sv
+rtl/pz_comb_store.sv
+rtl/pz_comb.sv
 rtl/pz_term_seq.sv
 rtl/pz_term_top.sv
