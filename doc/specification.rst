@@ -2187,3 +2187,153 @@ latencies become
 An abort reaches E1 (or pass 0 of the terminal engine) L_COMB cycles after
 the formatter signals it, in step with the block's beats. The write side
 adds no delay.
+
+16.6 Store
+----------
+
+The store (``pz_comb_store``) holds the NB buffers in 16 single-port banks
+behind the RAM wrapper. A buffer keeps a block on its grid, with grid row y
+and grid column x as in section 2.2, and a bank word holds a 2x2 tile of it:
+rows 2Y and 2Y+1 of columns 2p and 2p+1, four values of 5 bits in 20 bits.
+
+* **Bank map.** Tile (Y, p) of buffer b sits in bank (Y + p) mod 16 at
+  address b*16*B_MAX^2 + p*B_MAX + floor(Y/16). The buffer base is a power of
+  two, so the address is the concatenation of b, p and floor(Y/16).
+* **Writes.** A line of the last half-iteration is one grid column. Column
+  2p is staged in a line buffer of B_MAX beats, and beat j of column 2p+1
+  completes tiles Y = 16j to 16j+15 of pair p. These 16 tiles fall in 16
+  distinct banks at one address. Completed pair-beats wait in a queue of
+  B_MAX/2 + 2 entries for a write slot.
+* **Reads.** A combining read takes rows 2Y and 2Y+1 of grid beat b, which
+  are tiles p = 16b to 16b+15 of pair-row Y. They also fall in 16 distinct
+  banks, each at its own address. Row 2Y leaves from the reorder slots
+  first and row 2Y+1 follows Br beats later.
+* **Time division.** The port registers load a write in cycles of one phase
+  and a read in cycles of the other, so a bank is written and read on
+  alternate cycles and never twice in one cycle. Each access moves 64
+  values, which is 32 per cycle in each direction.
+
+The map holds for every tile of every grid, because a pair-beat write
+varies Y over 16 consecutive values at fixed p, and a read varies p over 16
+consecutive values at fixed Y. Shortening only removes whole beats
+from the end of a line (Br and Bc), so every code of both builds, shortened
+or not, uses a subset of the tiles of the largest grid.
+
+A combining read starts in the first read-phase cycle at or after t0 + 2,
+where t0 is the cycle of the start beat, and takes one access every two
+cycles in grid order. Pair-row Y, beat b is fetched at
+t0 + 2 + e + 2*(Y*Br + b), with e = 0 or 1 for the phase, and reaches a
+reorder slot three cycles later. Row 2Y, beat b is needed at
+t0 + B_MAX + 7 + 2*Y*Br + b, the cycle before it leaves, so every fetch is
+at least two cycles early and the read lead B_MAX + 6 of section 16.5 is met
+for every Br. The reorder buffer holds 2*B_MAX + 4 slots of one beat, each
+addressed by its due cycle modulo the slot count. A block's fetches end by
+t0 + T + 1, the cycle before the next back-to-back block's first fetch.
+
+The last fetch of a combined block reaches the banks at t0 + T + 2 at the
+latest. Its buffer becomes FREE at the end of cycle t0 + T - 1, and a block
+that takes it in the next cycle reaches the banks no earlier than
+t0 + T + 3, so a taken buffer is never written before its last read. A
+buffer is written only while FILLING, or for at most B_MAX + 8 cycles after
+its block's last final beat, and it becomes HELD only when its frame starts
+in the release buffer, an output transpose later. A HELD buffer, and the
+buffer of a read in progress, is therefore never written. Assertions in
+both modules check each of these rules.
+
+The store's size in each build follows. Each bank is one wrapper instance
+of 20-bit words, and the wrapper tiles it with the macros shown.
+
+==============================  ==========  ==========  ==========
+Quantity                        Link        Terminal    N_MAX = 64
+==============================  ==========  ==========  ==========
+NB                              8           4           8
+Words per bank                  2,048       4,096       512
+Store bits                      655,360     1,310,720   163,840
+Macros per bank                 8           2           2
+Macro                           256x32      2048x39     256x32
+Macros in all                   128         32          32
+Line buffer, queue and slots    3,912 b     6,508 b     2,608 b
+==============================  ==========  ==========  ==========
+
+The last row counts the data flops of the line buffer, the write queue and
+the reorder slots. The beat delay of section 16.5 adds L_COMB - 1 stages of
+one formatter beat.
+
+16.7 Interface
+--------------
+
+``pz_comb`` has the parameters below.
+
+==============  ===========  ==============================================
+Parameter       Default      Meaning
+==============  ===========  ==============================================
+N_MAX           LINK_N_MAX   largest code length, B_MAX = N_MAX/32
+NB              LINK_NB      buffers, at most 8
+MACRO_BITS      4,096        RAM wrapper threshold for macros
+==============  ===========  ==============================================
+
+Its ports are listed below. Every input is sampled on the rising edge of
+``clk``, and every output is a register except ``wr_taken``, ``wr_index``
+and ``held``, which are decoded from registered state in the same cycle.
+
+=================  ===  ========  ===============================================
+Port               Dir  Width     Meaning
+=================  ===  ========  ===============================================
+clk                in   1         clock
+rst_n              in   1         asynchronous reset, active low
+blk_start          in   1         start beat accepted by the formatter
+blk_seq            in   SEQ_W     sequence number of the starting block
+blk_req            in   5         ``comb_req_t`` of the start beat
+blk_cfg            in   struct    ``blk_cfg_t``, codes and ``comb_rule`` used
+blk_done           in   1         T-th beat of the current block accepted
+done_seq           in   SEQ_W     sequence number with ``blk_done``
+blk_abort          in   1         current block aborted
+abort_seq          in   SEQ_W     sequence number with ``blk_abort``
+cur_comb           out  3         ``blk_comb_t`` of the block last started,
+                                  from the cycle after its start beat
+in_valid           in   1         formatter beat, FMT_LAT cycles after accept
+in_sol, in_eol     in   1 each    first and last beat of a grid row
+in_beat            in   BEAT_W    beat index in the row
+in_r               in   32 x 5    R of the beat
+in_seq             in   SEQ_W     owning block
+out_valid ...      out  as in     every formatter beat, exactly L_COMB cycles
+out_seq                           later, R replaced by R_c in a combined block
+out_abort_valid    out  1         ``blk_abort`` delayed by L_COMB
+out_abort_seq      out  SEQ_W     ``abort_seq`` delayed by L_COMB
+wr_valid           in   1         beat of the last half-iteration
+wr_first           in   1         first beat of a block, with ``wr_desc``
+wr_desc            in   struct    ``blk_desc_t``, keep and codes used
+wr_sol, wr_eol     in   1 each    first and last beat of a grid column
+wr_beat            in   BEAT_W    beat index in the column
+wr_r               in   32 x 5    R of the beat, lane i on grid row 32j + i
+wr_taken           out  1         a buffer is taken, in the ``wr_first`` cycle
+wr_index           out  3         buffer taken
+chk_valid          in   1         final check of a block
+chk_pass           in   1         the block passed
+chk_keep           in   1         the block asked to be kept
+chk_taken          in   1         ``wr_taken`` of the block
+chk_index          in   3         ``wr_index`` of the block
+rep_valid          in   1         a frame with status ``kept`` starts
+rep_dropped        in   1         the frame is dropped whole
+rep_index          in   3         its ``kept_index``
+rel_valid          in   1         COMB_RELEASE write
+rel_mask           in   NB        written bits with strobes applied
+held               out  NB        COMB_HELD
+ev_missed          out  1         pulse in the cycle after the ``blk_done`` of a
+                                  missed or refused block
+ev_not_kept        out  1         pulse in the cycle after the ``chk_valid`` of a
+                                  failed kept block that took no buffer
+=================  ===  ========  ===============================================
+
+A block's lines arrive in column order, each as Bc beats, and one beat may
+arrive in any cycle. Lines of one block or of consecutive blocks may follow
+with no gap, which is a line every cycle when Bc = 1. The final check of a
+taken block must come after its last beat, and its ``rep_valid`` at least
+B_MAX + 8 cycles after that beat, so that the block's queued writes are
+done before the buffer is HELD.
+
+Two cases that section 16.2 leaves open are resolved as follows. A release
+of buffer b in the cycle in which a combining read of b starts waits for
+that read to end. When a start-of-block inside a combining block combines
+the same buffer again, its read continues the old one, and a release that
+is waiting carries over to the new read.
