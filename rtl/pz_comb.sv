@@ -98,8 +98,8 @@ module pz_comb
   // ===========================================================================
 
   buf_state_t [NB-1:0] state_q;
-  code_cfg_t  [NB-1:0] head_row_q;
-  code_cfg_t  [NB-1:0] head_col_q;
+  code_cfg_t  [NB-1:0] header_row_q;
+  code_cfg_t  [NB-1:0] header_col_q;
   logic       [NB-1:0] checked_q;
   logic       [NB-1:0] release_q;
   logic       [NB-1:0] free;
@@ -147,8 +147,8 @@ module pz_comb
       start_outcome = COMB_NONE;
     end else if (32'(blk_req.index) >= NB) begin
       start_outcome = COMB_REFUSED;
-    end else if (held[start_buf] && head_row_q[start_buf] == blk_cfg.row &&
-                 head_col_q[start_buf] == blk_cfg.col) begin
+    end else if (held[start_buf] && header_row_q[start_buf] == blk_cfg.row &&
+                 header_col_q[start_buf] == blk_cfg.col) begin
       start_outcome = COMB_DONE;
     end else begin
       start_outcome = COMB_MISSED;
@@ -185,11 +185,11 @@ module pz_comb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= {NB{BUF_FREE}};
-      head_row_q <= '0;
-      head_col_q <= '0;
-      checked_q  <= '0;
-      release_q  <= '0;
+      state_q      <= {NB{BUF_FREE}};
+      header_row_q <= '0;
+      header_col_q <= '0;
+      checked_q    <= '0;
+      release_q    <= '0;
     end else begin
       for (int b = 0; b < NB; b++) begin
         logic taken;
@@ -208,10 +208,10 @@ module pz_comb
         case (state_q[b])
           BUF_FREE: begin
             if (taken) begin
-              state_q[b]    <= BUF_FILLING;
-              head_row_q[b] <= wr_desc.cfg.row;
-              head_col_q[b] <= wr_desc.cfg.col;
-              checked_q[b]  <= 1'b0;
+              state_q[b]      <= BUF_FILLING;
+              header_row_q[b] <= wr_desc.cfg.row;
+              header_col_q[b] <= wr_desc.cfg.col;
+              checked_q[b]    <= 1'b0;
             end
           end
 

@@ -51,8 +51,8 @@ module pz_comb_store
   localparam int PAIR_W = $clog2(PAIRS * B_MAX);
   localparam int PAIR_ROW_W = $clog2(PAIRS * B_MAX);
   localparam int QUEUE = B_MAX / 2 + 2;
-  localparam int QPTR_W = $clog2(QUEUE);
-  localparam int QCOUNT_W = $clog2(QUEUE + 1);
+  localparam int QUEUE_PTR_W = $clog2(QUEUE);
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE + 1);
   localparam int SLOTS = 2 * B_MAX + 4;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int DUE_LEAD = (B_MAX + 6) % SLOTS;
@@ -165,12 +165,12 @@ module pz_comb_store
   // Write queue
   // ===========================================================================
 
-  wr_entry_t                queue   [QUEUE];
-  logic      [  QPTR_W-1:0] head_q;
-  logic      [  QPTR_W-1:0] tail_q;
-  logic      [QCOUNT_W-1:0] count_q;
-  logic                     pop;
-  wr_entry_t                head;
+  wr_entry_t                     queue   [QUEUE];
+  logic      [  QUEUE_PTR_W-1:0] head_q;
+  logic      [  QUEUE_PTR_W-1:0] tail_q;
+  logic      [QUEUE_COUNT_W-1:0] count_q;
+  logic                          pop;
+  wr_entry_t                     head;
 
   assign head = queue[head_q];
   assign pop  = phase && count_q != '0;
@@ -182,12 +182,12 @@ module pz_comb_store
       count_q <= '0;
     end else begin
       if (push) begin
-        tail_q <= tail_q == QPTR_W'(QUEUE - 1) ? '0 : tail_q + 1'b1;
+        tail_q <= tail_q == QUEUE_PTR_W'(QUEUE - 1) ? '0 : tail_q + 1'b1;
       end
       if (pop) begin
-        head_q <= head_q == QPTR_W'(QUEUE - 1) ? '0 : head_q + 1'b1;
+        head_q <= head_q == QUEUE_PTR_W'(QUEUE - 1) ? '0 : head_q + 1'b1;
       end
-      count_q <= count_q + QCOUNT_W'(push) - QCOUNT_W'(pop);
+      count_q <= count_q + QUEUE_COUNT_W'(push) - QUEUE_COUNT_W'(pop);
     end
   end
 
@@ -399,7 +399,7 @@ module pz_comb_store
 
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(push && !pop && count_q == QCOUNT_W'(QUEUE)));
+      !(push && !pop && count_q == QUEUE_COUNT_W'(QUEUE)));
 
   a_write_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) port_en && port_we |-> !held[port_buf]);

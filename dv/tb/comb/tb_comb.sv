@@ -169,11 +169,11 @@ module tb_comb #(
   endclass
 
   typedef struct {
-    longint    due;
-    bit        pass;
-    bit        keep;
-    bit        taken;
-    int        index;
+    longint due;
+    bit     pass;
+    bit     keep;
+    bit     taken;
+    int     index;
   } check_t;
 
   typedef struct {
@@ -212,7 +212,9 @@ module tb_comb #(
   function automatic code_cfg_t random_code();
     code_cfg_t result;
     result.code = code_t'($urandom_range(CODES - 1));
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: result.short_len = 8'(code_k_of(int'(result.code)) - 1);
       1: result.short_len = 8'($urandom_range(code_k_of(int'(result.code)) - 1));
       default: result.short_len = '0;
@@ -225,7 +227,9 @@ module tb_comb #(
   endfunction
 
   function automatic int extreme_value();
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: return R_MAX;
       1: return -R_MAX;
       2: return pick(-1, 1);
@@ -250,33 +254,33 @@ module tb_comb #(
   // Reference model of the buffers
   // ===========================================================================
 
-  int            model_state   [NB];
-  int            snap_state    [NB];
-  code_cfg_t     model_row     [NB];
-  code_cfg_t     model_col     [NB];
-  grid_c         model_grid    [NB];
-  bit            model_pending [NB];
-  bit            model_reading;
-  int            model_read_buf;
-  blk_comb_t     model_cur;
+  int        model_state      [    NB];
+  int        snap_state       [    NB];
+  code_cfg_t model_row        [    NB];
+  code_cfg_t model_col        [    NB];
+  grid_c     model_grid       [    NB];
+  bit        model_pending    [    NB];
+  bit        model_reading;
+  int        model_read_buf;
+  blk_comb_t model_cur;
 
   // counts
-  longint        cycle;
-  int            checks;
-  int            errors;
-  int            combined_blocks   [2];
-  int            missed_blocks;
-  int            refused_blocks;
-  int            aborted_combined;
-  int            kept_blocks;
-  int            not_kept_blocks;
-  int            dropped_reports;
-  int            releases_in_read;
-  int            snipes;
-  int            resets;
-  bit            pair_seen         [2][VALUES][VALUES];
-  bit            shape_combined    [SHAPES];
-  bit            shape_follows     [SHAPES][SHAPES];
+  longint    cycle;
+  int        checks;
+  int        errors;
+  int        combined_blocks  [     2];
+  int        missed_blocks;
+  int        refused_blocks;
+  int        aborted_combined;
+  int        kept_blocks;
+  int        not_kept_blocks;
+  int        dropped_reports;
+  int        releases_in_read;
+  int        snipes;
+  int        resets;
+  bit        pair_seen        [     2] [VALUES] [VALUES];
+  bit        shape_combined   [SHAPES];
+  bit        shape_follows    [SHAPES] [SHAPES];
 
   task automatic report(string text);
     errors++;
@@ -314,51 +318,51 @@ module tb_comb #(
   } req_mode_t;
 
   // current input block
-  bit          fmt_active;
-  int          fmt_beats;
-  int          fmt_br;
-  int          fmt_q;
-  int          fmt_seq;
-  int          fmt_abort_at;
-  bit          fmt_abort_by_start;
-  int          fmt_gap;
-  int          fmt_shape;
-  int          fmt_last_shape;
-  bit          fmt_combined;
-  bit          fmt_mean;
-  grid_c       fmt_grid;
-  int          fmt_next_seq;
-  int          fmt_blocks;
-  int          fmt_limit;
-  int          shape_plan       [$];
-  bit          shape_plan_active;
-  longint      last_done;
-  int          pattern_plan     [$];
-  int          resend_buf;
-  code_cfg_t   resend_row;
-  code_cfg_t   resend_col;
-  bit          resend_ready;
+  bit                             fmt_active;
+  int                             fmt_beats;
+  int                             fmt_br;
+  int                             fmt_q;
+  int                             fmt_seq;
+  int                             fmt_abort_at;
+  bit                             fmt_abort_by_start;
+  int                             fmt_gap;
+  int                             fmt_shape;
+  int                             fmt_last_shape;
+  bit                             fmt_combined;
+  bit                             fmt_mean;
+  grid_c                          fmt_grid;
+  int                             fmt_next_seq;
+  int                             fmt_blocks;
+  int                             fmt_limit;
+  int                             shape_plan         [  $];
+  bit                             shape_plan_active;
+  longint                         last_done;
+  int                             pattern_plan       [  $];
+  int                             resend_buf;
+  code_cfg_t                      resend_row;
+  code_cfg_t                      resend_col;
+  bit                             resend_ready;
 
   // beats accepted this cycle, in the capture stage and at the output, as
   // the formatter's two stages hold them
-  bit                        acc_valid           [3];
-  bit                        acc_sol             [3];
-  bit                        acc_eol             [3];
-  int                        acc_beat            [3];
-  int                        acc_seq             [3];
-  bit                        acc_combined        [3];
-  logic [LANES-1:0][R_W-1:0] acc_r               [3];
-  logic [LANES-1:0][R_W-1:0] acc_expect          [3];
+  bit                             acc_valid          [  3];
+  bit                             acc_sol            [  3];
+  bit                             acc_eol            [  3];
+  int                             acc_beat           [  3];
+  int                             acc_seq            [  3];
+  bit                             acc_combined       [  3];
+  logic      [LANES-1:0][R_W-1:0] acc_r              [  3];
+  logic      [LANES-1:0][R_W-1:0] acc_expect         [  3];
 
-  expect_t   expect_queue [$];
-  abort_t    abort_queue  [$];
-  bit        aborted_seq  [256];
-  bit        expect_missed;
-  bit        expect_not_kept;
+  expect_t                        expect_queue       [  $];
+  abort_t                         abort_queue        [  $];
+  bit                             aborted_seq        [256];
+  bit                             expect_missed;
+  bit                             expect_not_kept;
 
   // releases planned against a combining read
-  longint    release_due;
-  int        release_buf;
+  longint                         release_due;
+  int                             release_buf;
 
   // every third stretch of 20 random blocks fills the buffers, so blocks go
   // unkept and a freed buffer is the only free one
@@ -370,7 +374,8 @@ module tb_comb #(
   // combined, and a write block waits to take it in the cycle after the
   // combining block's last beat, while the store still reads it.
   function automatic bit snipe_phase();
-    return snipes == 0 && fmt_blocks >= RANDOM_BLOCKS - 40 && fmt_blocks < RANDOM_BLOCKS;
+    return (snipes == 0 || not_kept_blocks == 0) && fmt_blocks >= RANDOM_BLOCKS - 40 &&
+        fmt_blocks < RANDOM_BLOCKS;
   endfunction
 
   function automatic bit all_held();
@@ -398,7 +403,7 @@ module tb_comb #(
       end
     end
     if (found.size() == 0) return -1;
-    return found[$urandom_range(found.size() - 1)];
+    return found[$urandom_range(found.size()-1)];
   endfunction
 
   // chooses and drives the start of a new block; returns its outcome
@@ -410,10 +415,10 @@ module tb_comb #(
     int            pattern;
     comb_outcome_t outcome;
 
-    row     = random_code();
-    col     = random_code();
-    req     = '0;
-    pattern = -1;
+    row               = random_code();
+    col               = random_code();
+    req               = '0;
+    pattern           = -1;
     shape_plan_active = fmt_blocks >= RANDOM_BLOCKS && shape_plan.size() != 0;
     if (shape_plan_active) begin
       row.code = code_t'(shape_plan[0] / CODES);
@@ -426,15 +431,17 @@ module tb_comb #(
 
     // combining request
     if (!shape_plan_active && pattern_plan.size() != 0 && held_match(row, col, 1'b1) >= 0) begin
-      target  = held_match(row, col, 1'b1);
-      pattern = pattern_plan.pop_front();
-      row     = model_row[target];
-      col     = model_col[target];
+      target      = held_match(row, col, 1'b1);
+      pattern     = pattern_plan.pop_front();
+      row         = model_row[target];
+      col         = model_col[target];
       req.combine = 1'b1;
       req.index   = COMB_IDX_W'(target);
     end else if (shape_plan_active) begin
       target = held_match(row, col, 1'b0);
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0, 1: begin
           if (target >= 0) begin
             req.combine = 1'b1;
@@ -464,14 +471,16 @@ module tb_comb #(
       req.index    = COMB_IDX_W'(resend_buf);
       resend_ready = 1'b0;
     end else begin
-      case ($urandom_range(9))
+      case ($urandom_range(
+          9
+      ))
         0, 1, 2, 3: begin
           target = any_held();
           if (target >= 0) begin
             row = model_row[target];
             col = model_col[target];
             req.combine = 1'b1;
-            req.index   = COMB_IDX_W'(target);
+            req.index = COMB_IDX_W'(target);
           end
         end
         4: begin
@@ -554,16 +563,16 @@ module tb_comb #(
         combined_blocks[blk_cfg.comb_rule]++;
         shape_combined[fmt_shape] = 1'b1;
         resend_ready = 1'b0;
-        resend_buf   = int'(req.index);
-        resend_row   = row;
-        resend_col   = col;
+        resend_buf = int'(req.index);
+        resend_row = row;
+        resend_col = col;
         // a release during the read, sometimes in the start cycle itself
         if ($urandom_range(4) == 0) begin
           release_due = cycle + longint'(pick(0, fmt_beats + 2));
           release_buf = int'(req.index);
         end
       end
-      COMB_MISSED:  missed_blocks++;
+      COMB_MISSED: missed_blocks++;
       COMB_REFUSED: refused_blocks++;
       default: ;
     endcase
@@ -622,7 +631,7 @@ module tb_comb #(
 
   task automatic drive_formatter();
     blk_start = 1'b0;
-    blk_done  = 1'b0;
+    blk_done = 1'b0;
     blk_abort = 1'b0;
     acc_valid[0] = 1'b0;
     if (fmt_active) begin
@@ -674,15 +683,9 @@ module tb_comb #(
     in_seq   = SEQ_W'(acc_seq[2]);
     in_r     = acc_r[2];
     if (in_valid) begin
-      expect_queue.push_back('{
-          due: cycle + longint'(LAT),
-          sol: acc_sol[2],
-          eol: acc_eol[2],
-          beat: acc_beat[2],
-          seq: acc_seq[2],
-          combined: acc_combined[2],
-          r: acc_expect[2]
-      });
+      expect_queue.push_back('{due: cycle + longint'(LAT), sol: acc_sol[2], eol: acc_eol[2],
+                             beat: acc_beat[2], seq: acc_seq[2], combined: acc_combined[2],
+                             r: acc_expect[2]});
     end
   endtask
 
@@ -703,21 +706,21 @@ module tb_comb #(
   // Write side
   // ===========================================================================
 
-  wblock_c   write_plan   [$];
-  wblock_c   wr_block;
-  int        wr_line;
-  int        wr_beat_index;
-  int        wr_bc;
-  int        wr_lines;
-  check_t    check_queue  [$];
-  report_t   report_queue [$];
-  longint    last_check;
-  longint    last_report;
-  bit        snipe_armed;
-  bit        wr_block_taken_now;
-  int        wr_block_index_now;
-  int        snipe_buf;
-  longint    snipe_at;
+  wblock_c write_plan         [$];
+  wblock_c wr_block;
+  int      wr_line;
+  int      wr_beat_index;
+  int      wr_bc;
+  int      wr_lines;
+  check_t  check_queue        [$];
+  report_t report_queue       [$];
+  longint  last_check;
+  longint  last_report;
+  bit      snipe_armed;
+  bit      wr_block_taken_now;
+  int      wr_block_index_now;
+  int      snipe_buf;
+  longint  snipe_at;
 
   function automatic wblock_c new_write_block(bit pattern);
     wblock_c block;
@@ -742,7 +745,7 @@ module tb_comb #(
     if (block.snipe) begin
       block.col  = '{code: CODE_32, short_len: 8'($urandom_range(code_k_of(0) - 1))};
       block.keep = 1'b1;
-      block.gap      = 400;
+      block.gap  = 400;
     end
     rows = LANES * beats_of(block.col);
     cols = LANES * beats_of(block.row);
@@ -771,7 +774,8 @@ module tb_comb #(
     wr_eol   = 1'b0;
     if (wr_block == null) begin
       if (write_plan.size() == 0) return;
-      if (snipe_phase() && !snipe_armed && lowest_free() < 0) return;
+      // blocks keep coming while no block has gone unkept
+      if (snipe_phase() && !snipe_armed && lowest_free() < 0 && not_kept_blocks > 0) return;
       if (snipe_armed && cycle < snipe_at) return;
       if (write_plan[0].gap > 0 && !snipe_armed) begin
         write_plan[0].gap--;
@@ -795,13 +799,13 @@ module tb_comb #(
 
     wr_valid = 1'b1;
     wr_first = wr_line == 0 && wr_beat_index == 0;
-    wr_sol   = wr_beat_index == 0;
-    wr_eol   = wr_beat_index == wr_bc - 1;
-    wr_beat  = BEAT_W'(wr_beat_index);
-    wr_desc  = '0;
+    wr_sol = wr_beat_index == 0;
+    wr_eol = wr_beat_index == wr_bc - 1;
+    wr_beat = BEAT_W'(wr_beat_index);
+    wr_desc = '0;
     wr_desc.comb.keep = wr_block.keep;
-    wr_desc.cfg.row   = wr_block.row;
-    wr_desc.cfg.col   = wr_block.col;
+    wr_desc.cfg.row = wr_block.row;
+    wr_desc.cfg.col = wr_block.col;
     for (int lane = 0; lane < LANES; lane++) begin
       wr_r[lane] = R_W'(wr_block.grid.at(LANES * wr_beat_index + lane, wr_line));
     end
@@ -826,18 +830,14 @@ module tb_comb #(
     end
     if (wr_line == wr_lines) begin
       last_check = last_check > cycle ? last_check + 1 : cycle + longint'(pick(1, 40));
-      check_queue.push_back('{
-          due: last_check,
-          pass: wr_block.pass,
-          keep: wr_block.keep,
-          taken: wr_block.taken,
-          index: wr_block.index < 0 ? 0 : wr_block.index
-      });
+      check_queue.push_back('{due: last_check, pass: wr_block.pass, keep: wr_block.keep,
+                            taken: wr_block.taken, index: wr_block.index < 0 ? 0 : wr_block.index
+                            });
       if (wr_block.taken && !wr_block.pass) begin
         last_report = last_report > last_check ? last_report + 1 :
             last_check + longint'(pick(REPORT_GAP, REPORT_GAP + 60));
         report_queue.push_back('{due: last_report, dropped: wr_block.dropped,
-                                 index: wr_block.index});
+                               index: wr_block.index});
       end
       wr_block = null;
     end
@@ -848,12 +848,12 @@ module tb_comb #(
     rep_valid = 1'b0;
     if (check_queue.size() != 0 && check_queue[0].due == cycle) begin
       check_t entry;
-      entry     = check_queue.pop_front();
-      chk_valid = 1'b1;
-      chk_pass  = entry.pass;
-      chk_keep  = entry.keep;
-      chk_taken = entry.taken;
-      chk_index = COMB_IDX_W'(entry.index);
+      entry           = check_queue.pop_front();
+      chk_valid       = 1'b1;
+      chk_pass        = entry.pass;
+      chk_keep        = entry.keep;
+      chk_taken       = entry.taken;
+      chk_index       = COMB_IDX_W'(entry.index);
       expect_not_kept = entry.keep && !entry.pass && !entry.taken;
       if (entry.keep && !entry.pass && entry.taken) kept_blocks++;
       if (expect_not_kept) not_kept_blocks++;
@@ -921,8 +921,13 @@ module tb_comb #(
       checks++;
       if (out_sol !== entry.sol || out_eol !== entry.eol || int'(out_beat) != entry.beat ||
           int'(out_seq) != entry.seq) begin
-        report($sformatf("beat framing seq %0d beat %0d, expected seq %0d beat %0d", out_seq,
-                         out_beat, entry.seq, entry.beat));
+        report($sformatf(
+               "beat framing seq %0d beat %0d, expected seq %0d beat %0d",
+               out_seq,
+               out_beat,
+               entry.seq,
+               entry.beat
+               ));
       end
       // an aborted block's combined beats are dropped at E1, so only the
       // beats of blocks that are not aborted carry a required value
@@ -933,8 +938,14 @@ module tb_comb #(
                      $signed(entry.r[lane]));
           end
         end
-        report($sformatf("R of seq %0d beat %0d (combined %0d): %h, expected %h", entry.seq,
-                         entry.beat, entry.combined, out_r, entry.r));
+        report($sformatf(
+               "R of seq %0d beat %0d (combined %0d): %h, expected %h",
+               entry.seq,
+               entry.beat,
+               entry.combined,
+               out_r,
+               entry.r
+               ));
       end
     end
 
@@ -986,37 +997,37 @@ module tb_comb #(
   // ===========================================================================
 
   task automatic idle_inputs();
-    blk_start = 1'b0;
-    blk_done  = 1'b0;
-    blk_abort = 1'b0;
-    blk_seq   = '0;
-    blk_req   = '0;
-    blk_cfg   = '0;
-    done_seq  = '0;
-    abort_seq = '0;
-    in_valid  = 1'b0;
-    in_sol    = 1'b0;
-    in_eol    = 1'b0;
-    in_beat   = '0;
-    in_r      = '0;
-    in_seq    = '0;
-    wr_valid  = 1'b0;
-    wr_first  = 1'b0;
-    wr_desc   = '0;
-    wr_sol    = 1'b0;
-    wr_eol    = 1'b0;
-    wr_beat   = '0;
-    wr_r      = '0;
-    chk_valid = 1'b0;
-    chk_pass  = 1'b0;
-    chk_keep  = 1'b0;
-    chk_taken = 1'b0;
-    chk_index = '0;
-    rep_valid = 1'b0;
+    blk_start   = 1'b0;
+    blk_done    = 1'b0;
+    blk_abort   = 1'b0;
+    blk_seq     = '0;
+    blk_req     = '0;
+    blk_cfg     = '0;
+    done_seq    = '0;
+    abort_seq   = '0;
+    in_valid    = 1'b0;
+    in_sol      = 1'b0;
+    in_eol      = 1'b0;
+    in_beat     = '0;
+    in_r        = '0;
+    in_seq      = '0;
+    wr_valid    = 1'b0;
+    wr_first    = 1'b0;
+    wr_desc     = '0;
+    wr_sol      = 1'b0;
+    wr_eol      = 1'b0;
+    wr_beat     = '0;
+    wr_r        = '0;
+    chk_valid   = 1'b0;
+    chk_pass    = 1'b0;
+    chk_keep    = 1'b0;
+    chk_taken   = 1'b0;
+    chk_index   = '0;
+    rep_valid   = 1'b0;
     rep_dropped = 1'b0;
-    rep_index = '0;
-    rel_valid = 1'b0;
-    rel_mask  = '0;
+    rep_index   = '0;
+    rel_valid   = 1'b0;
+    rel_mask    = '0;
   endtask
 
   task automatic flush();
@@ -1044,12 +1055,12 @@ module tb_comb #(
     bit reading_before;
     int read_buf_before;
 
-    cycle      = 0;
-    checks     = 0;
-    errors     = 0;
-    fmt_blocks = 0;
-    fmt_next_seq = int'($urandom_range(255));
-    fmt_shape  = -1;
+    cycle          = 0;
+    checks         = 0;
+    errors         = 0;
+    fmt_blocks     = 0;
+    fmt_next_seq   = int'($urandom_range(255));
+    fmt_shape      = -1;
     fmt_last_shape = -1;
     flush();
     idle_inputs();
@@ -1160,9 +1171,11 @@ module tb_comb #(
       combined_shapes += int'(shape_combined[a]);
       for (int b = 0; b < SHAPES; b++) follows += int'(shape_follows[a][b]);
     end
-    $display("tb_comb: value pairs %0d sum %0d mean of %0d, shape pairs %0d of %0d, shapes combined %0d of %0d",
-             pairs[0], pairs[1], VALUES * VALUES, follows, SHAPES * SHAPES, combined_shapes, SHAPES);
-    if (pairs[0] != VALUES * VALUES || pairs[1] != VALUES * VALUES) report("value pairs not all combined");
+    $display(
+        "tb_comb: value pairs %0d sum %0d mean of %0d, shape pairs %0d of %0d, shapes combined %0d of %0d",
+        pairs[0], pairs[1], VALUES * VALUES, follows, SHAPES * SHAPES, combined_shapes, SHAPES);
+    if (pairs[0] != VALUES * VALUES || pairs[1] != VALUES * VALUES)
+      report("value pairs not all combined");
     if (follows != SHAPES * SHAPES) report("shape pairs not all back to back");
     if (missed_blocks == 0 || aborted_combined == 0 || kept_blocks == 0 || not_kept_blocks == 0 ||
         dropped_reports == 0 || releases_in_read == 0 || snipes == 0 || resets == 0 ||
