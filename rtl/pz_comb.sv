@@ -225,7 +225,8 @@ module pz_comb
             end
           end
 
-          BUF_HELD: begin
+          // BUF_HELD, the only other state that a_state_legal allows
+          default: begin
             // A release that meets a combining read, including one that
             // starts in the same cycle, waits for that read to end.
             if (reading_b && blk_done) begin
@@ -241,10 +242,6 @@ module pz_comb
             end else if (released) begin
               state_q[b] <= BUF_FREE;
             end
-          end
-
-          default: begin
-            state_q[b] <= BUF_FREE;
           end
         endcase
       end

@@ -254,12 +254,12 @@ module tb_comb #(
   // Reference model of the buffers
   // ===========================================================================
 
-  int        model_state      [    NB];
-  int        snap_state       [    NB];
-  code_cfg_t model_row        [    NB];
-  code_cfg_t model_col        [    NB];
-  grid_c     model_grid       [    NB];
-  bit        model_pending    [    NB];
+  int        model_state       [    NB];
+  int        snap_state        [    NB];
+  code_cfg_t model_row         [    NB];
+  code_cfg_t model_col         [    NB];
+  grid_c     model_grid        [    NB];
+  bit        model_pending     [    NB];
   bit        model_reading;
   int        model_read_buf;
   blk_comb_t model_cur;
@@ -268,7 +268,7 @@ module tb_comb #(
   longint    cycle;
   int        checks;
   int        errors;
-  int        combined_blocks  [     2];
+  int        combined_blocks   [     2];
   int        missed_blocks;
   int        refused_blocks;
   int        aborted_combined;
@@ -276,11 +276,12 @@ module tb_comb #(
   int        not_kept_blocks;
   int        dropped_reports;
   int        releases_in_read;
+  int        releases_on_abort;
   int        snipes;
   int        resets;
-  bit        pair_seen        [     2] [VALUES] [VALUES];
-  bit        shape_combined   [SHAPES];
-  bit        shape_follows    [SHAPES] [SHAPES];
+  bit        pair_seen         [     2] [VALUES] [VALUES];
+  bit        shape_combined    [SHAPES];
+  bit        shape_follows     [SHAPES] [SHAPES];
 
   task automatic report(string text);
     errors++;
@@ -550,7 +551,9 @@ module tb_comb #(
     fmt_gap            = !shape_plan_active && $urandom_range(5) == 0 ? pick(1, 20) : 0;
     fmt_blocks++;
     aborted_seq[fmt_seq] = 1'b0;
-    if (pattern < 0 && !shape_plan_active && !snipe_phase() && $urandom_range(7) == 0) begin
+    if (pattern < 0 && !shape_plan_active && !snipe_phase() && $urandom_range(
+            fmt_combined ? 2 : 7
+        ) == 0) begin
       fmt_abort_at       = pick(1, fmt_beats - 1);
       fmt_abort_by_start = $urandom_range(1) != 0;
     end
@@ -566,8 +569,12 @@ module tb_comb #(
         resend_buf = int'(req.index);
         resend_row = row;
         resend_col = col;
-        // a release during the read, sometimes in the start cycle itself
-        if ($urandom_range(4) == 0) begin
+        // a release during the read, sometimes in the start cycle itself,
+        // and before or with the abort of a read that will abort
+        if (fmt_abort_at > 0 && $urandom_range(1) == 0) begin
+          release_due = cycle + longint'(pick(0, fmt_abort_at));
+          release_buf = int'(req.index);
+        end else if ($urandom_range(4) == 0) begin
           release_due = cycle + longint'(pick(0, fmt_beats + 2));
           release_buf = int'(req.index);
         end
@@ -591,6 +598,7 @@ module tb_comb #(
   task automatic end_read(bit completed);
     int b;
     b = model_read_buf;
+    if (!completed && model_pending[b]) releases_on_abort++;
     if (completed || model_pending[b]) begin
       model_state[b]   = FREE;
       model_pending[b] = 1'b0;
@@ -834,7 +842,7 @@ module tb_comb #(
                             taken: wr_block.taken, index: wr_block.index < 0 ? 0 : wr_block.index
                             });
       if (wr_block.taken && !wr_block.pass) begin
-        last_report = last_report > last_check ? last_report + 1 :
+        last_report = last_report + 1 > last_check + longint'(REPORT_GAP) ? last_report + 1 :
             last_check + longint'(pick(REPORT_GAP, REPORT_GAP + 60));
         report_queue.push_back('{due: last_report, dropped: wr_block.dropped,
                                index: wr_block.index});
@@ -900,6 +908,7 @@ module tb_comb #(
       if (model_reading && model_read_buf == b) begin
         model_pending[b] = 1'b1;
       end else begin
+        if (reading_before && read_buf_before == b && blk_abort) releases_on_abort++;
         model_state[b]   = FREE;
         model_pending[b] = 1'b0;
       end
@@ -1143,8 +1152,9 @@ module tb_comb #(
              N_MAX, NB, cycle, fmt_blocks, combined_blocks[0], combined_blocks[1]);
     $display("tb_comb: %0d missed, %0d refused, %0d combined aborted, %0d kept, %0d not kept,",
              missed_blocks, refused_blocks, aborted_combined, kept_blocks, not_kept_blocks);
-    $display("tb_comb: %0d dropped, %0d releases in a read, %0d snipes, %0d resets, %0d errors",
-             dropped_reports, releases_in_read, snipes, resets, errors);
+    $display("tb_comb: %0d dropped, %0d releases in a read, %0d ended by an abort, %0d snipes,",
+             dropped_reports, releases_in_read, releases_on_abort, snipes);
+    $display("tb_comb: %0d resets, %0d errors", resets, errors);
     coverage_checks();
     if (errors == 0 && checks > 0) begin
       $display("PASS %s checks=%0d", NAME, checks);
@@ -1178,7 +1188,7 @@ module tb_comb #(
       report("value pairs not all combined");
     if (follows != SHAPES * SHAPES) report("shape pairs not all back to back");
     if (missed_blocks == 0 || aborted_combined == 0 || kept_blocks == 0 || not_kept_blocks == 0 ||
-        dropped_reports == 0 || releases_in_read == 0 || snipes == 0 || resets == 0 ||
+        dropped_reports == 0 || releases_in_read == 0 || releases_on_abort == 0 || snipes == 0 || resets == 0 ||
         (NB < 8 && refused_blocks == 0)) begin
       report("a required case did not occur");
     end
