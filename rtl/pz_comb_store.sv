@@ -50,7 +50,8 @@ module pz_comb_store
   localparam int GROUP_W = B_MAX > 1 ? $clog2(B_MAX) : 1;
   localparam int PAIR_W = $clog2(PAIRS * B_MAX);
   localparam int PAIR_ROW_W = $clog2(PAIRS * B_MAX);
-  localparam int QUEUE = B_MAX / 2 + 2;
+  // a power of two, so that no pointer value falls outside the queue
+  localparam int QUEUE = 1 << $clog2(B_MAX / 2 + 2);
   localparam int QUEUE_PTR_W = $clog2(QUEUE);
   localparam int QUEUE_COUNT_W = $clog2(QUEUE + 1);
   localparam int SLOTS = 2 * B_MAX + 4;
