@@ -18,6 +18,8 @@ dv/checkers/pz_fifo_cover.sv
 dv/checkers/pz_soft_port_cover.sv
 dv/checkers/pz_encoder_cover.sv
 dv/checkers/pz_cover_bind.sv
+dv/checkers/pz_comb_cover.sv
+dv/checkers/pz_comb_cover_bind.sv
 dv/checkers/pz_link_cover_bind.sv
 dv/checkers/pz_soft_cover.sv
 dv/checkers/pz_soft_cover_bind.sv

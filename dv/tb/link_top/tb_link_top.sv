@@ -11,7 +11,6 @@ module tb_link_top
 
   localparam int L_LINK     = link_latency();
   localparam int S_DATA_W   = LANES * R_W;
-  localparam int S_USER_W   = TAG_W + 1;
   localparam int M_DATA_W   = 32;
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
