@@ -55,7 +55,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from pzmodel import channel, decoder, encoder, engine, grid, timing  # noqa: E402
 from pzmodel.config import (HI_RESET, L_LINK, P_MAX, PATTERN_FIELD, R_MAX,  # noqa: E402
                             BlockConfig, code_k)
-from pzmodel.config import LINK, LinkBuild  # noqa: E402
+from pzmodel.config import LINK, LINK_NB, LinkBuild  # noqa: E402
+from pzmodel import comb as comb_model  # noqa: E402
 
 # -----------------------------------------------------------------------------
 # Registers
@@ -66,15 +67,17 @@ CODE, DECODE, TOTAL, ENC_CODE, HI = 0x014, 0x018, 0x01C, 0x020, 0x040
 BLOCKS, ABORTS, OVERRUNS, DISCARDS, FAILS = 0x080, 0x084, 0x088, 0x08C, 0x090
 ENC_BLOCKS, ENC_DISCARDS = 0x094, 0x098
 ABORT_TAG_LO, ABORT_TAG_HI, LATENCY, ACTIVE_TOTAL = 0x0A0, 0x0A4, 0x0B0, 0x0B4
+COMB_HELD, COMB_RELEASE, COMB_MISSES, NOT_KEPT = 0x0C0, 0x0C4, 0x0C8, 0x0CC
 
 COMMIT = 1
 ENC_COMMIT = 2
 IRQ_ABORT, IRQ_OVERRUN, IRQ_CFG_ERROR, IRQ_DISCARD, IRQ_FAIL, IRQ_APPLIED = (
     1, 2, 4, 8, 16, 32)
 IRQ_ENC_DONE, IRQ_ENC_ERROR, IRQ_ENC_DISCARD = 64, 128, 256
-IRQ_ALL = 0x1FF
+IRQ_COMB_MISS, IRQ_NOT_KEPT = 512, 1024
+IRQ_ALL = 0x7FF
 STATUS_ENC_ERROR = 8
-BUILD_LINK = 1
+ID_VALUE = 0x00010002
 
 RESET_DECODE = PATTERN_FIELD[16] | 4 << 8
 
@@ -84,7 +87,8 @@ def code_word(cfg):
 
 
 def decode_word(cfg):
-    return PATTERN_FIELD[cfg.patterns] | cfg.rule << 4 | 4 << 8 | int(cfg.const_delay) << 16
+    return (PATTERN_FIELD[cfg.patterns] | cfg.rule << 4 | cfg.comb_rule << 5 | 4 << 8
+            | int(cfg.const_delay) << 16)
 
 
 def hi_word(alpha, beta, gamma):
@@ -127,7 +131,7 @@ class Registers:
         patterns = {value: key for key, value in PATTERN_FIELD.items()}.get(decode & 3)
         return dict(row_code=code & 3, row_short=code >> 8 & 0xFF, col_code=code >> 16 & 3,
                     col_short=code >> 24 & 0xFF, patterns=patterns, rule=decode >> 4 & 1,
-                    hi=tuple(hi), const_delay=bool(decode >> 16 & 1),
+                    comb_rule=decode >> 5 & 1, hi=tuple(hi), const_delay=bool(decode >> 16 & 1),
                     total=self.shadow[TOTAL] & 0xFFFFF)
 
     def write(self, addr, value):
@@ -220,15 +224,28 @@ class Trace:
         self.code_stalls = set()
         self.loop = {}       # cycle -> R lanes for bit 1 of a loopback beat
         self.loops = {}      # loopback block start -> (encoder block, R for bit 0, R for bit 1)
+        self.request = {}    # start cycle -> s_axis_tuser[69:65]
+        self.arrays = {}     # start cycle -> code array sent, for a retransmission
+        self.comb_reads = {}  # access cycle -> register filled in by the combining model
 
     def grow(self, cycle):
         self.length = max(self.length, cycle + 1)
 
     # Stream
-    def block(self, start, cfg, ebn0_db, sent=None, tag=None):
-        """Beats of one block from ``start``; ``sent`` below T stops it early."""
-        _, _, y = channel.random_blocks(cfg, 1, ebn0_db, self.rng)
-        r = grid.fill_empty(channel.quantize(y[0]), cfg, self.rng)
+    def block(self, start, cfg, ebn0_db, sent=None, tag=None, request=0, arrays=None, r=None):
+        """Beats of one block from ``start``; ``sent`` below T stops it early.
+
+        ``arrays`` sends a code array again over new noise, and ``r`` gives
+        the R grid itself.
+        """
+        if r is None:
+            if arrays is None:
+                _, arrays, y = channel.random_blocks(cfg, 1, ebn0_db, self.rng)
+            else:
+                y = channel.awgn(channel.modulate(grid.code_to_grid(arrays, cfg)), ebn0_db,
+                                 cfg.rate, self.rng)
+                y[:, grid.empty_mask(cfg)] = 1.0
+            r = grid.fill_empty(channel.quantize(y[0]), cfg, self.rng)
         beats = grid.input_beats(r, cfg)
         tag = int(self.rng.integers(0, 1 << 63)) << 1 | int(self.rng.integers(0, 2)) \
             if tag is None else tag
@@ -236,7 +253,21 @@ class Trace:
         for q in range(sent):
             self.beat(start + q, grid.pack_lanes(beats[q]), sob=q == 0, tag=tag)
         self.starts[start] = (cfg, r, tag)
+        self.request[start] = request
+        self.arrays[start] = arrays
         return start + sent
+
+    def failing_block(self, start, cfg, ebn0_db, request=0, tries=50):
+        """A block whose own R fails the final check, drawn again until it does.
+
+        Returns the start of the beat after it and the code array sent.
+        """
+        for _ in range(tries):
+            _, arrays, y = channel.random_blocks(cfg, 1, ebn0_db, self.rng)
+            r = grid.fill_empty(channel.quantize(y[0]), cfg, self.rng)
+            if not decoder.decode_block(r, cfg).passed:
+                return self.block(start, cfg, ebn0_db, request=request, arrays=arrays, r=r), arrays
+        raise SystemExit(f"no block of {tries} at {ebn0_db} dB fails for the block at {start}")
 
     def beat(self, cycle, data, sob=False, tag=0):
         if self.valid.get(cycle):
@@ -251,6 +282,7 @@ class Trace:
         """A start-of-block beat whose block is cut before it completes."""
         self.beat(cycle, int(self.rng.integers(0, 1 << 62)) << 98, sob=True, tag=tag)
         self.starts[cycle] = (None, None, tag)
+        self.request[cycle] = 0
 
     # Encoder stream
     def enc_block(self, not_before, setting, accept=None, window=64, loop=False, sent=None,
@@ -306,6 +338,7 @@ class Trace:
             self.beat(start + q, grid.pack_lanes(zero_beats[q]), sob=q == 0, tag=tag)
             self.loop[start + q] = grid.pack_lanes(one_beats[q])
         self.starts[start] = (cfg, None, tag)
+        self.request[start] = 0
         self.loops[start] = (enc_index, zero, one)
         return start + cfg.block_time
 
@@ -341,6 +374,14 @@ class Trace:
             return None
         self.checks[cycle] = check
         return self.apb_read(cycle, addr, expect, mask)
+
+    def comb_read(self, cycle, addr):
+        """A read of COMB_HELD, COMB_MISSES or NOT_KEPT whose value the model gives."""
+        self.comb_reads[cycle] = addr
+        return self.apb_read(cycle, addr, 0)
+
+    def release(self, cycle, mask):
+        return self.apb_write(cycle, COMB_RELEASE, mask)
 
     def writes_from(self, cycle, pairs):
         for addr, value in pairs:
@@ -449,8 +490,10 @@ def solve(trace):
         valid = [trace.valid.get(c, 0) if trace.rst.get(c, 1) else 0 for c in cycles]
         sob = [trace.sob.get(c, 0) for c in cycles]
         tags = [trace.tag.get(c, 0) for c in cycles]
+        requests = [trace.request.get(c, 0) for c in cycles]
         starts = sorted(c for c in trace.starts if first <= c < end)
-        framing = timing.frame_input(valid, sob, tags, [configs[c] for c in starts])
+        framing = timing.frame_input(valid, sob, tags, [configs[c] for c in starts],
+                                     requests=requests)
         for block in framing.blocks:
             block.start += first
             block.beats = [c + first for c in block.beats]
@@ -459,16 +502,20 @@ def solve(trace):
             raise SystemExit("framing does not follow the intended block starts")
         segment_blocks.append((first, end, framing))
 
-    # A reset empties the output, so the frames of a segment end at its reset.
+    # A reset empties the output and frees every buffer, so the frames and
+    # buffers of a segment end at its reset.
     decoded = {}
+    sessions = []
+    comb_values = {}
     ends = [end for _, end, _ in segment_blocks[:-1]] + [float("inf")]
     for (first, _, framing), end in zip(segment_blocks, ends):
-        for block in framing.complete:
-            if block.due < end:
-                _, r, _ = trace.starts[block.start]
-                decoded[block.start] = decoder.decode_block(r, block.cfg, block.tag)
-        output = timing.release([block for block in framing.complete if block.due < end],
-                                ready)
+        session, values = solve_comb(trace, framing, first, end, ready)
+        sessions.append(session)
+        comb_values.update(values)
+        output = session.output
+        for entry in session.entries:
+            if entry.frame is not None:
+                decoded[entry.block.start] = entry.result
         for cycle, index, beat, last, truncated in output.transfers:
             if cycle >= end:
                 continue
@@ -495,7 +542,9 @@ def solve(trace):
                          | (IRQ_APPLIED if registers.applied else 0)
                          | (IRQ_ENC_DONE if result.counters[ENC_BLOCKS] else 0)
                          | (IRQ_ENC_ERROR if result.enc_errors else 0)
-                         | (IRQ_ENC_DISCARD if result.enc_discards else 0))
+                         | (IRQ_ENC_DISCARD if result.enc_discards else 0)
+                         | (IRQ_COMB_MISS if session.misses else 0)
+                         | (IRQ_NOT_KEPT if session.not_kept else 0))
     result.index = registers.index
     result.status = registers.status() | (STATUS_ENC_ERROR if result.enc_errors else 0)
     result.active_total = registers.active_total()
@@ -505,7 +554,97 @@ def solve(trace):
     result.irq_enable = enables[-1] if enables else 0
     result.decoded = decoded
     result.frames = output.frames
+    result.sessions = sessions
+    result.comb_values = comb_values
     return result
+
+
+# -----------------------------------------------------------------------------
+# Soft combining
+# -----------------------------------------------------------------------------
+
+# A register read, release or combining start is kept this many cycles from
+# any change whose cycle the model does not fix exactly.
+MARGIN = 12
+
+
+def comb_request(keep=0, combine=0, index=0):
+    return comb_model.Request(bool(keep), bool(combine), index).bits
+
+
+def solve_comb(trace, framing, first, end, ready):
+    """Combining session of one reset segment, with its register reads."""
+    blocks = [block for block in framing.blocks if not block.complete or block.due < end]
+    grids = [trace.starts[block.start][1] if block.complete else None for block in blocks]
+    releases = [(cycle, value & ((1 << LINK_NB) - 1)) for cycle, addr, value in trace.writes
+                if addr == COMB_RELEASE and first <= cycle < end]
+    session = comb_model.run_link(blocks, grids, releases, ready, nb=LINK_NB)
+    if session.races:
+        raise SystemExit(f"buffer takes race a final check: {session.races}")
+
+    # RC counters clear in the access cycle of a read
+    values = {}
+    previous = {COMB_MISSES: first, NOT_KEPT: first}
+    events = {COMB_MISSES: session.misses, NOT_KEPT: session.not_kept}
+    for setup, addr in sorted(trace.comb_reads.items()):
+        access = setup + 1
+        if not first <= access < end:
+            continue
+        if addr == COMB_HELD:
+            values[setup] = session.held_at(access - 1)
+        else:
+            values[setup] = sum(1 for cycle, _ in events[addr]
+                                if previous[addr] <= cycle < access)
+            previous[addr] = access
+    check_margins(trace, session, releases, first, end)
+    return session, values
+
+
+def check_margins(trace, session, releases, first, end):
+    """Keeps a case clear of the cycles that the model does not fix exactly.
+
+    A final check lands anywhere in its window, so a take, combining start,
+    release or register read must not meet a change it depends on there.
+    """
+    loose = []      # (first cycle, last cycle, what changes)
+    touchy = []     # (cycle, kind, what it reads)
+    exact = []
+    for entry in session.entries:
+        block = entry.block
+        if entry.request.combine:
+            touchy.append((block.start, "combining start", {"held"}))
+        if entry.outcome in (comb_model.OUTCOME_COMBINED, comb_model.OUTCOME_MISSED) \
+                and block.end >= 0:
+            exact.append(block.end)
+        if not block.complete:
+            continue
+        low, high = entry.check_window
+        if entry.taken:
+            touchy.append((entry.take, "take", {"free"}))
+            loose.append((entry.take, entry.take, {"free"}))
+            if entry.passed:
+                loose.append((low, high, {"free"}))
+            else:
+                loose.append((block.due - 2, block.due, {"free", "held"}))
+        elif entry.request.keep:
+            touchy.append((entry.take, "take", {"free"}))
+            if not entry.passed:
+                loose.append((low, high, {"count"}))
+    for cycle, _ in releases:
+        touchy.append((cycle, "release", {"held"}))
+        exact.append(cycle)
+    for setup, addr in trace.comb_reads.items():
+        if first <= setup + 1 < end:
+            touchy.append((setup + 1, f"read of {addr:#x}",
+                           {"held"} if addr == COMB_HELD else {"count"}))
+    for cycle, kind, reads in touchy:
+        for low, high, changes in loose:
+            if reads & changes and low - MARGIN <= cycle <= high + MARGIN \
+                    and not (kind == "take" and low == high == cycle):
+                raise SystemExit(f"{kind} at cycle {cycle} is too close to a change in cycles "
+                                 f"{low} to {high}")
+        if kind.startswith("read") and any(abs(cycle - other) <= 3 for other in exact):
+            raise SystemExit(f"{kind} at cycle {cycle} meets a combining change")
 
 
 def solve_encoder(trace, settings, result):
@@ -562,7 +701,9 @@ def closing_reads(trace, result, cycle):
         cycle = trace.apb_read(cycle, ABORT_TAG_HI, result.abort_tag >> 32)
     cycle = trace.apb_read(cycle, LATENCY, trace.build.l_link, 0xFFFFF)
     cycle = trace.apb_read(cycle, ACTIVE_TOTAL, result.active_total, 0xFFFFF)
-    cycle = trace.apb_read(cycle, ID, BUILD_LINK << 16, 0xFFFF0000)
+    cycle = trace.apb_read(cycle, ID, ID_VALUE)
+    for addr in (COMB_HELD, COMB_MISSES, NOT_KEPT):
+        cycle = trace.comb_read(cycle, addr)
     cycle = trace.apb_read(cycle, STATUS, result.status, 0xFF0F)
     cycle = trace.apb_read(cycle, IRQ_STATUS, result.irq_status, IRQ_ALL)
     trace.expect_irq(cycle + 2, result.irq_status & result.irq_enable != 0)
@@ -1305,13 +1446,16 @@ def write(trace, result, folder, name):
         for cycle in range(trace.length):
             valid = trace.valid.get(cycle, 0)
             if valid:
-                user = trace.tag[cycle] << 1 | trace.sob[cycle]
+                # the request bits of a beat that starts no block must be ignored
+                request = trace.request.get(cycle, 0) if trace.sob[cycle] else \
+                    int(rng.integers(0, 32))
+                user = request << 65 | trace.tag[cycle] << 1 | trace.sob[cycle]
                 data = trace.data[cycle]
             else:
-                user = int(rng.integers(0, 1 << 63)) << 2 | int(rng.integers(0, 4))
+                user = int(rng.integers(0, 1 << 63)) << 7 | int(rng.integers(0, 1 << 7))
                 data = int(rng.integers(0, 1 << 62)) << 98 | int(rng.integers(0, 1 << 62))
             op, addr, wdata, rdata, mask = trace.apb.get(cycle, (0, 0, 0, 0, 0))
-            fields = [f"{trace.rst.get(cycle, 1):x}", f"{valid:x}", f"{user:017x}",
+            fields = [f"{trace.rst.get(cycle, 1):x}", f"{valid:x}", f"{user:018x}",
                       f"{data:040x}", f"{trace.ready.get(cycle, 1):x}", f"{op:x}",
                       f"{addr:03x}", f"{wdata:08x}", f"{rdata:08x}", f"{mask:08x}",
                       f"{trace.irq.get(cycle, 0):x}", f"{int(cycle not in trace.code_stalls):x}",
@@ -1346,7 +1490,9 @@ def build(name, spec, size=LINK):
     again = solve(trace)
     if again.transfers != result.transfers:
         raise SystemExit("closing reads changed the expected frames")
-    return trace, result
+    for cycle, addr in trace.comb_reads.items():
+        trace.apb[cycle] = (2, addr, 0, again.comb_values[cycle], 0xFFFFFFFF)
+    return trace, again
 
 
 def main():
