@@ -257,7 +257,7 @@ class Trace:
         self.arrays[start] = arrays
         return start + sent
 
-    def failing_block(self, start, cfg, ebn0_db, request=0, tries=50):
+    def failing_block(self, start, cfg, ebn0_db, request=0, tries=200):
         """A block whose own R fails the final check, drawn again until it does.
 
         Returns the start of the beat after it and the code array sent.
@@ -1423,6 +1423,519 @@ def check_soft(trace, result):
     print("soft kinds on m_axis: " + ", ".join(f"{name} {count}" for name, count in seen.items()))
 
 
+# Soft combining
+COMBINED = comb_model.OUTCOME_COMBINED
+MISSED = comb_model.OUTCOME_MISSED
+NONE = comb_model.OUTCOME_NONE
+KEEP = comb_request(keep=1)
+SETTLE = 300    # cycles after a kept block's frame starts before its retransmission
+
+
+class CombPlan:
+    """Outcomes, buffers and register values that a combining case is built for.
+
+    The model gives every expected value, and the plan only checks that the
+    case reaches what it is meant to reach.
+    """
+
+    def __init__(self, trace):
+        self.trace = trace
+        self.blocks = {}     # start -> expected fields
+        self.reads = {}      # read setup cycle -> expected value
+        self.combined_passes = 0
+
+    def expect(self, start, **fields):
+        self.blocks[start] = fields
+
+    def read(self, cycle, addr, value):
+        self.reads[cycle] = value
+        return self.trace.comb_read(cycle, addr)
+
+
+def comb_entries(result):
+    return {entry.block.start: entry for session in result.sessions for entry in session.entries}
+
+
+def check_comb(trace, result):
+    plan = trace.comb_plan
+    entries = comb_entries(result)
+    for start, fields in plan.blocks.items():
+        entry = entries.get(start)
+        if entry is None:
+            raise SystemExit(f"block at {start} is not in the model's session")
+        seen = dict(outcome=entry.outcome, read=entry.read_index, kept=entry.kept,
+                    index=entry.index if entry.taken else None, passed=entry.passed)
+        for key, value in fields.items():
+            if seen[key] != value:
+                raise SystemExit(f"block at {start}: {key} is {seen[key]} in the model, "
+                                 f"planned {value}")
+    for cycle, value in plan.reads.items():
+        if result.comb_values.get(cycle) != value:
+            raise SystemExit(f"read at {cycle} gives {result.comb_values.get(cycle)} in the "
+                             f"model, planned {value}")
+    passes = sum(1 for entry in entries.values()
+                 if entry.outcome == COMBINED and entry.passed)
+    if passes < plan.combined_passes:
+        raise SystemExit(f"only {passes} combined blocks pass, planned {plan.combined_passes}")
+    outcomes = {}
+    for entry in entries.values():
+        outcomes[entry.outcome] = outcomes.get(entry.outcome, 0) + 1
+    print(f"combining outcomes {outcomes}, {passes} combined blocks pass")
+
+
+def frame_start(trace, start):
+    return start + trace.build.l_link
+
+
+def after_frames(trace, starts, gap=SETTLE):
+    return max(frame_start(trace, start) for start in starts) + gap
+
+
+def commit_before(trace, start, cfg, full=False):
+    """Configuration of the block at ``start``, committed in the block time before it."""
+    pairs = trace.config_writes(cfg) if full else [(CODE, code_word(cfg)),
+                                                   (DECODE, decode_word(cfg))]
+    setup = start - (2 * len(pairs) + 6)
+    if trace.writes_from(setup, pairs + [(CTRL, COMMIT)]) > start:
+        raise SystemExit("register writes do not fit before the block")
+
+
+def resend(trace, start, cfg, ebn0_db, arrays, index, keep=0, sent=None):
+    return trace.block(start, cfg, ebn0_db, sent=sent, arrays=arrays,
+                       request=comb_request(keep=keep, combine=1, index=index))
+
+
+def failing_resend(trace, start, cfg, ebn0_db, arrays, r_stored, index, keep=1, tries=50):
+    """A retransmission whose combination with ``r_stored`` still fails."""
+    for _ in range(tries):
+        y = channel.awgn(channel.modulate(grid.code_to_grid(arrays, cfg)), ebn0_db, cfg.rate,
+                         trace.rng)
+        y[:, grid.empty_mask(cfg)] = 1.0
+        r = grid.fill_empty(channel.quantize(y[0]), cfg, trace.rng)
+        used = comb_model.combine(r_stored, grid.format_input(r, cfg), cfg.comb_rule)
+        if not decoder.decode_block(used, cfg).passed:
+            return trace.block(start, cfg, ebn0_db, arrays=arrays, r=r,
+                               request=comb_request(keep=keep, combine=1, index=index)), r
+    raise SystemExit(f"no retransmission of {tries} at {ebn0_db} dB fails again at {start}")
+
+
+def stored(trace, start):
+    cfg, r, _ = trace.starts[start]
+    return grid.format_input(r, cfg)
+
+
+def case_comb_rules(trace, spec, rng):
+    """Failed blocks kept, then combined long after under the sum and the mean rule."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
+    sums, means = SMALL, SMALL.with_(comb_rule=1)
+    first = cycle + 60
+    kept = []
+    for index in range(4):
+        start = first + 32 * index
+        _, arrays = trace.failing_block(start, sums, low, request=KEEP)
+        kept.append((start, arrays))
+        plan.expect(start, outcome=NONE, kept=True, index=index)
+
+    # a passing block between them asks to be kept and takes nothing
+    start = first + 32 * 4
+    trace.block(start, sums, spec["good_ebn0_db"], request=KEEP)
+    plan.expect(start, kept=False, index=4, passed=True)
+
+    cycle = after_frames(trace, [start for start, _ in kept])
+    plan.read(cycle, COMB_HELD, 0xF)
+    cycle += spec["wait"]
+    for index, (start, arrays) in enumerate(kept):
+        cfg = sums if index < 2 else means
+        if index == 2:
+            commit_before(trace, cycle, means)
+        resend(trace, cycle, cfg, again, arrays, index)
+        plan.expect(cycle, outcome=COMBINED, read=index, kept=False)
+        cycle += 32
+    cycle += 64
+    plan.read(cycle, COMB_HELD, 0)
+    plan.combined_passes = spec["combined_passes"]
+    return cycle + 40
+
+
+def case_comb_exhaust(trace, spec, rng):
+    """NB + 1 failures kept, releases, and a release of a filling buffer."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low = spec["ebn0_db"]
+    first = cycle + 60
+    starts = [first + 32 * index for index in range(LINK_NB + 1)]
+    for index, start in enumerate(starts):
+        trace.failing_block(start, SMALL, low, request=KEEP)
+        plan.expect(start, kept=index < LINK_NB, index=index if index < LINK_NB else None)
+    cycle = after_frames(trace, starts)
+    plan.read(cycle, COMB_HELD, 0xFF)
+    plan.read(cycle + 4, NOT_KEPT, 1)
+    plan.read(cycle + 8, NOT_KEPT, 0)
+
+    # two released, the lowest of them taken again
+    trace.release(cycle + 20, 0x05)
+    plan.read(cycle + 24, COMB_HELD, 0xFA)
+    start = cycle + 60
+    trace.failing_block(start, SMALL, low, request=KEEP)
+    plan.expect(start, kept=True, index=0)
+
+    # a release while the buffer fills does nothing
+    trace.release(start + trace.build.last_stage_start + 200, 0x01)
+    cycle = after_frames(trace, [start])
+    plan.read(cycle, COMB_HELD, 0xFB)
+    trace.release(cycle + 20, 0xFF)
+    plan.read(cycle + 24, COMB_HELD, 0)
+    return cycle + 60
+
+
+def case_comb_miss(trace, spec, rng):
+    """A miss for each cause, a miss that aborts, and a hit after them all."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
+    first = cycle + 60
+
+    # buffer FREE
+    trace.block(first, SMALL, again, request=comb_request(combine=1, index=5))
+    plan.expect(first, outcome=MISSED)
+    plan.read(first + 60, COMB_MISSES, 1)
+    plan.read(first + 64, COMB_MISSES, 0)
+
+    # buffer FILLING: the retransmission comes before the frame is reported
+    start = first + 200
+    _, arrays = trace.failing_block(start, SMALL, low, request=KEEP)
+    plan.expect(start, kept=True, index=0)
+    early = start + trace.build.last_stage_start + 300
+    resend(trace, early, SMALL, again, arrays, 0)
+    plan.expect(early, outcome=MISSED)
+
+    # buffer HELD with another header: other shortening, then another code
+    cycle = after_frames(trace, [start])
+    shortened = SMALL.with_(row_short=3)
+    other = SMALL.with_(row_code=1)
+    for cfg in (shortened, other):
+        commit_before(trace, cycle, cfg)
+        trace.block(cycle, cfg, again, request=comb_request(combine=1, index=0))
+        plan.expect(cycle, outcome=MISSED)
+        cycle += cfg.block_time + 40
+
+    # a miss that aborts is not counted
+    commit_before(trace, cycle, SMALL)
+    stop = trace.block(cycle, SMALL, again, sent=10, request=comb_request(combine=1, index=6))
+    plan.expect(cycle, outcome=MISSED)
+    cycle = stop + 40
+
+    # the buffer is untouched by the misses
+    resend(trace, cycle, SMALL, again, arrays, 0)
+    plan.expect(cycle, outcome=COMBINED, read=0)
+    plan.read(cycle + 80, COMB_MISSES, 3)
+    plan.read(cycle + 84, COMB_HELD, 0)
+    return cycle + 120
+
+
+def case_comb_abort(trace, spec, rng):
+    """Retransmissions cut by a gap and by a start-of-block, each sent again."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
+    first = cycle + 60
+    arrays = []
+    for index in range(2):
+        _, sent = trace.failing_block(first + 32 * index, SMALL, low, request=KEEP)
+        arrays.append(sent)
+        plan.expect(first + 32 * index, kept=True, index=index)
+    cycle = after_frames(trace, [first, first + 32])
+
+    # cut by a gap; the buffer stays HELD
+    stop = resend(trace, cycle, SMALL, again, arrays[0], 0, sent=spec["gap_after"])
+    plan.expect(cycle, outcome=COMBINED, read=0)
+    plan.read(stop + 20, COMB_HELD, 0x3)
+    cycle = stop + 40
+    resend(trace, cycle, SMALL, again, arrays[0], 0)
+    plan.expect(cycle, outcome=COMBINED, read=0)
+    cycle += 32 + 40
+
+    # cut by the start of its own second copy, which still finds the buffer HELD
+    cut = resend(trace, cycle, SMALL, again, arrays[1], 1, sent=spec["sob_after"])
+    plan.expect(cycle, outcome=COMBINED, read=1)
+    resend(trace, cut, SMALL, again, arrays[1], 1)
+    plan.expect(cut, outcome=COMBINED, read=1)
+    cycle = cut + 32 + 40
+    plan.read(cycle, COMB_HELD, 0)
+    plan.combined_passes = spec["combined_passes"]
+    return cycle + 40
+
+
+def case_comb_release(trace, spec, rng):
+    """Releases during combining reads, of a held buffer and of a filling one."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
+    first = cycle + 60
+    arrays = []
+    for index in range(3):
+        _, sent = trace.failing_block(first + 32 * index, SMALL, low, request=KEEP)
+        arrays.append(sent)
+        plan.expect(first + 32 * index, kept=True, index=index)
+    cycle = after_frames(trace, [first + 64])
+    plan.read(cycle, COMB_HELD, 0x7)
+
+    # released in mid-read, then the read aborts: the buffer is freed at the abort
+    cycle += 40
+    stop = resend(trace, cycle, SMALL, again, arrays[0], 0, sent=spec["abort_after"])
+    plan.expect(cycle, outcome=COMBINED, read=0)
+    trace.release(cycle + 4, 0x01)
+    plan.read(cycle + 10, COMB_HELD, 0x7)
+    plan.read(stop + 10, COMB_HELD, 0x6)
+    cycle = stop + 40
+    resend(trace, cycle, SMALL, again, arrays[0], 0)
+    plan.expect(cycle, outcome=MISSED)
+    cycle += 32 + 40
+
+    # released in mid-read of a block that completes
+    resend(trace, cycle, SMALL, again, arrays[1], 1)
+    plan.expect(cycle, outcome=COMBINED, read=1)
+    trace.release(cycle + 8, 0x02)
+    cycle += 32 + 40
+    plan.read(cycle, COMB_HELD, 0x4)
+
+    # released while idle
+    trace.release(cycle + 10, 0x04)
+    plan.read(cycle + 16, COMB_HELD, 0)
+    cycle += 40
+    resend(trace, cycle, SMALL, again, arrays[2], 2)
+    plan.expect(cycle, outcome=MISSED)
+    cycle += 32 + 40
+    plan.read(cycle, COMB_MISSES, 2)
+    return cycle + 40
+
+
+def case_comb_overrun(trace, spec, rng):
+    """A kept block's frame dropped at overrun frees its buffer; a cut one is reported."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low, good = spec["ebn0_db"], spec["good_ebn0_db"]
+    beats = SMALL.frame_beats
+    start = cycle + 60
+    cuts = []
+    for where in ("first", "middle"):
+        starts = [start + 32 * index for index in range(5)]
+        for index, block_start in enumerate(starts):
+            if index == 3:
+                trace.failing_block(block_start, SMALL, low, request=KEEP)
+            else:
+                trace.block(block_start, SMALL, good)
+        pushes = pushes_of(trace, beats, starts)
+        beat = {"first": 0, "middle": beats // 2}[where]
+        target = 3 * beats + beat
+        trace.stall(pushes[target - 64], pushes[target])
+        cuts.append(starts[3])
+        start = starts[-1] + 32 + 800
+    plan.expect(cuts[0], kept=True, index=0)
+    plan.expect(cuts[1], kept=True, index=0)
+    cycle = after_frames(trace, cuts)
+    plan.read(cycle, COMB_HELD, 0x1)
+    trace.overrun_plan = cuts
+    return cycle + 40
+
+
+def check_comb_overrun(trace, result):
+    check_comb(trace, result)
+    frames = {frame.block.start: frame for frame in result.frames}
+    first, second = trace.overrun_plan
+    if not frames[first].dropped or not frames[second].cut or frames[second].dropped:
+        raise SystemExit("the overruns do not drop the first kept frame and cut the second")
+
+
+def case_comb_reset(trace, spec, rng):
+    """Reset with buffers held and a combining read in progress."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
+    first = cycle + 60
+    arrays = []
+    for index in range(2):
+        _, sent = trace.failing_block(first + 32 * index, SMALL, low, request=KEEP)
+        arrays.append(sent)
+        plan.expect(first + 32 * index, kept=True, index=index)
+    cycle = after_frames(trace, [first + 32])
+    plan.read(cycle, COMB_HELD, 0x3)
+
+    # reset in the middle of a combining read
+    cycle += 40
+    resend(trace, cycle, SMALL, again, arrays[0], 0, sent=spec["reset_after"])
+    at = cycle + spec["reset_after"]
+    trace.reset(at, spec["reset_cycles"])
+    after = at + spec["reset_cycles"] + 1
+    plan.read(after, COMB_HELD, 0)
+    trace.apb_write(after + 2, IRQ_ENABLE, IRQ_ALL)
+    start = after + 4
+    resend(trace, start, SMALL, again, arrays[1], 1)
+    plan.expect(start, outcome=MISSED)
+    plan.read(start + 80, COMB_MISSES, 1)
+    return start + 120
+
+
+def case_comb_again(trace, spec, rng):
+    """Combined blocks that fail again and are kept, in the buffer they free and in another."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low, worse, again = spec["ebn0_db"], spec["worse_ebn0_db"], spec["resend_ebn0_db"]
+    first = cycle + 60
+    starts = [first + 32 * index for index in range(3)]
+    arrays = []
+    for index, start in enumerate(starts):
+        _, sent = trace.failing_block(start, SMALL, low, request=KEEP)
+        arrays.append(sent)
+        plan.expect(start, kept=True, index=index)
+    cycle = after_frames(trace, starts)
+
+    # buffer 1 is again the lowest FREE one when its retransmission takes a buffer
+    first_copy = cycle
+    failing_resend(trace, first_copy, SMALL, worse, arrays[1], stored(trace, starts[1]), 1)
+    plan.expect(first_copy, outcome=COMBINED, read=1, kept=True, index=1)
+
+    # buffer 0 is released between the two takes, so block 2 moves from 2 to 0
+    second_copy = first_copy + spec["spacing"]
+    trace.release(first_copy + trace.build.last_stage_start + spec["spacing"] // 2, 0x01)
+    failing_resend(trace, second_copy, SMALL, worse, arrays[2], stored(trace, starts[2]), 2)
+    plan.expect(second_copy, outcome=COMBINED, read=2, kept=True, index=0)
+    twice = comb_model.combine(stored(trace, starts[2]), stored(trace, second_copy),
+                               SMALL.comb_rule)
+    cycle = after_frames(trace, [second_copy])
+    plan.read(cycle, COMB_HELD, 0x3)
+
+    # a third copy combines with what the second one was decoded with
+    cycle += 40
+    resend(trace, cycle, SMALL, again, arrays[2], 0)
+    plan.expect(cycle, outcome=COMBINED, read=0)
+    trace.again_plan = (cycle, twice)
+    return cycle + 32 + 80
+
+
+def check_comb_again(trace, result):
+    check_comb(trace, result)
+    start, twice = trace.again_plan
+    entry = comb_entries(result)[start]
+    wanted = comb_model.combine(twice, stored(trace, start), SMALL.comb_rule)
+    if not np.array_equal(entry.r_used, wanted):
+        raise SystemExit("the third copy is not combined with the second combination")
+
+
+def case_comb_saturation(trace, spec, rng):
+    """A retransmission whose sum with the kept R saturates on every lane."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    first = cycle + 60
+    trace.failing_block(first, SMALL, spec["ebn0_db"], request=KEEP)
+    kept = stored(trace, first)
+    plan.expect(first, kept=True, index=0)
+
+    # every lane of the retransmission is full scale with the sign of the kept
+    # value, a zero taking +15, and -16 stands for -15 on some lanes
+    sign = np.where(kept < 0, -1, 1)
+    r = np.where(sign > 0, R_MAX, -R_MAX)
+    r = np.where((sign < 0) & (rng.random(r.shape) < 0.5), -R_MAX - 1, r)
+    r = grid.fill_empty(r, SMALL, rng)
+    total = np.abs(kept + grid.format_input(r, SMALL))
+    if np.any(total < R_MAX) or np.any((total == R_MAX) & (kept != 0)):
+        raise SystemExit("a lane of the saturation case does not reach the limit")
+    cycle = after_frames(trace, [first])
+    trace.block(cycle, SMALL, None, r=r, request=comb_request(combine=1, index=0))
+    plan.expect(cycle, outcome=COMBINED, read=0)
+    trace.saturation_plan = (cycle, kept)
+    return cycle + 32 + 80
+
+
+def check_comb_saturation(trace, result):
+    check_comb(trace, result)
+    start, kept = trace.saturation_plan
+    entry = comb_entries(result)[start]
+    if not np.all(np.abs(entry.r_used) == R_MAX):
+        raise SystemExit("the combined R is not at full scale on every lane")
+
+
+def case_comb_shortening(trace, spec, rng):
+    """Kept and combined blocks at maximum shortening of every code, under both rules."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    first = cycle + 60
+    configs = []
+    for entry in spec["shapes"]:
+        cfg = BlockConfig(**{key: value for key, value in entry.items() if key != "snr_db"})
+        configs.append((cfg, entry["snr_db"]))
+    kept = []
+    start = first
+    for index, (cfg, snr) in enumerate(configs):
+        commit_before(trace, start, cfg)
+        _, arrays = trace.failing_block(start, cfg, snr_ebn0(cfg, snr), request=KEEP)
+        kept.append((start, cfg, arrays))
+        plan.expect(start, kept=True, index=index)
+        start += cfg.block_time + 40
+    cycle = after_frames(trace, [start for start, _, _ in kept])
+    for index, (_, cfg, arrays) in enumerate(kept):
+        cfg = cfg.with_(comb_rule=index % 2)
+        commit_before(trace, cycle, cfg)
+        resend(trace, cycle, cfg, snr_ebn0(cfg, spec["resend_snr_db"]), arrays, index)
+        plan.expect(cycle, outcome=COMBINED, read=index)
+        cycle += cfg.block_time + 40
+    plan.read(cycle, COMB_HELD, 0)
+    return cycle + 80
+
+
+def case_comb_mixed(trace, spec, rng):
+    """Back-to-back blocks of mixed codes and combining requests, ready never low."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    shapes = [BlockConfig(**shape) for shape in spec["shapes"]]
+    low, good, again = spec["snr_db"], spec["good_snr_db"], spec["resend_snr_db"]
+
+    # first pass: every other block fails and is kept, in buffer order
+    start = cycle + 60
+    kept = []
+    for index, cfg in enumerate(shapes):
+        cfg = cfg.with_(comb_rule=index % 2)
+        commit_before(trace, start, cfg)
+        if index % 2 == 0:
+            _, arrays = trace.failing_block(start, cfg, snr_ebn0(cfg, low), request=KEEP)
+            plan.expect(start, kept=True, index=len(kept))
+            kept.append((cfg, arrays))
+            start += cfg.block_time
+        else:
+            start = trace.block(start, cfg, snr_ebn0(cfg, good),
+                                request=comb_request(combine=1, index=7))
+            plan.expect(start - cfg.block_time, outcome=MISSED)
+    last = start
+
+    # second pass, back to back: hits, a miss on a header, plain blocks and
+    # a combined block that asks to be kept
+    start = after_frames(trace, [last - 1])
+    order = list(range(len(kept)))
+    rng.shuffle(order)
+    for turn, index in enumerate(order):
+        cfg, arrays = kept[index]
+        cfg = cfg.with_(comb_rule=turn % 2)
+        commit_before(trace, start, cfg)
+        start = resend(trace, start, cfg, snr_ebn0(cfg, again), arrays, index, keep=1)
+        plan.expect(start - cfg.block_time, outcome=COMBINED, read=index)
+        plain = shapes[(turn + 1) % len(shapes)].with_(comb_rule=turn % 2)
+        commit_before(trace, start, plain)
+        others = [other for other in range(len(kept))
+                  if not header_matches(plain, kept[other][0])]
+        wrong = others[turn % len(others)]
+        start = trace.block(start, plain, snr_ebn0(plain, good),
+                            request=comb_request(combine=1, index=wrong))
+        plan.expect(start - plain.block_time, outcome=MISSED)
+    plan.combined_passes = spec["combined_passes"]
+    return start + 80
+
+
+def header_matches(a, b):
+    return comb_model.header(a) == comb_model.header(b)
+
+
 CASES = {"b2b": case_b2b, "backpressure": case_backpressure, "abort": case_abort,
          "sob_storm": case_sob_storm, "commit_race": case_commit_race, "reset": case_reset,
          "mixed": case_mixed, "const_delay": case_const_delay, "enc_loop": case_enc_loop,
@@ -1433,6 +1946,15 @@ CHECKS = {"backpressure": check_backpressure, "mixed": check_mixed,
           "enc_dr14": check_enc_dr14, "reset_traffic": check_reset_traffic}
 CASES["soft"] = case_soft
 CHECKS["soft"] = check_soft
+CASES.update({"comb_rules": case_comb_rules, "comb_exhaust": case_comb_exhaust,
+              "comb_miss": case_comb_miss, "comb_abort": case_comb_abort,
+              "comb_release": case_comb_release, "comb_overrun": case_comb_overrun,
+              "comb_reset": case_comb_reset, "comb_again": case_comb_again,
+              "comb_saturation": case_comb_saturation, "comb_shortening": case_comb_shortening,
+              "comb_mixed": case_comb_mixed})
+CHECKS.update({kind: check_comb for kind in CASES if kind.startswith("comb_")})
+CHECKS.update({"comb_overrun": check_comb_overrun, "comb_again": check_comb_again,
+               "comb_saturation": check_comb_saturation})
 
 
 # -----------------------------------------------------------------------------
