@@ -596,15 +596,18 @@ def solve_comb(trace, framing, first, end, ready):
             values[setup] = sum(1 for cycle, _ in events[addr]
                                 if previous[addr] <= cycle < access)
             previous[addr] = access
-    check_margins(trace, session, releases, first, end)
+    reads = [(setup + 1, addr) for setup, addr in trace.comb_reads.items()
+             if first <= setup + 1 < end]
+    check_margins(session, releases, reads)
     return session, values
 
 
-def check_margins(trace, session, releases, first, end):
+def check_margins(session, releases, reads):
     """Keeps a case clear of the cycles that the model does not fix exactly.
 
     A final check lands anywhere in its window, so a take, combining start,
-    release or register read must not meet a change it depends on there.
+    release or register read (``reads`` holds its access cycle and address)
+    must not meet a change it depends on there.
     """
     loose = []      # (first cycle, last cycle, what changes)
     touchy = []     # (cycle, kind, what it reads)
@@ -613,8 +616,8 @@ def check_margins(trace, session, releases, first, end):
         block = entry.block
         if entry.request.combine:
             touchy.append((block.start, "combining start", {"held"}))
-        if entry.outcome in (comb_model.OUTCOME_COMBINED, comb_model.OUTCOME_MISSED) \
-                and block.end >= 0:
+        if entry.outcome in (comb_model.OUTCOME_COMBINED, comb_model.OUTCOME_MISSED,
+                             comb_model.OUTCOME_REFUSED) and block.end >= 0:
             exact.append(block.end)
         if not block.complete:
             continue
@@ -633,13 +636,11 @@ def check_margins(trace, session, releases, first, end):
     for cycle, _ in releases:
         touchy.append((cycle, "release", {"held"}))
         exact.append(cycle)
-    for setup, addr in trace.comb_reads.items():
-        if first <= setup + 1 < end:
-            touchy.append((setup + 1, f"read of {addr:#x}",
-                           {"held"} if addr == COMB_HELD else {"count"}))
-    for cycle, kind, reads in touchy:
+    for access, addr in reads:
+        touchy.append((access, f"read of {addr:#x}", {"held"} if addr == COMB_HELD else {"count"}))
+    for cycle, kind, reads_what in touchy:
         for low, high, changes in loose:
-            if reads & changes and low - MARGIN <= cycle <= high + MARGIN \
+            if reads_what & changes and low - MARGIN <= cycle <= high + MARGIN \
                     and not (kind == "take" and low == high == cycle):
                 raise SystemExit(f"{kind} at cycle {cycle} is too close to a change in cycles "
                                  f"{low} to {high}")

@@ -40,9 +40,11 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from pzmodel import channel, decoder, grid, terminal  # noqa: E402
+from pzmodel import channel, comb, decoder, grid, terminal  # noqa: E402
 from pzmodel.config import LANES, code_k  # noqa: E402
-from pzmodel.terminal import (BUILD_TERM, TERM_OUT_LAT, TERM_P_MAX,  # noqa: E402
+from pzmodel.config import ID_TERM  # noqa: E402
+from gen_link import check_margins  # noqa: E402
+from pzmodel.terminal import (TERM_NB, TERM_OUT_LAT, TERM_P_MAX,  # noqa: E402
                               TermConfig)
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -55,11 +57,15 @@ ID, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE = 0x000, 0x004, 0x008, 0x00C, 0x010
 CODE, DECODE, TOTAL, HI = 0x014, 0x018, 0x01C, 0x040
 BLOCKS, ABORTS, OVERRUNS, DISCARDS, FAILS = 0x080, 0x084, 0x088, 0x08C, 0x090
 ABORT_TAG_LO, ABORT_TAG_HI, LATENCY, ACTIVE_TOTAL = 0x0A0, 0x0A4, 0x0B0, 0x0B4
+COMB_HELD, COMB_RELEASE, COMB_MISSES, NOT_KEPT = 0x0C0, 0x0C4, 0x0C8, 0x0CC
 
 COMMIT = 1
 IRQ_ABORT, IRQ_OVERRUN, IRQ_CFG_ERROR, IRQ_DISCARD, IRQ_FAIL, IRQ_APPLIED = (
     1, 2, 4, 8, 16, 32)
-IRQ_ALL = 0x3F
+IRQ_COMB_MISS, IRQ_NOT_KEPT = 512, 1024
+IRQ_ALL = 0x63F
+TAG_MASK = (1 << 64) - 1
+REQUEST_SHIFT = comb.REQUEST_SHIFT
 OPEN_RESET = 5
 
 # A COMMIT completes no earlier than this many cycles after the last write
@@ -108,6 +114,8 @@ class Bench:
         self.apb_end = -1
         self.shadow = {}
         self.checked_write = -COMMIT_SETTLE
+        self.arrays = {}          # tag -> code array sent, for a retransmission
+        self.comb_reads = {}      # setup cycle -> register the combining model fills in
 
     # Stepping
     def advance(self, hold=None):
@@ -127,7 +135,8 @@ class Bench:
         if beat is None:
             ready = self.term.step(cycle, rst_n, 0, 0)
         else:
-            ready = self.term.step(cycle, rst_n, 1, beat[0] & 1, tag=beat[0] >> 1)
+            ready = self.term.step(cycle, rst_n, 1, beat[0] & 1, tag=beat[0] >> 1 & TAG_MASK,
+                                   request=beat[0] >> REQUEST_SHIFT)
             self.lines[cycle] = beat
         self.window_of[cycle] = self.window
         write = self.writes.get(cycle)
@@ -158,20 +167,28 @@ class Bench:
     def new_tag(self):
         return int(self.rng.integers(0, 1 << 63)) << 1 | int(self.rng.integers(0, 2))
 
-    def offer(self, cfg, ebn0_db=6.0, sent=None, gap=True, tag=None, limit=200000):
+    def offer(self, cfg, ebn0_db=6.0, sent=None, gap=True, tag=None, limit=200000, request=0,
+              arrays=None, r=None):
         """Holds a block's start-of-block beat until accepted, then queues its beats.
 
         ``sent`` below T stops the block after that many beats, with a gap
-        (``gap``) or with the next offer's marker right behind it.
+        (``gap``) or with the next offer's marker right behind it. ``arrays``
+        sends a code array again over new noise, and ``r`` gives the R grid.
         """
-        _, _, y = channel.random_blocks(cfg, 1, ebn0_db, self.rng)
-        r = grid.fill_empty(channel.quantize(y[0]), cfg, self.rng)
+        if r is None:
+            if arrays is None:
+                _, arrays, y = channel.random_blocks(cfg, 1, ebn0_db, self.rng)
+            else:
+                y = channel.awgn(channel.modulate(grid.code_to_grid(arrays, cfg)), ebn0_db,
+                                 cfg.rate, self.rng)
+                y[:, grid.empty_mask(cfg)] = 1.0
+            r = grid.fill_empty(channel.quantize(y[0]), cfg, self.rng)
         beats = grid.input_beats(r, cfg)
         tag = self.new_tag() if tag is None else tag
         sent = len(beats) if sent is None else sent
         words = [grid.pack_lanes(beats[q]) for q in range(sent)]
         self.drain_queue()
-        first = (tag << 1 | 1, words[0])
+        first = (request << REQUEST_SHIFT | tag << 1 | 1, words[0])
         waited = 0
         while not self.advance(hold=first):
             waited += 1
@@ -183,6 +200,7 @@ class Bench:
             raise SystemExit(f"model started no block at cycle {start}")
         self.check_config(block.cfg, cfg, start)
         self.grids[tag] = r
+        self.arrays[tag] = arrays
         self.queue = [(self.new_tag() << 1, word) for word in words[1:]]
         if sent < len(beats) and gap:
             self.queue.append(None)
@@ -198,8 +216,8 @@ class Bench:
 
     @staticmethod
     def check_config(seen, intended, start):
-        fields = ("row_code", "col_code", "row_short", "col_short", "patterns", "rule", "hi",
-                  "iterations", "const_delay")
+        fields = ("row_code", "col_code", "row_short", "col_short", "patterns", "rule",
+                  "comb_rule", "hi", "iterations", "const_delay")
         for name in fields:
             if getattr(seen, name) != getattr(intended, name):
                 raise SystemExit(f"block at cycle {start} runs with {name} = "
@@ -249,6 +267,12 @@ class Bench:
         self.apb_end = cycle + 1
         return cycle + 2
 
+    def comb_read(self, addr, cycle=None):
+        """A read of COMB_HELD, COMB_MISSES or NOT_KEPT whose value the model gives."""
+        cycle = self.place(self.cycle if cycle is None else cycle)
+        self.comb_reads[cycle] = addr
+        return self.apb_read(addr, 0, cycle=cycle)
+
     def writes_from(self, cycle, pairs):
         for addr, value in pairs:
             cycle = self.apb_write(addr, value, cycle)
@@ -292,23 +316,54 @@ def status_of(term):
     return int(term.registers.pending is not None) | term.registers.index << 8
 
 
+def segments_of(bench):
+    """First cycle of each segment of the model and the cycle its reset cuts it."""
+    runs = sorted(cycle for cycle in bench.rst if cycle - 1 not in bench.rst)
+    firsts = [None] + runs
+    ends = runs + [float("inf")]
+    return list(zip(bench.term.segments, firsts, ends))
+
+
 def solve(bench):
     term = bench.term
     result = Result()
-    output = term.release()
+    length = max([0] + list(bench.sink)) + 1
+    ready = [bench.sink.get(cycle, 1) for cycle in range(length)]
+
+    # A reset frees every buffer and empties the output, so each segment
+    # is a combining session of its own and its frames stop at the reset.
+    result.transfers = []
+    result.comb_values = {}
+    result.sessions = []
     decoded = {}
-    for block in term.complete:
-        decoded[block.start] = terminal.decode_block(bench.grids[block.tag], block.cfg, block.tag)
+    for blocks, first, end in segments_of(bench):
+        grids = [bench.grids[block.tag] if block.complete else None for block in blocks]
+        releases = [(cycle, value & ((1 << TERM_NB) - 1))
+                    for cycle, (addr, value) in bench.writes.items()
+                    if addr == COMB_RELEASE and (first is None or first <= cycle < end)]
+        session = comb.run_terminal(blocks, grids, releases, ready, nb=TERM_NB)
+        if session.races:
+            raise SystemExit(f"buffer takes race a final check: {session.races}")
+        result.sessions.append(session)
+        decoded = {entry.block.start: entry.result for entry in session.entries
+                   if entry.frame is not None}
+        output = session.output
+        for cycle, index, beat, last, truncated in output.transfers:
+            if cycle >= end:
+                continue
+            frame = output.frames[index]
+            word = decoded[frame.block.start].beats[beat]
+            user = word.user | int(truncated) << decoder.TRUNCATED_BIT
+            result.transfers.append((cycle, word.data, int(last), user))
+        if first is not None:
+            result.comb_values.update(comb_reads(bench, session, first, end))
+            reads = [(setup + 1, addr) for setup, addr in bench.comb_reads.items()
+                     if first <= setup + 1 < end]
+            check_margins(session, releases, reads)
     fails = 0
     for frame in output.frames:
         if not decoded[frame.block.start].passed and frame.kept > 0:
             fails += 1
-    result.transfers = []
-    for cycle, index, beat, last, truncated in output.transfers:
-        frame = output.frames[index]
-        word = decoded[frame.block.start].beats[beat]
-        user = word.user | int(truncated) << decoder.TRUNCATED_BIT
-        result.transfers.append((cycle, word.data, int(last), user))
     registers = term.registers
     result.counters = {BLOCKS: len(term.complete), ABORTS: term.aborts,
                        OVERRUNS: output.overruns, DISCARDS: term.discards, FAILS: fails}
@@ -318,12 +373,33 @@ def solve(bench):
                          | (IRQ_CFG_ERROR if registers.refused else 0)
                          | (IRQ_DISCARD if term.discards else 0)
                          | (IRQ_FAIL if fails else 0)
-                         | (IRQ_APPLIED if registers.applied else 0))
+                         | (IRQ_APPLIED if registers.applied else 0)
+                         | (IRQ_COMB_MISS if session.misses else 0)
+                         | (IRQ_NOT_KEPT if session.not_kept else 0))
     result.status = status_of(term)
     result.frames = output.frames
     result.decoded = decoded
     result.output = output
+    result.session = session
     return result
+
+
+def comb_reads(bench, session, first, end):
+    """COMB_HELD and the read-clear counters at each read of one segment."""
+    values = {}
+    previous = {COMB_MISSES: first, NOT_KEPT: first}
+    events = {COMB_MISSES: session.misses, NOT_KEPT: session.not_kept}
+    for setup, addr in sorted(bench.comb_reads.items()):
+        access = setup + 1
+        if not first <= access < end:
+            continue
+        if addr == COMB_HELD:
+            values[setup] = session.held_at(access - 1)
+        else:
+            values[setup] = sum(1 for cycle, _ in events[addr]
+                                if previous[addr] <= cycle < access)
+            previous[addr] = access
+    return values
 
 
 def closing(bench, cycle):
@@ -340,7 +416,9 @@ def closing(bench, cycle):
     active = bench.term.registers.config()
     bench.apb_read(LATENCY, active.natural, 0xFFFFF)
     bench.apb_read(ACTIVE_TOTAL, active.latency, 0xFFFFF)
-    bench.apb_read(ID, BUILD_TERM << 16, 0xFFFF0000)
+    bench.apb_read(ID, ID_TERM)
+    for addr in (COMB_HELD, COMB_MISSES, NOT_KEPT):
+        bench.comb_read(addr)
     bench.apb_read(STATUS, result.status, 0xFF01)
     end = bench.apb_read(IRQ_STATUS, result.irq_status, IRQ_ALL)
     bench.expect_irq(end + 1, result.irq_status & bench.irq_enable != 0)
@@ -351,7 +429,10 @@ def closing(bench, cycle):
     again = solve(bench)
     if again.transfers != result.transfers:
         raise SystemExit("closing reads changed the expected frames")
-    return result
+    for cycle in bench.comb_reads:
+        bench.apb[cycle][3] = again.comb_values[cycle]
+        bench.apb[cycle][4] = 0xFFFFFFFF
+    return again
 
 
 # -----------------------------------------------------------------------------
@@ -698,9 +779,226 @@ def case_parity(bench, spec, rng):
     return bench.cycle
 
 
+# Soft combining
+COMBINED, MISSED, REFUSED = comb.OUTCOME_COMBINED, comb.OUTCOME_MISSED, comb.OUTCOME_REFUSED
+SETTLE = 200    # cycles after a kept block's frame starts before its retransmission
+
+
+def comb_request(keep=0, combine=0, index=0):
+    return comb.Request(bool(keep), bool(combine), index).bits
+
+
+KEEP = comb_request(keep=1)
+
+
+def comb_config(spec, rule=0):
+    return TermConfig(row_code=spec["codes"][0], col_code=spec["codes"][1],
+                      iterations=spec["iterations"], comb_rule=rule)
+
+
+def failing(bench, cfg, ebn0_db, request=KEEP, tries=200):
+    """Offers a block whose own R fails the final check, drawn again until it does."""
+    for _ in range(tries):
+        _, arrays, y = channel.random_blocks(cfg, 1, ebn0_db, bench.rng)
+        r = grid.fill_empty(channel.quantize(y[0]), cfg, bench.rng)
+        if not terminal.decode_block(r, cfg).passed:
+            return bench.offer(cfg, ebn0_db, request=request, arrays=arrays, r=r)
+    raise SystemExit(f"no block of {tries} at {ebn0_db} dB fails")
+
+
+def resend(bench, cfg, ebn0_db, block, index, keep=0, sent=None, gap=True):
+    return bench.offer(cfg, ebn0_db, arrays=bench.arrays[block.tag], sent=sent, gap=gap,
+                       request=comb_request(keep=keep, combine=1, index=index))
+
+
+def past_frames(bench, blocks):
+    bench.run_to(max(block.due for block in blocks) + SETTLE)
+
+
+def expect(bench, block, **fields):
+    bench.comb_plan.append((block.start, fields))
+
+
+def held_read(bench, value):
+    bench.comb_values_planned[bench.place(bench.cycle)] = value
+    end = bench.comb_read(COMB_HELD)
+    bench.run_to(end)
+
+
+def counter_read(bench, addr, value):
+    bench.comb_values_planned[bench.place(bench.cycle)] = value
+    end = bench.comb_read(addr)
+    bench.run_to(end)
+
+
+def case_comb_rules(bench, spec, rng):
+    """Failed blocks kept, then combined long after under the sum and the mean rule."""
+    opening(bench)
+    sums = comb_config(spec["config"], 0)
+    means = comb_config(spec["config"], 1)
+    bench.run_to(bench.commit(sums))
+    low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
+    kept = [failing(bench, sums, low) for _ in range(TERM_NB)]
+    for index, block in enumerate(kept):
+        expect(bench, block, kept=True, index=index)
+    bench.drain_queue()
+    past_frames(bench, kept)
+    held_read(bench, 0xF)
+    bench.idle(spec["wait"])
+    for index, block in enumerate(kept[:2]):
+        expect(bench, resend(bench, sums, again, block, index), outcome=COMBINED, read=index)
+    bench.wait_idle()
+    bench.run_to(bench.commit(means))
+    for index, block in enumerate(kept[2:], 2):
+        expect(bench, resend(bench, means, again, block, index), outcome=COMBINED, read=index)
+    bench.drain_queue()
+    bench.idle(40)
+    held_read(bench, 0)
+    bench.combined_passes = spec["combined_passes"]
+    return bench.cycle
+
+
+def case_comb_exhaust(bench, spec, rng):
+    """NB + 1 failures kept, then a release and the lowest buffer taken again."""
+    opening(bench)
+    cfg = comb_config(spec["config"])
+    bench.run_to(bench.commit(cfg))
+    low = spec["ebn0_db"]
+    kept = [failing(bench, cfg, low) for _ in range(TERM_NB + 1)]
+    for index, block in enumerate(kept):
+        expect(bench, block, kept=index < TERM_NB,
+               index=index if index < TERM_NB else None)
+    bench.drain_queue()
+    past_frames(bench, kept)
+    held_read(bench, 0xF)
+    counter_read(bench, NOT_KEPT, 1)
+    counter_read(bench, NOT_KEPT, 0)
+    bench.idle(8)
+    bench.run_to(bench.apb_write(COMB_RELEASE, 0xA) + 8)
+    held_read(bench, 0x5)
+    block = failing(bench, cfg, low)
+    expect(bench, block, kept=True, index=1)
+    bench.drain_queue()
+    past_frames(bench, [block])
+    held_read(bench, 0x7)
+    bench.idle(8)
+    bench.run_to(bench.apb_write(COMB_RELEASE, 0xFF) + 8)
+    held_read(bench, 0)
+    return bench.cycle
+
+
+def case_comb_refused(bench, spec, rng):
+    """Indices without a buffer refused, a miss on a free one, and a refused abort."""
+    opening(bench)
+    cfg = comb_config(spec["config"])
+    bench.run_to(bench.commit(cfg))
+    again = spec["ebn0_db"]
+    for index in range(TERM_NB, 8):
+        block = bench.offer(cfg, again, request=comb_request(keep=index % 2, combine=1,
+                                                              index=index))
+        expect(bench, block, outcome=REFUSED)
+    block = bench.offer(cfg, again, request=comb_request(combine=1, index=2))
+    expect(bench, block, outcome=MISSED)
+    block = bench.offer(cfg, again, sent=cfg.block_time // 2,
+                        request=comb_request(combine=1, index=6))
+    expect(bench, block, outcome=REFUSED)
+    bench.offer(cfg, again)
+    bench.drain_queue()
+    bench.idle(40)
+    counter_read(bench, COMB_MISSES, TERM_NB + 1)
+    counter_read(bench, COMB_MISSES, 0)
+    return bench.cycle
+
+
+def case_comb_abort(bench, spec, rng):
+    """A retransmission aborted and sent again, and a release during a read."""
+    opening(bench)
+    cfg = comb_config(spec["config"])
+    bench.run_to(bench.commit(cfg))
+    low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
+    kept = [failing(bench, cfg, low) for _ in range(2)]
+    for index, block in enumerate(kept):
+        expect(bench, block, kept=True, index=index)
+    bench.drain_queue()
+    past_frames(bench, kept)
+
+    # aborted by a gap, the buffer stays HELD and the block is sent again
+    block = resend(bench, cfg, again, kept[0], 0, sent=spec["abort_after"])
+    expect(bench, block, outcome=COMBINED, read=0)
+    bench.drain_queue()
+    bench.idle(20)
+    held_read(bench, 0x3)
+    expect(bench, resend(bench, cfg, again, kept[0], 0), outcome=COMBINED, read=0)
+    bench.drain_queue()
+    bench.wait_idle()
+
+    # released in mid-read, then the read aborts, so the buffer is freed
+    block = resend(bench, cfg, again, kept[1], 1, sent=spec["abort_after"])
+    expect(bench, block, outcome=COMBINED, read=1)
+    bench.apb_write(COMB_RELEASE, 0x2, block.start + 4)
+    bench.drain_queue()
+    bench.idle(20)
+    held_read(bench, 0)
+    expect(bench, resend(bench, cfg, again, kept[1], 1), outcome=MISSED)
+    bench.drain_queue()
+    bench.combined_passes = spec["combined_passes"]
+    return bench.cycle
+
+
+def case_comb_reset(bench, spec, rng):
+    """Reset with buffers held, and a request in the first block after it."""
+    opening(bench)
+    cfg = comb_config(spec["config"])
+    bench.run_to(bench.commit(cfg))
+    low = spec["ebn0_db"]
+    kept = [failing(bench, cfg, low) for _ in range(2)]
+    for index, block in enumerate(kept):
+        expect(bench, block, kept=True, index=index)
+    bench.drain_queue()
+    past_frames(bench, kept)
+    held_read(bench, 0x3)
+    bench.idle(20)
+    bench.reset(spec["reset_cycles"])
+    after = bench.cycle + 1
+    bench.comb_values_planned[after] = 0
+    end = bench.comb_read(COMB_HELD, after)
+    bench.apb_write(IRQ_ENABLE, IRQ_ALL, end)
+    block = resend(bench, TermConfig(), spec["ebn0_db"], kept[0], 0)
+    expect(bench, block, outcome=MISSED)
+    bench.drain_queue()
+    bench.idle(40)
+    counter_read(bench, COMB_MISSES, 1)
+    return bench.cycle
+
+
+def check_comb(bench, result):
+    entries = {entry.block.start: entry for session in result.sessions
+               for entry in session.entries}
+    for start, fields in bench.comb_plan:
+        entry = entries.get(start)
+        if entry is None:
+            raise SystemExit(f"block at {start} is not in the model's sessions")
+        seen = dict(outcome=entry.outcome, read=entry.read_index, kept=entry.kept,
+                    index=entry.index if entry.taken else None, passed=entry.passed)
+        for key, value in fields.items():
+            if seen[key] != value:
+                raise SystemExit(f"block at {start}: {key} is {seen[key]} in the model, "
+                                 f"planned {value}")
+    for cycle, value in bench.comb_values_planned.items():
+        if result.comb_values.get(cycle) != value:
+            raise SystemExit(f"read at {cycle} gives {result.comb_values.get(cycle)} in the "
+                             f"model, planned {value}")
+    passes = sum(1 for entry in entries.values() if entry.outcome == COMBINED and entry.passed)
+    if passes < bench.combined_passes:
+        raise SystemExit(f"only {passes} combined blocks pass, planned {bench.combined_passes}")
+
+
 CASES = {"b2b": case_b2b, "parity": case_parity, "changes": case_changes, "const_delay": case_const_delay,
          "abort": case_abort, "sob_storm": case_sob_storm, "backpressure": case_backpressure,
-         "reset": case_reset, "commit_race": case_commit_race, "drain_cut": case_drain_cut}
+         "reset": case_reset, "commit_race": case_commit_race, "drain_cut": case_drain_cut,
+         "comb_rules": case_comb_rules, "comb_exhaust": case_comb_exhaust,
+         "comb_refused": case_comb_refused, "comb_abort": case_comb_abort,
+         "comb_reset": case_comb_reset}
 
 
 # -----------------------------------------------------------------------------
@@ -761,6 +1059,8 @@ def check_case(kind, bench, result):
                 raise SystemExit("a constant-delay frame misses the total")
     if kind == "sob_storm" and bench.term.aborts < 100:
         raise SystemExit("the storm aborted too few blocks")
+    if kind.startswith("comb_"):
+        check_comb(bench, result)
 
 
 # -----------------------------------------------------------------------------
@@ -776,12 +1076,15 @@ def write(bench, result, folder, name):
             beat = bench.lines.get(cycle)
             if beat is not None:
                 valid, user, data = 1, beat[0], beat[1]
+                if not user & 1:
+                    # the request bits of a beat that starts no block must be ignored
+                    user |= int(rng.integers(0, 32)) << REQUEST_SHIFT
             else:
                 valid = 0
-                user = int(rng.integers(0, 1 << 63)) << 2 | int(rng.integers(0, 4))
+                user = int(rng.integers(0, 1 << 63)) << 7 | int(rng.integers(0, 1 << 7))
                 data = int(rng.integers(0, 1 << 62)) << 98 | int(rng.integers(0, 1 << 62))
             op, addr, wdata, rdata, mask = bench.apb.get(cycle, (0, 0, 0, 0, 0))
-            fields = [f"{bench.rst.get(cycle, 1):x}", f"{valid:x}", f"{user:017x}",
+            fields = [f"{bench.rst.get(cycle, 1):x}", f"{valid:x}", f"{user:018x}",
                       f"{data:040x}", f"{bench.sink.get(cycle, 1):x}", f"{op:x}",
                       f"{addr:03x}", f"{wdata:08x}", f"{rdata:08x}", f"{mask:08x}",
                       f"{bench.irq.get(cycle, 0):x}", f"{term.ready_trace[cycle]:x}",
@@ -801,6 +1104,9 @@ def build(name, spec):
     bench.report = []
     bench.plan = []
     bench.drains = []
+    bench.comb_plan = []
+    bench.comb_values_planned = {}
+    bench.combined_passes = 0
     CASES[spec["kind"]](bench, spec, rng)
     result = closing(bench, bench.cycle + 8)
     check_case(spec["kind"], bench, result)
