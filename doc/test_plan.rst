@@ -50,10 +50,15 @@ Checker                Bound to              Observes
 ``pz_encoder_cover``   ``pz_enc``            information stream and encoder events
 ``pz_soft_cover``      ``pz_hi_engine`` E8   soft value of every lane at E8's output
                        (link)                and the source of its F
+``pz_comb_cover``      ``pz_comb``           block events and requests, outcome, buffer
+                                             take, final check, frame report,
+                                             COMB_RELEASE and COMB_HELD
 =====================  ====================  ==========================================
 
 ``pz_soft_port_cover`` is placed in the link top testbench instead of being
-bound, and observes ``m_axis`` with its soft sideband.
+bound, and observes ``m_axis`` with its soft sideband. The FILLING state of a
+buffer is not a port of ``pz_comb``, so ``pz_comb_cover`` rebuilds it from the
+take, the final check and the frame report of each buffer.
 
 Two checkers also assert what they can see. ``pz_engine_cover`` asserts that
 every shortened position leaves an engine with W = +31 and D = 0, and
@@ -134,6 +139,41 @@ pz_soft_port_cover.c_soft_sign_differs  link      link_soft          a soft fiel
 pz_soft_port_cover.c_soft_cut_last      link      link_backpressure  the last beat of a cut frame leaves with soft fields
 pz_soft_port_cover.c_soft_one_bit       link      link_soft          a whole one-beat frame has soft in lane 0 only, the
                                                                      one information bit of maximum shortening on both axes
+pz_comb_cover.c_comb_sum                link      link_comb_rules    a block is combined under the sum rule
+pz_comb_cover.c_comb_sum                terminal  term_comb_rules    as above
+pz_comb_cover.c_comb_mean               link      link_comb_rules    a block is combined under the mean rule
+pz_comb_cover.c_comb_mean               terminal  term_comb_rules    as above
+pz_comb_cover.c_missed_free             link      link_comb_miss     a combine request misses because its buffer is FREE
+pz_comb_cover.c_missed_free             terminal  term_comb_refused  as above
+pz_comb_cover.c_missed_filling          link      link_comb_miss     a combine request misses because its buffer is FILLING
+pz_comb_cover.c_missed_header           link      link_comb_miss     a combine request finds its buffer HELD with another
+                                                                     code or shortening
+pz_comb_cover.c_refused                 terminal  term_comb_refused  a combine request names an index of 4 to 7
+pz_comb_cover.c_miss_counted            link      link_comb_miss     a missed block's input completes and is counted
+pz_comb_cover.c_miss_counted            terminal  term_comb_refused  a refused block's input completes and is counted
+pz_comb_cover.c_kept                    link      link_comb_rules    a block that took a buffer fails its final check
+pz_comb_cover.c_kept                    terminal  term_comb_exhaust  as above
+pz_comb_cover.c_taken_passed            link      link_comb_rules    a block that took a buffer passes, and frees it
+pz_comb_cover.c_taken_passed            terminal  term_comb_refused  as above
+pz_comb_cover.c_not_kept                link      link_comb_exhaust  a block with keep set fails with no buffer taken
+pz_comb_cover.c_not_kept                terminal  term_comb_exhaust  as above
+pz_comb_cover.c_none_free               link      link_comb_exhaust  a block with keep set finds no buffer FREE at its take
+pz_comb_cover.c_none_free               terminal  term_comb_exhaust  as above
+pz_comb_cover.c_all_held                link      link_comb_exhaust  every buffer is HELD
+pz_comb_cover.c_all_held                terminal  term_comb_exhaust  as above
+pz_comb_cover.c_combined_taken          link      link_comb_again    a combined block takes a buffer at its last
+                                                                     half-iteration
+pz_comb_cover.c_reported_held           link      link_comb_rules    a kept block's frame starts and its buffer becomes HELD
+pz_comb_cover.c_reported_held           terminal  term_comb_exhaust  as above
+pz_comb_cover.c_dropped_frees           link      link_comb_overrun  a kept block's frame is dropped whole at overrun
+pz_comb_cover.c_read_aborted            link      link_comb_abort    a block aborts during its combining read
+pz_comb_cover.c_read_aborted            terminal  term_comb_abort    as above
+pz_comb_cover.c_release_held            link      link_comb_exhaust  COMB_RELEASE frees a HELD buffer that is not being read
+pz_comb_cover.c_release_held            terminal  term_comb_exhaust  as above
+pz_comb_cover.c_release_deferred        link      link_comb_release  COMB_RELEASE names a buffer during its combining read
+pz_comb_cover.c_release_deferred        terminal  term_comb_abort    as above
+pz_comb_cover.c_reset_held              link      link_comb_reset    reset is asserted while a buffer is HELD
+pz_comb_cover.c_reset_held              terminal  term_comb_reset    as above
 ======================================  ========  =================  ========================================================
 
 The terminal build has no encoder, and the rule on lowering the total
@@ -144,7 +184,68 @@ opposes the decision (Penzance-TPC specification, section 4), and
 ``link_soft`` reaches it at the port as well as in E8.
 Saturation of R' and W is sought in the link build alone, because both
 builds run the same engine and only the link case sets the parameters that
-reach it.
+reach it. A combine request is refused only in the terminal build, because
+the three-bit index of the link build always names one of its eight
+buffers. The header and FILLING misses, a combined block kept again and a
+kept frame dropped at overrun are sought in the link build alone, because
+both builds hold the same ``pz_comb`` and only the link cases reach them.
+
+2.3 Soft combining
+------------------
+
+The combining tests send blocks that fail their final check on the model,
+drawn again from the case's seed until they fail, and keep them. Their
+retransmissions are the same code array over new noise. Every outcome, the
+buffer taken, the status word and each COMB_HELD, COMB_MISSES and NOT_KEPT
+read come from the model, and each case also fails to generate unless the
+model gives the outcomes, buffers and register values that the case is
+built for. The final check of a block completes in one of 8 cycles, so a
+case keeps every combining start, take, release and register read at least
+12 cycles from a state change whose cycle that window leaves open.
+
+The tests are listed below.
+
+======================  ============================================================
+Test                    Stimulus
+======================  ============================================================
+link_comb_rules         four failed blocks kept and one passing block with keep set,
+                        then retransmissions over 2,000 cycles after the frames, two under
+                        the sum rule and two under the mean rule
+link_comb_exhaust       nine failed blocks with keep set, so the ninth is not kept,
+                        releases of two buffers, the lowest taken again, and a release
+                        of a buffer while it fills
+link_comb_miss          misses on a FREE buffer, on a FILLING buffer (retransmission
+                        before the frame), on other shortening and on another code,
+                        a miss that aborts, and a hit on the untouched buffer
+link_comb_abort         a retransmission cut by a gap and sent again, and one cut by
+                        the start-of-block of its own second copy
+link_comb_release       a release during a read that aborts, during a read that
+                        completes, and of an idle HELD buffer
+link_comb_overrun       kept blocks whose frames are dropped at their first beat and
+                        cut in the middle by sink stalls
+link_comb_reset         reset during a combining read with two buffers HELD, a
+                        COMB_HELD read in the first cycle after it and a request that
+                        then misses
+link_comb_again         combined blocks that fail again and are kept, once in the
+                        buffer they free and once in a lower buffer released between
+                        two takes, and a third copy combined with the second
+link_comb_saturation    a retransmission at full scale with the sign of the kept R on
+                        every lane, -16 on some, so that the sum saturates everywhere
+link_comb_shortening    kept and combined blocks at maximum shortening of every code,
+                        under both rules
+link_comb_mixed         back-to-back blocks of eight code shapes with keep, combine,
+                        missed and plain requests, the input always ready
+term_comb_rules         four failed blocks kept, then combined under the sum and the
+                        mean rule
+term_comb_exhaust       five failed blocks with keep set, NOT_KEPT read and cleared, and
+                        releases
+term_comb_refused       requests on indices 4 to 7, a miss on a FREE buffer and a
+                        refused block that aborts
+term_comb_abort         a retransmission aborted and sent again, and a release during
+                        a read that aborts
+term_comb_reset         reset with two buffers HELD, a COMB_HELD read in the first cycle
+                        after it and a request that then misses
+======================  ============================================================
 
 3 Line and branch coverage
 ==========================
