@@ -1912,7 +1912,7 @@ def case_comb_mixed(trace, spec, rng):
 
     # second pass, back to back: hits, a miss on a header, plain blocks and
     # a combined block that asks to be kept
-    start = after_frames(trace, [last - 1])
+    start = second = after_frames(trace, [last - 1])
     order = list(range(len(kept)))
     rng.shuffle(order)
     for turn, index in enumerate(order):
@@ -1930,7 +1930,20 @@ def case_comb_mixed(trace, spec, rng):
                             request=comb_request(combine=1, index=wrong))
         plan.expect(start - plain.block_time, outcome=MISSED)
     plan.combined_passes = spec["combined_passes"]
+    trace.mixed_second = second
     return start + 80
+
+
+def check_comb_mixed(trace, result):
+    check_comb(trace, result)
+    starts = sorted(start for start in trace.starts if start >= trace.mixed_second)
+    for start, following in zip(starts, starts[1:]):
+        if following != start + trace.starts[start][0].block_time:
+            raise SystemExit(f"blocks at {start} and {following} are not back to back")
+    shapes = {(cfg.row_code, cfg.col_code, cfg.comb_rule)
+              for cfg, _, _ in (trace.starts[start] for start in starts)}
+    if len({shape[:2] for shape in shapes}) < 5 or len({shape[2] for shape in shapes}) < 2:
+        raise SystemExit("the second pass does not mix codes and rules")
 
 
 def header_matches(a, b):
@@ -1955,6 +1968,7 @@ CASES.update({"comb_rules": case_comb_rules, "comb_exhaust": case_comb_exhaust,
               "comb_mixed": case_comb_mixed})
 CHECKS.update({kind: check_comb for kind in CASES if kind.startswith("comb_")})
 CHECKS.update({"comb_overrun": check_comb_overrun, "comb_again": check_comb_again,
+               "comb_mixed": check_comb_mixed,
                "comb_saturation": check_comb_saturation})
 
 
