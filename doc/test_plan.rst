@@ -219,8 +219,9 @@ link_comb_miss          misses on a FREE buffer, on a FILLING buffer (retransmis
                         a miss that aborts, and a hit on the untouched buffer
 link_comb_abort         a retransmission cut by a gap and sent again, and one cut by
                         the start-of-block of its own second copy
-link_comb_release       a release during a read that aborts, during a read that
-                        completes, and of an idle HELD buffer
+link_comb_release       a release during a read that aborts, in the start cycle of a
+                        read that aborts, during a read that completes, and of an
+                        idle HELD buffer
 link_comb_overrun       kept blocks whose frames are dropped at their first beat and
                         cut in the middle by sink stalls
 link_comb_reset         reset during a combining read with two buffers HELD, a

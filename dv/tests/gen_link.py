@@ -1670,30 +1670,38 @@ def case_comb_abort(trace, spec, rng):
 
 
 def case_comb_release(trace, spec, rng):
-    """Releases during combining reads, of a held buffer and of a filling one."""
+    """Releases during combining reads, in the start cycle of one, and while idle."""
     cycle = opening(trace)
     plan = trace.comb_plan = CombPlan(trace)
     low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
     first = cycle + 60
     arrays = []
-    for index in range(3):
+    for index in range(4):
         _, sent = trace.failing_block(first + 32 * index, SMALL, low, request=KEEP)
         arrays.append(sent)
         plan.expect(first + 32 * index, kept=True, index=index)
-    cycle = after_frames(trace, [first + 64])
-    plan.read(cycle, COMB_HELD, 0x7)
+    cycle = after_frames(trace, [first + 96])
+    plan.read(cycle, COMB_HELD, 0xF)
 
     # released in mid-read, then the read aborts: the buffer is freed at the abort
     cycle += 40
     stop = resend(trace, cycle, SMALL, again, arrays[0], 0, sent=spec["abort_after"])
     plan.expect(cycle, outcome=COMBINED, read=0)
     trace.release(cycle + 4, 0x01)
-    plan.read(cycle + 10, COMB_HELD, 0x7)
-    plan.read(stop + 10, COMB_HELD, 0x6)
+    plan.read(cycle + 10, COMB_HELD, 0xF)
+    plan.read(stop + 10, COMB_HELD, 0xE)
     cycle = stop + 40
     resend(trace, cycle, SMALL, again, arrays[0], 0)
     plan.expect(cycle, outcome=MISSED)
     cycle += 32 + 40
+
+    # a release whose access meets the start of a read waits for that read
+    stop = resend(trace, cycle, SMALL, again, arrays[3], 3, sent=spec["abort_after"])
+    plan.expect(cycle, outcome=COMBINED, read=3)
+    trace.release(cycle - 1, 0x08)
+    plan.read(cycle + 10, COMB_HELD, 0xE)
+    plan.read(stop + 10, COMB_HELD, 0x6)
+    cycle = stop + 40
 
     # released in mid-read of a block that completes
     resend(trace, cycle, SMALL, again, arrays[1], 1)
