@@ -98,6 +98,7 @@ def test_request_and_status_fields():
     assert request.tuser == 1 << 65 | 1 << 66 | 5 << 67
     assert Request.from_bits(request.bits) == request
     assert Request.from_bits(0) == Request()
+    assert Request.from_tuser(request.tuser | 0xABCD << 1 | 1) == request
     assert comb.status_fields(OUTCOME_MISSED, False, 3) == 2 << 18
     assert comb.status_fields(OUTCOME_COMBINED, True, 7) == 1 << 18 | 1 << 20 | 7 << 21
     assert comb.status_fields(OUTCOME_REFUSED, True, 0) == 3 << 18 | 1 << 20
@@ -310,6 +311,24 @@ def test_buffer_exhaustion_link():
     assert last.status >> 18 & 0x3F == 0
     assert session.held_at(10 + T * 9 + L_LINK) == 0xFF
     assert session.races == []
+
+
+def test_shortened_lanes_through_a_combined_block():
+    cfg = BlockConfig(row_code=0, col_code=0, row_short=10, col_short=12, n_max=64)
+    rng = np.random.default_rng(8)
+    first = grid.fill_empty(rng.integers(-16, 16, grid.shape(cfg)), cfg, rng)
+    second = grid.fill_empty(rng.integers(-16, 16, grid.shape(cfg)), cfg, rng)
+    latency = LinkBuild(64).l_link
+    session = link_run([(0, KEEP, first, T), (latency + 3, combine_to(0, keep=True), second, T)],
+                       cfg=cfg)
+    kept, retry = session.entries
+    assert kept.kept
+    assert kept.take == LinkBuild(64).last_stage_start == 2 + 8 + 7 * (26 + 136) + 26
+    empty = grid.empty_mask(cfg)
+    assert retry.outcome == OUTCOME_COMBINED
+    for rule_values in (kept.r_used, retry.r_used, session.store.data[retry.index]):
+        assert np.all(rule_values[empty] == 15)
+    assert not np.any(retry.result.decisions[empty])
 
 
 def test_dropped_frame_frees_and_cut_frame_holds():
