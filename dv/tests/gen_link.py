@@ -591,7 +591,7 @@ def solve_comb(trace, framing, first, end, ready):
         if not first <= access < end:
             continue
         if addr == COMB_HELD:
-            values[setup] = session.held_at(access - 1)
+            values[setup] = session.held_at(setup - 1)
         else:
             values[setup] = sum(1 for cycle, _ in events[addr]
                                 if previous[addr] <= cycle < access)

@@ -394,7 +394,7 @@ def comb_reads(bench, session, first, end):
         if not first <= access < end:
             continue
         if addr == COMB_HELD:
-            values[setup] = session.held_at(access - 1)
+            values[setup] = session.held_at(setup - 1)
         else:
             values[setup] = sum(1 for cycle, _ in events[addr]
                                 if previous[addr] <= cycle < access)
