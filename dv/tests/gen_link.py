@@ -55,7 +55,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from pzmodel import channel, decoder, encoder, engine, grid, timing  # noqa: E402
 from pzmodel.config import (HI_RESET, L_LINK, P_MAX, PATTERN_FIELD, R_MAX,  # noqa: E402
                             BlockConfig, code_k)
-from pzmodel.config import LINK, LinkBuild  # noqa: E402
+from pzmodel.config import LINK, LINK_NB, LinkBuild  # noqa: E402
+from pzmodel import comb as comb_model  # noqa: E402
 
 # -----------------------------------------------------------------------------
 # Registers
@@ -66,15 +67,17 @@ CODE, DECODE, TOTAL, ENC_CODE, HI = 0x014, 0x018, 0x01C, 0x020, 0x040
 BLOCKS, ABORTS, OVERRUNS, DISCARDS, FAILS = 0x080, 0x084, 0x088, 0x08C, 0x090
 ENC_BLOCKS, ENC_DISCARDS = 0x094, 0x098
 ABORT_TAG_LO, ABORT_TAG_HI, LATENCY, ACTIVE_TOTAL = 0x0A0, 0x0A4, 0x0B0, 0x0B4
+COMB_HELD, COMB_RELEASE, COMB_MISSES, NOT_KEPT = 0x0C0, 0x0C4, 0x0C8, 0x0CC
 
 COMMIT = 1
 ENC_COMMIT = 2
 IRQ_ABORT, IRQ_OVERRUN, IRQ_CFG_ERROR, IRQ_DISCARD, IRQ_FAIL, IRQ_APPLIED = (
     1, 2, 4, 8, 16, 32)
 IRQ_ENC_DONE, IRQ_ENC_ERROR, IRQ_ENC_DISCARD = 64, 128, 256
-IRQ_ALL = 0x1FF
+IRQ_COMB_MISS, IRQ_NOT_KEPT = 512, 1024
+IRQ_ALL = 0x7FF
 STATUS_ENC_ERROR = 8
-BUILD_LINK = 1
+ID_VALUE = 0x00010002
 
 RESET_DECODE = PATTERN_FIELD[16] | 4 << 8
 
@@ -84,7 +87,8 @@ def code_word(cfg):
 
 
 def decode_word(cfg):
-    return PATTERN_FIELD[cfg.patterns] | cfg.rule << 4 | 4 << 8 | int(cfg.const_delay) << 16
+    return (PATTERN_FIELD[cfg.patterns] | cfg.rule << 4 | cfg.comb_rule << 5 | 4 << 8
+            | int(cfg.const_delay) << 16)
 
 
 def hi_word(alpha, beta, gamma):
@@ -127,7 +131,7 @@ class Registers:
         patterns = {value: key for key, value in PATTERN_FIELD.items()}.get(decode & 3)
         return dict(row_code=code & 3, row_short=code >> 8 & 0xFF, col_code=code >> 16 & 3,
                     col_short=code >> 24 & 0xFF, patterns=patterns, rule=decode >> 4 & 1,
-                    hi=tuple(hi), const_delay=bool(decode >> 16 & 1),
+                    comb_rule=decode >> 5 & 1, hi=tuple(hi), const_delay=bool(decode >> 16 & 1),
                     total=self.shadow[TOTAL] & 0xFFFFF)
 
     def write(self, addr, value):
@@ -220,15 +224,28 @@ class Trace:
         self.code_stalls = set()
         self.loop = {}       # cycle -> R lanes for bit 1 of a loopback beat
         self.loops = {}      # loopback block start -> (encoder block, R for bit 0, R for bit 1)
+        self.request = {}    # start cycle -> s_axis_tuser[69:65]
+        self.arrays = {}     # start cycle -> code array sent, for a retransmission
+        self.comb_reads = {}  # access cycle -> register filled in by the combining model
 
     def grow(self, cycle):
         self.length = max(self.length, cycle + 1)
 
     # Stream
-    def block(self, start, cfg, ebn0_db, sent=None, tag=None):
-        """Beats of one block from ``start``; ``sent`` below T stops it early."""
-        _, _, y = channel.random_blocks(cfg, 1, ebn0_db, self.rng)
-        r = grid.fill_empty(channel.quantize(y[0]), cfg, self.rng)
+    def block(self, start, cfg, ebn0_db, sent=None, tag=None, request=0, arrays=None, r=None):
+        """Beats of one block from ``start``; ``sent`` below T stops it early.
+
+        ``arrays`` sends a code array again over new noise, and ``r`` gives
+        the R grid itself.
+        """
+        if r is None:
+            if arrays is None:
+                _, arrays, y = channel.random_blocks(cfg, 1, ebn0_db, self.rng)
+            else:
+                y = channel.awgn(channel.modulate(grid.code_to_grid(arrays, cfg)), ebn0_db,
+                                 cfg.rate, self.rng)
+                y[:, grid.empty_mask(cfg)] = 1.0
+            r = grid.fill_empty(channel.quantize(y[0]), cfg, self.rng)
         beats = grid.input_beats(r, cfg)
         tag = int(self.rng.integers(0, 1 << 63)) << 1 | int(self.rng.integers(0, 2)) \
             if tag is None else tag
@@ -236,7 +253,21 @@ class Trace:
         for q in range(sent):
             self.beat(start + q, grid.pack_lanes(beats[q]), sob=q == 0, tag=tag)
         self.starts[start] = (cfg, r, tag)
+        self.request[start] = request
+        self.arrays[start] = arrays
         return start + sent
+
+    def failing_block(self, start, cfg, ebn0_db, request=0, tries=200):
+        """A block whose own R fails the final check, drawn again until it does.
+
+        Returns the start of the beat after it and the code array sent.
+        """
+        for _ in range(tries):
+            _, arrays, y = channel.random_blocks(cfg, 1, ebn0_db, self.rng)
+            r = grid.fill_empty(channel.quantize(y[0]), cfg, self.rng)
+            if not decoder.decode_block(r, cfg).passed:
+                return self.block(start, cfg, ebn0_db, request=request, arrays=arrays, r=r), arrays
+        raise SystemExit(f"no block of {tries} at {ebn0_db} dB fails for the block at {start}")
 
     def beat(self, cycle, data, sob=False, tag=0):
         if self.valid.get(cycle):
@@ -251,6 +282,7 @@ class Trace:
         """A start-of-block beat whose block is cut before it completes."""
         self.beat(cycle, int(self.rng.integers(0, 1 << 62)) << 98, sob=True, tag=tag)
         self.starts[cycle] = (None, None, tag)
+        self.request[cycle] = 0
 
     # Encoder stream
     def enc_block(self, not_before, setting, accept=None, window=64, loop=False, sent=None,
@@ -306,6 +338,7 @@ class Trace:
             self.beat(start + q, grid.pack_lanes(zero_beats[q]), sob=q == 0, tag=tag)
             self.loop[start + q] = grid.pack_lanes(one_beats[q])
         self.starts[start] = (cfg, None, tag)
+        self.request[start] = 0
         self.loops[start] = (enc_index, zero, one)
         return start + cfg.block_time
 
@@ -341,6 +374,14 @@ class Trace:
             return None
         self.checks[cycle] = check
         return self.apb_read(cycle, addr, expect, mask)
+
+    def comb_read(self, cycle, addr):
+        """A read of COMB_HELD, COMB_MISSES or NOT_KEPT whose value the model gives."""
+        self.comb_reads[cycle] = addr
+        return self.apb_read(cycle, addr, 0)
+
+    def release(self, cycle, mask):
+        return self.apb_write(cycle, COMB_RELEASE, mask)
 
     def writes_from(self, cycle, pairs):
         for addr, value in pairs:
@@ -449,8 +490,10 @@ def solve(trace):
         valid = [trace.valid.get(c, 0) if trace.rst.get(c, 1) else 0 for c in cycles]
         sob = [trace.sob.get(c, 0) for c in cycles]
         tags = [trace.tag.get(c, 0) for c in cycles]
+        requests = [trace.request.get(c, 0) for c in cycles]
         starts = sorted(c for c in trace.starts if first <= c < end)
-        framing = timing.frame_input(valid, sob, tags, [configs[c] for c in starts])
+        framing = timing.frame_input(valid, sob, tags, [configs[c] for c in starts],
+                                     requests=requests)
         for block in framing.blocks:
             block.start += first
             block.beats = [c + first for c in block.beats]
@@ -459,16 +502,20 @@ def solve(trace):
             raise SystemExit("framing does not follow the intended block starts")
         segment_blocks.append((first, end, framing))
 
-    # A reset empties the output, so the frames of a segment end at its reset.
+    # A reset empties the output and frees every buffer, so the frames and
+    # buffers of a segment end at its reset.
     decoded = {}
+    sessions = []
+    comb_values = {}
     ends = [end for _, end, _ in segment_blocks[:-1]] + [float("inf")]
     for (first, _, framing), end in zip(segment_blocks, ends):
-        for block in framing.complete:
-            if block.due < end:
-                _, r, _ = trace.starts[block.start]
-                decoded[block.start] = decoder.decode_block(r, block.cfg, block.tag)
-        output = timing.release([block for block in framing.complete if block.due < end],
-                                ready)
+        session, values = solve_comb(trace, framing, first, end, ready)
+        sessions.append(session)
+        comb_values.update(values)
+        output = session.output
+        for entry in session.entries:
+            if entry.frame is not None:
+                decoded[entry.block.start] = entry.result
         for cycle, index, beat, last, truncated in output.transfers:
             if cycle >= end:
                 continue
@@ -495,7 +542,9 @@ def solve(trace):
                          | (IRQ_APPLIED if registers.applied else 0)
                          | (IRQ_ENC_DONE if result.counters[ENC_BLOCKS] else 0)
                          | (IRQ_ENC_ERROR if result.enc_errors else 0)
-                         | (IRQ_ENC_DISCARD if result.enc_discards else 0))
+                         | (IRQ_ENC_DISCARD if result.enc_discards else 0)
+                         | (IRQ_COMB_MISS if session.misses else 0)
+                         | (IRQ_NOT_KEPT if session.not_kept else 0))
     result.index = registers.index
     result.status = registers.status() | (STATUS_ENC_ERROR if result.enc_errors else 0)
     result.active_total = registers.active_total()
@@ -505,7 +554,98 @@ def solve(trace):
     result.irq_enable = enables[-1] if enables else 0
     result.decoded = decoded
     result.frames = output.frames
+    result.sessions = sessions
+    result.comb_values = comb_values
     return result
+
+
+# -----------------------------------------------------------------------------
+# Soft combining
+# -----------------------------------------------------------------------------
+
+# A register read, release or combining start is kept this many cycles from
+# any change whose cycle the model does not fix exactly.
+MARGIN = 12
+
+
+def comb_request(keep=0, combine=0, index=0):
+    return comb_model.Request(bool(keep), bool(combine), index).bits
+
+
+def solve_comb(trace, framing, first, end, ready):
+    """Combining session of one reset segment, with its register reads."""
+    blocks = [block for block in framing.blocks if not block.complete or block.due < end]
+    grids = [trace.starts[block.start][1] if block.complete else None for block in blocks]
+    releases = [(cycle, value & ((1 << LINK_NB) - 1)) for cycle, addr, value in trace.writes
+                if addr == COMB_RELEASE and first <= cycle < end]
+    session = comb_model.run_link(blocks, grids, releases, ready, nb=LINK_NB)
+    if session.races:
+        raise SystemExit(f"buffer takes race a final check: {session.races}")
+
+    # RC counters clear in the access cycle of a read
+    values = {}
+    previous = {COMB_MISSES: first, NOT_KEPT: first}
+    events = {COMB_MISSES: session.misses, NOT_KEPT: session.not_kept}
+    for setup, addr in sorted(trace.comb_reads.items()):
+        access = setup + 1
+        if not first <= access < end:
+            continue
+        if addr == COMB_HELD:
+            values[setup] = session.held_at(setup - 1)
+        else:
+            values[setup] = sum(1 for cycle, _ in events[addr]
+                                if previous[addr] <= cycle < access)
+            previous[addr] = access
+    reads = [(setup + 1, addr) for setup, addr in trace.comb_reads.items()
+             if first <= setup + 1 < end]
+    check_margins(session, releases, reads)
+    return session, values
+
+
+def check_margins(session, releases, reads):
+    """Keeps a case clear of the cycles that the model does not fix exactly.
+
+    A final check lands anywhere in its window, so a take, combining start,
+    release or register read (``reads`` holds its access cycle and address)
+    must not meet a change it depends on there.
+    """
+    loose = []      # (first cycle, last cycle, what changes)
+    touchy = []     # (cycle, kind, what it reads)
+    exact = []
+    for entry in session.entries:
+        block = entry.block
+        if entry.request.combine:
+            touchy.append((block.start, "combining start", {"held"}))
+        if entry.outcome in (comb_model.OUTCOME_COMBINED, comb_model.OUTCOME_MISSED,
+                             comb_model.OUTCOME_REFUSED) and block.end >= 0:
+            exact.append(block.end)
+        if not block.complete:
+            continue
+        low, high = entry.check_window
+        if entry.taken:
+            touchy.append((entry.take, "take", {"free"}))
+            loose.append((entry.take, entry.take, {"free"}))
+            if entry.passed:
+                loose.append((low, high, {"free"}))
+            else:
+                loose.append((block.due - 2, block.due, {"free", "held"}))
+        elif entry.request.keep:
+            touchy.append((entry.take, "take", {"free"}))
+            if not entry.passed:
+                loose.append((low, high, {"count"}))
+    for cycle, _ in releases:
+        touchy.append((cycle, "release", {"held"}))
+        exact.append(cycle)
+    for access, addr in reads:
+        touchy.append((access, f"read of {addr:#x}", {"held"} if addr == COMB_HELD else {"count"}))
+    for cycle, kind, reads_what in touchy:
+        for low, high, changes in loose:
+            if reads_what & changes and low - MARGIN <= cycle <= high + MARGIN \
+                    and not (kind == "take" and low == high == cycle):
+                raise SystemExit(f"{kind} at cycle {cycle} is too close to a change in cycles "
+                                 f"{low} to {high}")
+        if kind.startswith("read") and any(abs(cycle - other) <= 3 for other in exact):
+            raise SystemExit(f"{kind} at cycle {cycle} meets a combining change")
 
 
 def solve_encoder(trace, settings, result):
@@ -562,7 +702,9 @@ def closing_reads(trace, result, cycle):
         cycle = trace.apb_read(cycle, ABORT_TAG_HI, result.abort_tag >> 32)
     cycle = trace.apb_read(cycle, LATENCY, trace.build.l_link, 0xFFFFF)
     cycle = trace.apb_read(cycle, ACTIVE_TOTAL, result.active_total, 0xFFFFF)
-    cycle = trace.apb_read(cycle, ID, BUILD_LINK << 16, 0xFFFF0000)
+    cycle = trace.apb_read(cycle, ID, ID_VALUE)
+    for addr in (COMB_HELD, COMB_MISSES, NOT_KEPT):
+        cycle = trace.comb_read(cycle, addr)
     cycle = trace.apb_read(cycle, STATUS, result.status, 0xFF0F)
     cycle = trace.apb_read(cycle, IRQ_STATUS, result.irq_status, IRQ_ALL)
     trace.expect_irq(cycle + 2, result.irq_status & result.irq_enable != 0)
@@ -1282,6 +1424,540 @@ def check_soft(trace, result):
     print("soft kinds on m_axis: " + ", ".join(f"{name} {count}" for name, count in seen.items()))
 
 
+# Soft combining
+COMBINED = comb_model.OUTCOME_COMBINED
+MISSED = comb_model.OUTCOME_MISSED
+NONE = comb_model.OUTCOME_NONE
+KEEP = comb_request(keep=1)
+SETTLE = 300    # cycles after a kept block's frame starts before its retransmission
+
+
+class CombPlan:
+    """Outcomes, buffers and register values that a combining case is built for.
+
+    The model gives every expected value, and the plan only checks that the
+    case reaches what it is meant to reach.
+    """
+
+    def __init__(self, trace):
+        self.trace = trace
+        self.blocks = {}     # start -> expected fields
+        self.reads = {}      # read setup cycle -> expected value
+        self.combined_passes = 0
+
+    def expect(self, start, **fields):
+        self.blocks[start] = fields
+
+    def read(self, cycle, addr, value):
+        self.reads[cycle] = value
+        return self.trace.comb_read(cycle, addr)
+
+
+def comb_entries(result):
+    return {entry.block.start: entry for session in result.sessions for entry in session.entries}
+
+
+def check_comb(trace, result):
+    plan = trace.comb_plan
+    entries = comb_entries(result)
+    for start, fields in plan.blocks.items():
+        entry = entries.get(start)
+        if entry is None:
+            raise SystemExit(f"block at {start} is not in the model's session")
+        seen = dict(outcome=entry.outcome, read=entry.read_index, kept=entry.kept,
+                    index=entry.index if entry.taken else None, passed=entry.passed)
+        for key, value in fields.items():
+            if seen[key] != value:
+                raise SystemExit(f"block at {start}: {key} is {seen[key]} in the model, "
+                                 f"planned {value}")
+    for cycle, value in plan.reads.items():
+        if result.comb_values.get(cycle) != value:
+            raise SystemExit(f"read at {cycle} gives {result.comb_values.get(cycle)} in the "
+                             f"model, planned {value}")
+    passes = sum(1 for entry in entries.values()
+                 if entry.outcome == COMBINED and entry.passed)
+    if passes < plan.combined_passes:
+        raise SystemExit(f"only {passes} combined blocks pass, planned {plan.combined_passes}")
+    outcomes = {}
+    for entry in entries.values():
+        outcomes[entry.outcome] = outcomes.get(entry.outcome, 0) + 1
+    print(f"combining outcomes {outcomes}, {passes} combined blocks pass")
+
+
+def frame_start(trace, start):
+    return start + trace.build.l_link
+
+
+def after_frames(trace, starts, gap=SETTLE):
+    return max(frame_start(trace, start) for start in starts) + gap
+
+
+def commit_before(trace, start, cfg, full=False):
+    """Configuration of the block at ``start``, committed in the block time before it."""
+    pairs = trace.config_writes(cfg) if full else [(CODE, code_word(cfg)),
+                                                   (DECODE, decode_word(cfg))]
+    setup = start - (2 * len(pairs) + 6)
+    if trace.writes_from(setup, pairs + [(CTRL, COMMIT)]) > start:
+        raise SystemExit("register writes do not fit before the block")
+
+
+def resend(trace, start, cfg, ebn0_db, arrays, index, keep=0, sent=None):
+    return trace.block(start, cfg, ebn0_db, sent=sent, arrays=arrays,
+                       request=comb_request(keep=keep, combine=1, index=index))
+
+
+def failing_resend(trace, start, cfg, ebn0_db, arrays, r_stored, index, keep=1, tries=50):
+    """A retransmission whose combination with ``r_stored`` still fails."""
+    for _ in range(tries):
+        y = channel.awgn(channel.modulate(grid.code_to_grid(arrays, cfg)), ebn0_db, cfg.rate,
+                         trace.rng)
+        y[:, grid.empty_mask(cfg)] = 1.0
+        r = grid.fill_empty(channel.quantize(y[0]), cfg, trace.rng)
+        used = comb_model.combine(r_stored, grid.format_input(r, cfg), cfg.comb_rule)
+        if not decoder.decode_block(used, cfg).passed:
+            return trace.block(start, cfg, ebn0_db, arrays=arrays, r=r,
+                               request=comb_request(keep=keep, combine=1, index=index)), r
+    raise SystemExit(f"no retransmission of {tries} at {ebn0_db} dB fails again at {start}")
+
+
+def stored(trace, start):
+    cfg, r, _ = trace.starts[start]
+    return grid.format_input(r, cfg)
+
+
+def case_comb_rules(trace, spec, rng):
+    """Failed blocks kept, then combined long after under the sum and the mean rule."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
+    sums, means = SMALL, SMALL.with_(comb_rule=1)
+    first = cycle + 60
+    kept = []
+    for index in range(4):
+        start = first + 32 * index
+        _, arrays = trace.failing_block(start, sums, low, request=KEEP)
+        kept.append((start, arrays))
+        plan.expect(start, outcome=NONE, kept=True, index=index)
+
+    # a passing block between them asks to be kept and takes nothing
+    start = first + 32 * 4
+    trace.block(start, sums, spec["good_ebn0_db"], request=KEEP)
+    plan.expect(start, kept=False, index=4, passed=True)
+
+    cycle = after_frames(trace, [start for start, _ in kept])
+    plan.read(cycle, COMB_HELD, 0xF)
+    cycle += spec["wait"]
+    for index, (start, arrays) in enumerate(kept):
+        cfg = sums if index < 2 else means
+        if index == 2:
+            commit_before(trace, cycle, means)
+        resend(trace, cycle, cfg, again, arrays, index)
+        plan.expect(cycle, outcome=COMBINED, read=index, kept=False)
+        cycle += 32
+    cycle += 64
+    plan.read(cycle, COMB_HELD, 0)
+    plan.combined_passes = spec["combined_passes"]
+    return cycle + 40
+
+
+def case_comb_exhaust(trace, spec, rng):
+    """NB + 1 failures kept, releases, and a release of a filling buffer."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low = spec["ebn0_db"]
+    first = cycle + 60
+    starts = [first + 32 * index for index in range(LINK_NB + 1)]
+    for index, start in enumerate(starts):
+        trace.failing_block(start, SMALL, low, request=KEEP)
+        plan.expect(start, kept=index < LINK_NB, index=index if index < LINK_NB else None)
+    cycle = after_frames(trace, starts)
+    plan.read(cycle, COMB_HELD, 0xFF)
+    plan.read(cycle + 4, NOT_KEPT, 1)
+    plan.read(cycle + 8, NOT_KEPT, 0)
+
+    # two released, the lowest of them taken again
+    trace.release(cycle + 20, 0x05)
+    plan.read(cycle + 24, COMB_HELD, 0xFA)
+    start = cycle + 60
+    trace.failing_block(start, SMALL, low, request=KEEP)
+    plan.expect(start, kept=True, index=0)
+
+    # a release while the buffer fills does nothing
+    trace.release(start + trace.build.last_stage_start + 200, 0x01)
+    cycle = after_frames(trace, [start])
+    plan.read(cycle, COMB_HELD, 0xFB)
+    trace.release(cycle + 20, 0xFF)
+    plan.read(cycle + 24, COMB_HELD, 0)
+    return cycle + 60
+
+
+def case_comb_miss(trace, spec, rng):
+    """A miss for each cause, a miss that aborts, and a hit after them all."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
+    first = cycle + 60
+
+    # buffer FREE
+    trace.block(first, SMALL, again, request=comb_request(combine=1, index=5))
+    plan.expect(first, outcome=MISSED)
+    plan.read(first + 60, COMB_MISSES, 1)
+    plan.read(first + 64, COMB_MISSES, 0)
+
+    # buffer FILLING: the retransmission comes before the frame is reported
+    start = first + 200
+    _, arrays = trace.failing_block(start, SMALL, low, request=KEEP)
+    plan.expect(start, kept=True, index=0)
+    early = start + trace.build.last_stage_start + 300
+    resend(trace, early, SMALL, again, arrays, 0)
+    plan.expect(early, outcome=MISSED)
+
+    # buffer HELD with another header: other shortening, then another code
+    cycle = after_frames(trace, [start])
+    shortened = SMALL.with_(row_short=3)
+    other = SMALL.with_(row_code=1)
+    for cfg in (shortened, other):
+        commit_before(trace, cycle, cfg)
+        trace.block(cycle, cfg, again, request=comb_request(combine=1, index=0))
+        plan.expect(cycle, outcome=MISSED)
+        cycle += cfg.block_time + 40
+
+    # a miss that aborts is not counted
+    commit_before(trace, cycle, SMALL)
+    stop = trace.block(cycle, SMALL, again, sent=10, request=comb_request(combine=1, index=6))
+    plan.expect(cycle, outcome=MISSED)
+    cycle = stop + 40
+
+    # the buffer is untouched by the misses
+    resend(trace, cycle, SMALL, again, arrays, 0)
+    plan.expect(cycle, outcome=COMBINED, read=0)
+    plan.read(cycle + 80, COMB_MISSES, 3)
+    plan.read(cycle + 84, COMB_HELD, 0)
+    return cycle + 120
+
+
+def case_comb_abort(trace, spec, rng):
+    """Retransmissions cut by a gap and by a start-of-block, each sent again."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
+    first = cycle + 60
+    arrays = []
+    for index in range(2):
+        _, sent = trace.failing_block(first + 32 * index, SMALL, low, request=KEEP)
+        arrays.append(sent)
+        plan.expect(first + 32 * index, kept=True, index=index)
+    cycle = after_frames(trace, [first, first + 32])
+
+    # cut by a gap; the buffer stays HELD
+    stop = resend(trace, cycle, SMALL, again, arrays[0], 0, sent=spec["gap_after"])
+    plan.expect(cycle, outcome=COMBINED, read=0)
+    plan.read(stop + 20, COMB_HELD, 0x3)
+    cycle = stop + 40
+    resend(trace, cycle, SMALL, again, arrays[0], 0)
+    plan.expect(cycle, outcome=COMBINED, read=0)
+    cycle += 32 + 40
+
+    # cut by the start of its own second copy, which still finds the buffer HELD
+    cut = resend(trace, cycle, SMALL, again, arrays[1], 1, sent=spec["sob_after"])
+    plan.expect(cycle, outcome=COMBINED, read=1)
+    resend(trace, cut, SMALL, again, arrays[1], 1)
+    plan.expect(cut, outcome=COMBINED, read=1)
+    cycle = cut + 32 + 40
+    plan.read(cycle, COMB_HELD, 0)
+    plan.combined_passes = spec["combined_passes"]
+    return cycle + 40
+
+
+def case_comb_release(trace, spec, rng):
+    """Releases during combining reads, in the start cycle of one, and while idle."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
+    first = cycle + 60
+    arrays = []
+    for index in range(4):
+        _, sent = trace.failing_block(first + 32 * index, SMALL, low, request=KEEP)
+        arrays.append(sent)
+        plan.expect(first + 32 * index, kept=True, index=index)
+    cycle = after_frames(trace, [first + 96])
+    plan.read(cycle, COMB_HELD, 0xF)
+
+    # released in mid-read, then the read aborts: the buffer is freed at the abort
+    cycle += 40
+    stop = resend(trace, cycle, SMALL, again, arrays[0], 0, sent=spec["abort_after"])
+    plan.expect(cycle, outcome=COMBINED, read=0)
+    trace.release(cycle + 4, 0x01)
+    plan.read(cycle + 10, COMB_HELD, 0xF)
+    plan.read(stop + 10, COMB_HELD, 0xE)
+    cycle = stop + 40
+    resend(trace, cycle, SMALL, again, arrays[0], 0)
+    plan.expect(cycle, outcome=MISSED)
+    cycle += 32 + 40
+
+    # a release whose access meets the start of a read waits for that read
+    stop = resend(trace, cycle, SMALL, again, arrays[3], 3, sent=spec["abort_after"])
+    plan.expect(cycle, outcome=COMBINED, read=3)
+    trace.release(cycle - 1, 0x08)
+    plan.read(cycle + 10, COMB_HELD, 0xE)
+    plan.read(stop + 10, COMB_HELD, 0x6)
+    cycle = stop + 40
+
+    # released in mid-read of a block that completes
+    resend(trace, cycle, SMALL, again, arrays[1], 1)
+    plan.expect(cycle, outcome=COMBINED, read=1)
+    trace.release(cycle + 8, 0x02)
+    cycle += 32 + 40
+    plan.read(cycle, COMB_HELD, 0x4)
+
+    # released while idle
+    trace.release(cycle + 10, 0x04)
+    plan.read(cycle + 16, COMB_HELD, 0)
+    cycle += 40
+    resend(trace, cycle, SMALL, again, arrays[2], 2)
+    plan.expect(cycle, outcome=MISSED)
+    cycle += 32 + 40
+    plan.read(cycle, COMB_MISSES, 2)
+    return cycle + 40
+
+
+def case_comb_overrun(trace, spec, rng):
+    """A kept block's frame dropped at overrun frees its buffer; a cut one is reported."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low, good = spec["ebn0_db"], spec["good_ebn0_db"]
+    beats = SMALL.frame_beats
+    start = cycle + 60
+    cuts = []
+    for where in ("first", "middle"):
+        starts = [start + 32 * index for index in range(5)]
+        for index, block_start in enumerate(starts):
+            if index == 3:
+                trace.failing_block(block_start, SMALL, low, request=KEEP)
+            else:
+                trace.block(block_start, SMALL, good)
+        pushes = pushes_of(trace, beats, starts)
+        beat = {"first": 0, "middle": beats // 2}[where]
+        target = 3 * beats + beat
+        trace.stall(pushes[target - 64], pushes[target])
+        cuts.append(starts[3])
+        start = starts[-1] + 32 + 800
+    plan.expect(cuts[0], kept=True, index=0)
+    plan.expect(cuts[1], kept=True, index=0)
+    cycle = after_frames(trace, cuts)
+    plan.read(cycle, COMB_HELD, 0x1)
+    trace.overrun_plan = cuts
+    return cycle + 40
+
+
+def check_comb_overrun(trace, result):
+    check_comb(trace, result)
+    frames = {frame.block.start: frame for frame in result.frames}
+    first, second = trace.overrun_plan
+    if not frames[first].dropped or not frames[second].cut or frames[second].dropped:
+        raise SystemExit("the overruns do not drop the first kept frame and cut the second")
+
+
+def case_comb_reset(trace, spec, rng):
+    """Reset with buffers held and a combining read in progress."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
+    first = cycle + 60
+    arrays = []
+    for index in range(2):
+        _, sent = trace.failing_block(first + 32 * index, SMALL, low, request=KEEP)
+        arrays.append(sent)
+        plan.expect(first + 32 * index, kept=True, index=index)
+    cycle = after_frames(trace, [first + 32])
+    plan.read(cycle, COMB_HELD, 0x3)
+
+    # reset in the middle of a combining read
+    cycle += 40
+    resend(trace, cycle, SMALL, again, arrays[0], 0, sent=spec["reset_after"])
+    at = cycle + spec["reset_after"]
+    trace.reset(at, spec["reset_cycles"])
+    after = at + spec["reset_cycles"] + 1
+    plan.read(after, COMB_HELD, 0)
+    trace.apb_write(after + 2, IRQ_ENABLE, IRQ_ALL)
+    start = after + 4
+    resend(trace, start, SMALL, again, arrays[1], 1)
+    plan.expect(start, outcome=MISSED)
+    plan.read(start + 80, COMB_MISSES, 1)
+    return start + 120
+
+
+def case_comb_again(trace, spec, rng):
+    """Combined blocks that fail again and are kept, in the buffer they free and in another."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    low, worse, again = spec["ebn0_db"], spec["worse_ebn0_db"], spec["resend_ebn0_db"]
+    first = cycle + 60
+    starts = [first + 32 * index for index in range(3)]
+    arrays = []
+    for index, start in enumerate(starts):
+        _, sent = trace.failing_block(start, SMALL, low, request=KEEP)
+        arrays.append(sent)
+        plan.expect(start, kept=True, index=index)
+    cycle = after_frames(trace, starts)
+
+    # buffer 1 is again the lowest FREE one when its retransmission takes a buffer
+    first_copy = cycle
+    failing_resend(trace, first_copy, SMALL, worse, arrays[1], stored(trace, starts[1]), 1)
+    plan.expect(first_copy, outcome=COMBINED, read=1, kept=True, index=1)
+
+    # buffer 0 is released between the two takes, so block 2 moves from 2 to 0
+    second_copy = first_copy + spec["spacing"]
+    trace.release(first_copy + trace.build.last_stage_start + spec["spacing"] // 2, 0x01)
+    failing_resend(trace, second_copy, SMALL, worse, arrays[2], stored(trace, starts[2]), 2)
+    plan.expect(second_copy, outcome=COMBINED, read=2, kept=True, index=0)
+    twice = comb_model.combine(stored(trace, starts[2]), stored(trace, second_copy),
+                               SMALL.comb_rule)
+    cycle = after_frames(trace, [second_copy])
+    plan.read(cycle, COMB_HELD, 0x3)
+
+    # a third copy combines with what the second one was decoded with
+    cycle += 40
+    resend(trace, cycle, SMALL, again, arrays[2], 0)
+    plan.expect(cycle, outcome=COMBINED, read=0)
+    trace.again_plan = (cycle, twice)
+    return cycle + 32 + 80
+
+
+def check_comb_again(trace, result):
+    check_comb(trace, result)
+    start, twice = trace.again_plan
+    entry = comb_entries(result)[start]
+    wanted = comb_model.combine(twice, stored(trace, start), SMALL.comb_rule)
+    if not np.array_equal(entry.r_used, wanted):
+        raise SystemExit("the third copy is not combined with the second combination")
+
+
+def case_comb_saturation(trace, spec, rng):
+    """A retransmission whose sum with the kept R saturates on every lane."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    first = cycle + 60
+    trace.failing_block(first, SMALL, spec["ebn0_db"], request=KEEP)
+    kept = stored(trace, first)
+    plan.expect(first, kept=True, index=0)
+
+    # every lane of the retransmission is full scale with the sign of the kept
+    # value, a zero taking +15, and -16 stands for -15 on some lanes
+    sign = np.where(kept < 0, -1, 1)
+    r = np.where(sign > 0, R_MAX, -R_MAX)
+    r = np.where((sign < 0) & (rng.random(r.shape) < 0.5), -R_MAX - 1, r)
+    r = grid.fill_empty(r, SMALL, rng)
+    total = np.abs(kept + grid.format_input(r, SMALL))
+    if np.any(total < R_MAX) or np.any((total == R_MAX) & (kept != 0)):
+        raise SystemExit("a lane of the saturation case does not reach the limit")
+    cycle = after_frames(trace, [first])
+    trace.block(cycle, SMALL, None, r=r, request=comb_request(combine=1, index=0))
+    plan.expect(cycle, outcome=COMBINED, read=0)
+    trace.saturation_plan = (cycle, kept)
+    return cycle + 32 + 80
+
+
+def check_comb_saturation(trace, result):
+    check_comb(trace, result)
+    start, kept = trace.saturation_plan
+    entry = comb_entries(result)[start]
+    if not np.all(np.abs(entry.r_used) == R_MAX):
+        raise SystemExit("the combined R is not at full scale on every lane")
+
+
+def case_comb_shortening(trace, spec, rng):
+    """Kept and combined blocks at maximum shortening of every code, under both rules."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    first = cycle + 60
+    configs = []
+    for entry in spec["shapes"]:
+        cfg = BlockConfig(**{key: value for key, value in entry.items() if key != "snr_db"})
+        configs.append((cfg, entry["snr_db"]))
+    kept = []
+    start = first
+    for index, (cfg, snr) in enumerate(configs):
+        commit_before(trace, start, cfg)
+        _, arrays = trace.failing_block(start, cfg, snr_ebn0(cfg, snr), request=KEEP)
+        kept.append((start, cfg, arrays))
+        plan.expect(start, kept=True, index=index)
+        start += cfg.block_time + 40
+    cycle = after_frames(trace, [start for start, _, _ in kept])
+    for index, (_, cfg, arrays) in enumerate(kept):
+        cfg = cfg.with_(comb_rule=index % 2)
+        commit_before(trace, cycle, cfg)
+        resend(trace, cycle, cfg, snr_ebn0(cfg, spec["resend_snr_db"]), arrays, index)
+        plan.expect(cycle, outcome=COMBINED, read=index)
+        cycle += cfg.block_time + 40
+    plan.read(cycle, COMB_HELD, 0)
+    return cycle + 80
+
+
+def case_comb_mixed(trace, spec, rng):
+    """Back-to-back blocks of mixed codes and combining requests, ready never low."""
+    cycle = opening(trace)
+    plan = trace.comb_plan = CombPlan(trace)
+    shapes = [BlockConfig(**shape) for shape in spec["shapes"]]
+    low, good, again = spec["snr_db"], spec["good_snr_db"], spec["resend_snr_db"]
+
+    # first pass: every other block fails and is kept, in buffer order
+    start = cycle + 60
+    kept = []
+    for index, cfg in enumerate(shapes):
+        cfg = cfg.with_(comb_rule=index % 2)
+        commit_before(trace, start, cfg)
+        if index % 2 == 0:
+            _, arrays = trace.failing_block(start, cfg, snr_ebn0(cfg, low), request=KEEP)
+            plan.expect(start, kept=True, index=len(kept))
+            kept.append((cfg, arrays))
+            start += cfg.block_time
+        else:
+            start = trace.block(start, cfg, snr_ebn0(cfg, good),
+                                request=comb_request(combine=1, index=7))
+            plan.expect(start - cfg.block_time, outcome=MISSED)
+    last = start
+
+    # second pass, back to back: hits, a miss on a header, plain blocks and
+    # a combined block that asks to be kept
+    start = second = after_frames(trace, [last - 1])
+    order = list(range(len(kept)))
+    rng.shuffle(order)
+    for turn, index in enumerate(order):
+        cfg, arrays = kept[index]
+        cfg = cfg.with_(comb_rule=turn % 2)
+        commit_before(trace, start, cfg)
+        start = resend(trace, start, cfg, snr_ebn0(cfg, again), arrays, index, keep=1)
+        plan.expect(start - cfg.block_time, outcome=COMBINED, read=index)
+        plain = shapes[(turn + 1) % len(shapes)].with_(comb_rule=turn % 2)
+        commit_before(trace, start, plain)
+        others = [other for other in range(len(kept))
+                  if not header_matches(plain, kept[other][0])]
+        wrong = others[turn % len(others)]
+        start = trace.block(start, plain, snr_ebn0(plain, good),
+                            request=comb_request(combine=1, index=wrong))
+        plan.expect(start - plain.block_time, outcome=MISSED)
+    plan.combined_passes = spec["combined_passes"]
+    trace.mixed_second = second
+    return start + 80
+
+
+def check_comb_mixed(trace, result):
+    check_comb(trace, result)
+    starts = sorted(start for start in trace.starts if start >= trace.mixed_second)
+    for start, following in zip(starts, starts[1:]):
+        if following != start + trace.starts[start][0].block_time:
+            raise SystemExit(f"blocks at {start} and {following} are not back to back")
+    shapes = {(cfg.row_code, cfg.col_code, cfg.comb_rule)
+              for cfg, _, _ in (trace.starts[start] for start in starts)}
+    if len({shape[:2] for shape in shapes}) < 5 or len({shape[2] for shape in shapes}) < 2:
+        raise SystemExit("the second pass does not mix codes and rules")
+
+
+def header_matches(a, b):
+    return comb_model.header(a) == comb_model.header(b)
+
+
 CASES = {"b2b": case_b2b, "backpressure": case_backpressure, "abort": case_abort,
          "sob_storm": case_sob_storm, "commit_race": case_commit_race, "reset": case_reset,
          "mixed": case_mixed, "const_delay": case_const_delay, "enc_loop": case_enc_loop,
@@ -1292,6 +1968,16 @@ CHECKS = {"backpressure": check_backpressure, "mixed": check_mixed,
           "enc_dr14": check_enc_dr14, "reset_traffic": check_reset_traffic}
 CASES["soft"] = case_soft
 CHECKS["soft"] = check_soft
+CASES.update({"comb_rules": case_comb_rules, "comb_exhaust": case_comb_exhaust,
+              "comb_miss": case_comb_miss, "comb_abort": case_comb_abort,
+              "comb_release": case_comb_release, "comb_overrun": case_comb_overrun,
+              "comb_reset": case_comb_reset, "comb_again": case_comb_again,
+              "comb_saturation": case_comb_saturation, "comb_shortening": case_comb_shortening,
+              "comb_mixed": case_comb_mixed})
+CHECKS.update({kind: check_comb for kind in CASES if kind.startswith("comb_")})
+CHECKS.update({"comb_overrun": check_comb_overrun, "comb_again": check_comb_again,
+               "comb_mixed": check_comb_mixed,
+               "comb_saturation": check_comb_saturation})
 
 
 # -----------------------------------------------------------------------------
@@ -1305,13 +1991,16 @@ def write(trace, result, folder, name):
         for cycle in range(trace.length):
             valid = trace.valid.get(cycle, 0)
             if valid:
-                user = trace.tag[cycle] << 1 | trace.sob[cycle]
+                # the request bits of a beat that starts no block must be ignored
+                request = trace.request.get(cycle, 0) if trace.sob[cycle] else \
+                    int(rng.integers(0, 32))
+                user = request << 65 | trace.tag[cycle] << 1 | trace.sob[cycle]
                 data = trace.data[cycle]
             else:
-                user = int(rng.integers(0, 1 << 63)) << 2 | int(rng.integers(0, 4))
+                user = int(rng.integers(0, 1 << 63)) << 7 | int(rng.integers(0, 1 << 7))
                 data = int(rng.integers(0, 1 << 62)) << 98 | int(rng.integers(0, 1 << 62))
             op, addr, wdata, rdata, mask = trace.apb.get(cycle, (0, 0, 0, 0, 0))
-            fields = [f"{trace.rst.get(cycle, 1):x}", f"{valid:x}", f"{user:017x}",
+            fields = [f"{trace.rst.get(cycle, 1):x}", f"{valid:x}", f"{user:018x}",
                       f"{data:040x}", f"{trace.ready.get(cycle, 1):x}", f"{op:x}",
                       f"{addr:03x}", f"{wdata:08x}", f"{rdata:08x}", f"{mask:08x}",
                       f"{trace.irq.get(cycle, 0):x}", f"{int(cycle not in trace.code_stalls):x}",
@@ -1346,7 +2035,9 @@ def build(name, spec, size=LINK):
     again = solve(trace)
     if again.transfers != result.transfers:
         raise SystemExit("closing reads changed the expected frames")
-    return trace, result
+    for cycle, addr in trace.comb_reads.items():
+        trace.apb[cycle] = (2, addr, 0, again.comb_values[cycle], 0xFFFFFFFF)
+    return trace, again
 
 
 def main():
