@@ -13,7 +13,7 @@
 # macros. The output transpose takes the 1,024 bits that the output stage
 # hands it, so that its banks of 32 words of 256 bits sit on 64x256 macros.
 PNR_UNITS := in_fmt lat_ctrl regs iter_seq term_seq tmem lrp_sel rel tp_dec \
-             enc out_check out_tp out_reader out_pack out_release out_fifo
+             enc out_check out_tp out_reader out_pack out_release out_fifo comb
 
 TOP_in_fmt         := pz_in_fmt
 TOP_lat_ctrl       := pz_lat_ctrl
@@ -31,6 +31,7 @@ TOP_out_reader     := pz_out_reader
 TOP_out_pack       := pz_out_pack
 TOP_out_release    := pz_out_release
 TOP_out_fifo       := pz_out_fifo
+TOP_comb           := pz_comb
 
 PARAMS_in_fmt      := N_MAX=64
 PARAMS_lat_ctrl    := N_MAX=64
@@ -48,11 +49,13 @@ PARAMS_out_reader  := N_MAX=64 SOFT=1
 PARAMS_out_pack    := SOFT=1
 PARAMS_out_release := SOFT=1
 PARAMS_out_fifo    := SOFT=1
+PARAMS_comb        := N_MAX=64 NB=8
 
 UTIL_DEFAULT       := 40
 UTIL_iter_seq      := 30
 UTIL_tmem          := 30
 UTIL_out_release   := 30
+UTIL_comb          := 30
 
 # Die and core (um) of units whose ports need more edge than their cells
 # give. The latency controller has 1,094 pins and 140 cells.
