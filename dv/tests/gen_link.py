@@ -582,24 +582,34 @@ def solve_comb(trace, framing, first, end, ready):
     if session.races:
         raise SystemExit(f"buffer takes race a final check: {session.races}")
 
-    # RC counters clear in the access cycle of a read
+    clears = [(cycle, addr) for cycle, addr, _ in trace.writes if first <= cycle < end]
+    values = comb_values(session, trace.comb_reads, clears, first, end)
+    reads = [(setup + 1, addr) for setup, addr in trace.comb_reads.items()
+             if first <= setup + 1 < end]
+    check_margins(session, releases, reads)
+    return session, values
+
+
+def comb_values(session, reads, clears, first, end):
+    """COMB_HELD and the counters at each read whose access falls in one segment.
+
+    A counter counts from the segment's start or from the last write to it,
+    since any write clears it, and a read returns the count before its
+    access cycle.
+    """
     values = {}
-    previous = {COMB_MISSES: first, NOT_KEPT: first}
     events = {COMB_MISSES: session.misses, NOT_KEPT: session.not_kept}
-    for setup, addr in sorted(trace.comb_reads.items()):
+    for setup, addr in sorted(reads.items()):
         access = setup + 1
         if not first <= access < end:
             continue
         if addr == COMB_HELD:
             values[setup] = session.held_at(setup - 1)
-        else:
-            values[setup] = sum(1 for cycle, _ in events[addr]
-                                if previous[addr] <= cycle < access)
-            previous[addr] = access
-    reads = [(setup + 1, addr) for setup, addr in trace.comb_reads.items()
-             if first <= setup + 1 < end]
-    check_margins(session, releases, reads)
-    return session, values
+            continue
+        since = max([first] + [cycle for cycle, written in clears
+                               if written == addr and cycle < access])
+        values[setup] = sum(1 for cycle, _ in events[addr] if since <= cycle < access)
+    return values
 
 
 def check_margins(session, releases, reads):
@@ -1573,11 +1583,13 @@ def case_comb_exhaust(trace, spec, rng):
     cycle = after_frames(trace, starts)
     plan.read(cycle, COMB_HELD, 0xFF)
     plan.read(cycle + 4, NOT_KEPT, 1)
-    plan.read(cycle + 8, NOT_KEPT, 0)
+    plan.read(cycle + 8, NOT_KEPT, 1)
+    trace.apb_write(cycle + 12, NOT_KEPT, 0)
+    plan.read(cycle + 16, NOT_KEPT, 0)
 
     # two released, the lowest of them taken again
-    trace.release(cycle + 20, 0x05)
-    plan.read(cycle + 24, COMB_HELD, 0xFA)
+    trace.release(cycle + 24, 0x05)
+    plan.read(cycle + 30, COMB_HELD, 0xFA)
     start = cycle + 60
     trace.failing_block(start, SMALL, low, request=KEEP)
     plan.expect(start, kept=True, index=0)
@@ -1602,7 +1614,8 @@ def case_comb_miss(trace, spec, rng):
     trace.block(first, SMALL, again, request=comb_request(combine=1, index=5))
     plan.expect(first, outcome=MISSED)
     plan.read(first + 60, COMB_MISSES, 1)
-    plan.read(first + 64, COMB_MISSES, 0)
+    trace.apb_write(first + 64, COMB_MISSES, 0)
+    plan.read(first + 70, COMB_MISSES, 0)
 
     # buffer FILLING: the retransmission comes before the frame is reported
     start = first + 200

@@ -43,7 +43,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from pzmodel import channel, comb, decoder, grid, terminal  # noqa: E402
 from pzmodel.config import LANES, code_k  # noqa: E402
 from pzmodel.config import ID_TERM  # noqa: E402
-from gen_link import check_margins  # noqa: E402
+from gen_link import check_margins, comb_values  # noqa: E402
 from pzmodel.terminal import (TERM_NB, TERM_OUT_LAT, TERM_P_MAX,  # noqa: E402
                               TermConfig)
 
@@ -385,21 +385,10 @@ def solve(bench):
 
 
 def comb_reads(bench, session, first, end):
-    """COMB_HELD and the read-clear counters at each read of one segment."""
-    values = {}
-    previous = {COMB_MISSES: first, NOT_KEPT: first}
-    events = {COMB_MISSES: session.misses, NOT_KEPT: session.not_kept}
-    for setup, addr in sorted(bench.comb_reads.items()):
-        access = setup + 1
-        if not first <= access < end:
-            continue
-        if addr == COMB_HELD:
-            values[setup] = session.held_at(setup - 1)
-        else:
-            values[setup] = sum(1 for cycle, _ in events[addr]
-                                if previous[addr] <= cycle < access)
-            previous[addr] = access
-    return values
+    """COMB_HELD and the counters at each read of one segment."""
+    clears = [(cycle, addr) for cycle, (addr, _) in bench.writes.items()
+              if first <= cycle < end]
+    return comb_values(session, bench.comb_reads, clears, first, end)
 
 
 def closing(bench, cycle):
@@ -872,6 +861,7 @@ def case_comb_exhaust(bench, spec, rng):
     past_frames(bench, kept)
     held_read(bench, 0xF)
     counter_read(bench, NOT_KEPT, 1)
+    bench.run_to(bench.apb_write(NOT_KEPT, 0) + 8)
     counter_read(bench, NOT_KEPT, 0)
     bench.idle(8)
     bench.run_to(bench.apb_write(COMB_RELEASE, 0xA) + 8)
@@ -906,6 +896,7 @@ def case_comb_refused(bench, spec, rng):
     bench.drain_queue()
     bench.idle(40)
     counter_read(bench, COMB_MISSES, TERM_NB + 1)
+    bench.run_to(bench.apb_write(COMB_MISSES, 0) + 8)
     counter_read(bench, COMB_MISSES, 0)
     return bench.cycle
 
