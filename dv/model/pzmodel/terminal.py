@@ -382,8 +382,11 @@ class Terminal:
             self.ready_trace[cycle] = 0
             return 0
 
-        # blocks whose last pass has left the engine free the grid
-        self.flight = [block for block in self.flight if block.times.engine_end >= cycle]
+        # A block frees the grid L_COMB cycles before its last engine output
+        # beat, because the idle rule is kept on the s_axis timeline and a
+        # block accepted then reaches the engine L_COMB cycles later.
+        self.flight = [block for block in self.flight
+                       if block.times.engine_end - TERM_L_COMB >= cycle]
         if self.idle():
             self.anchor = None
             self.occupied.clear()
