@@ -183,7 +183,8 @@ def test_throughput_is_32_over_2i(rows, cols, iterations):
 def test_grid_re_anchors_when_idle():
     cfg = SMALL.with_(iterations=1)
     term = configure(Terminal(), cfg)
-    end = PassTimes(5, cfg).engine_end
+    # the grid frees on the input's timeline, L_COMB before the last engine beat
+    end = PassTimes(5, cfg).engine_end - terminal.TERM_L_COMB
     length = end + 40
     for cycle in range(length):
         if cycle == 5:
