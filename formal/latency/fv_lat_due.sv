@@ -18,9 +18,9 @@ module fv_lat_due
 
   localparam int DUE_LAT = 7;
   localparam int START_GAP = DUE_LAT + 1;
-  localparam int FIXED = FMT_LAT + eng_lat(TERM_N_MAX) + tp_lat(TERM_N_MAX) + TERM_OUT_LAT;
+  localparam int FIXED = in_lat(TERM_N_MAX) + eng_lat(TERM_N_MAX) + tp_lat(TERM_N_MAX) + TERM_OUT_LAT;
 
-  // L_TERM = L_FMT + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T
+  // L_TERM = L_FMT + L_COMB + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T
   function automatic logic [TIME_W-1:0] term_latency(code_cfg_t row, code_cfg_t col,
                                                      logic [ITER_W-1:0] iterations);
     logic [POS_W:0]    row_span;

@@ -150,7 +150,8 @@ module fv_lat_pass
   logic      [TIME_W-1:0] desc_due;
   logic                   out_released;
 
-  // pass of the next engine slot, exposed by the proof script
+  // The pass of the next engine slot, as it reaches the engine L_COMB
+  // cycles after the slot grid chose it, exposed by the proof script.
   typedef struct packed {
     logic               valid;
     logic [PASS_W-1:0]  pass;
@@ -159,7 +160,31 @@ module fv_lat_pass
     logic               last;
   } pass_t;
 
+  logic  eng_go;
+  pass_t eng_pass;
   pass_t go_pass;
+
+  always_comb begin
+    go_pass       = eng_pass;
+    go_pass.valid = eng_go;
+  end
+
+  // The combining store hands the engine the formatter's abort L_COMB
+  // cycles late, which its own proof (lat_comb) shows.
+  localparam int L_COMB = comb_lat(N_MAX);
+
+  logic [L_COMB-1:0]            comb_abort;
+  logic [L_COMB-1:0][SEQ_W-1:0] comb_abort_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comb_abort     <= '0;
+      comb_abort_seq <= '0;
+    end else begin
+      comb_abort     <= {comb_abort[L_COMB-2:0], blk_abort};
+      comb_abort_seq <= {comb_abort_seq[L_COMB-2:0], open_seq};
+    end
+  end
 
   // elaborated at N_MAX by the proof script
   pz_term_seq u_dut (
@@ -174,8 +199,11 @@ module fv_lat_pass
       .blk_due_valid(due_pipe[DUE_LAT-1]),
       .blk_due      ('0),
       .blk_done     (blk_done),
+      .blk_done_comb('0),
       .blk_abort    (blk_abort),
       .abort_seq    (open_seq),
+      .eng_abort    (comb_abort[L_COMB-1]),
+      .eng_abort_seq(comb_abort_seq[L_COMB-1]),
       .commit_wait  (commit_wait),
       .out_idle     (out_idle),
       .slot_open    (slot_open),
@@ -199,7 +227,8 @@ module fv_lat_pass
       .desc         (desc),
       .desc_due     (desc_due),
       .out_released (out_released),
-      .go_pass      (go_pass)
+      .eng_go       (eng_go),
+      .eng_pass     (eng_pass)
   );
 
   // ===========================================================================
@@ -207,7 +236,7 @@ module fv_lat_pass
   // ===========================================================================
 
   // Each block started is followed by its sequence number. Pass p must enter
-  // the engine at S_p = t0 + L_FMT + p*K*T, and the descriptor of the last
+  // the engine at S_p = t0 + L_FMT + L_COMB + p*K*T, and the descriptor of the last
   // pass leaves at S_(2I-1) + L_ENG, the point of the terminal formula after
   // which only the output transpose and the output lead follow.
   logic [TIME_W-1:0] track_next  [TRACK];
@@ -250,11 +279,11 @@ module fv_lat_pass
     end
   end
 
-  // S_0 = t0 + L_FMT, each later pass K*T on, last output L_ENG after S_(2I-1)
+  // S_0 = t0 + L_FMT + L_COMB, each later pass K*T on, last output L_ENG after S_(2I-1)
   always_ff @(posedge clk) begin
     if (blk_start) begin
-      track_next[start_index] <= now + TIME_W'(FMT_LAT);
-      track_end[start_index]    <= now + TIME_W'(FMT_LAT + L_ENG)
+      track_next[start_index] <= now + TIME_W'(in_lat(N_MAX));
+      track_end[start_index]    <= now + TIME_W'(in_lat(N_MAX) + L_ENG)
           + TIME_W'(start_total - 1'b1) * TIME_W'(SLOT_STEP);
       track_total[start_index] <= start_total;
       track_passes[start_index] <= '0;

@@ -22,13 +22,13 @@ module fv_lat_seq
   localparam int L_TP = tp_lat(N_MAX);
   localparam int STAGES = HI_LINK;
   localparam int STAGE_STEP = L_ENG + L_TP;
-  localparam int OUT_OFFSET = FMT_LAT + (STAGES - 1) * STAGE_STEP + L_ENG;
+  localparam int OUT_OFFSET = in_lat(N_MAX) + (STAGES - 1) * STAGE_STEP + L_ENG;
   localparam int T_BLOCK = t_max(N_MAX);
   localparam int L_NATURAL = link_latency();
   localparam int AGE_W = $clog2(T_BLOCK + 1);
 
   function automatic logic [TIME_W-1:0] stage_offset(int stage);
-    return TIME_W'(FMT_LAT + (stage - 1) * STAGE_STEP);
+    return TIME_W'(in_lat(N_MAX) + (stage - 1) * STAGE_STEP);
   endfunction
 
   // ===========================================================================
@@ -135,6 +135,27 @@ module fv_lat_seq
   );
 
   // ===========================================================================
+  // Combining store
+  // ===========================================================================
+
+  // The combining store hands E1 the formatter's abort L_COMB cycles late,
+  // which its own proof (lat_comb) shows.
+  localparam int L_COMB = comb_lat(N_MAX);
+
+  logic [L_COMB-1:0]            comb_abort;
+  logic [L_COMB-1:0][SEQ_W-1:0] comb_abort_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comb_abort     <= '0;
+      comb_abort_seq <= '0;
+    end else begin
+      comb_abort     <= {comb_abort[L_COMB-2:0], blk_abort};
+      comb_abort_seq <= {comb_abort_seq[L_COMB-2:0], open_seq};
+    end
+  end
+
+  // ===========================================================================
   // Unit under proof
   // ===========================================================================
 
@@ -193,8 +214,11 @@ module fv_lat_seq
       .blk_start_due(due),
       .blk_done     (blk_done),
       .blk_done_seq (open_seq),
+      .blk_done_comb('0),
       .blk_abort    (blk_abort),
       .blk_abort_seq(open_seq),
+      .e1_abort     (comb_abort[L_COMB-1]),
+      .e1_abort_seq (comb_abort_seq[L_COMB-1]),
       .eng_valid    (eng_valid),
       .eng_sol      (eng_sol),
       .eng_eol      (eng_eol),

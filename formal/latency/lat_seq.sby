@@ -13,14 +13,14 @@
 
 [options]
 mode prove
-depth 4
+depth 11
 timeout 300
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions pz_pkg.sv pz_ram_sp.sv fakeram7_256x32.sv fakeram7_64x256.sv fakeram7_256x256.sv fakeram7_2048x39.sv pz_seq_next.sv pz_seq_stage.sv pz_seq_store.sv pz_iter_seq.sv --top pz_iter_seq -G N_MAX=32 -G DESC_DEPTH=8 -G MACRO_BITS=1048576
+read_slang --ignore-assertions pz_pkg.sv pz_ram_sp.sv fakeram7_256x32.sv fakeram7_64x256.sv fakeram7_256x256.sv fakeram7_2048x39.sv pz_seq_delay.sv pz_seq_next.sv pz_seq_stage.sv pz_seq_store.sv pz_iter_seq.sv --top pz_iter_seq -G N_MAX=32 -G DESC_DEPTH=8 -G MACRO_BITS=1048576
 expose pz_iter_seq/w:go pz_iter_seq/w:next_valid pz_iter_seq/w:next_time pz_iter_seq/w:next_blk pz_iter_seq/w:out_next_valid pz_iter_seq/w:out_next_time pz_iter_seq/w:out_next
 read_slang --ignore-assertions pz_pkg.sv pz_lat_ctrl.sv --top pz_lat_ctrl
 read_slang pz_pkg.sv fv_lat_seq.sv --top fv_lat_seq
@@ -39,6 +39,7 @@ opt_clean
 ../../rtl/macros/fakeram7_64x256.sv
 ../../rtl/macros/fakeram7_256x256.sv
 ../../rtl/macros/fakeram7_2048x39.sv
+../../rtl/pz_seq_delay.sv
 ../../rtl/pz_seq_next.sv
 ../../rtl/pz_seq_stage.sv
 ../../rtl/pz_seq_store.sv

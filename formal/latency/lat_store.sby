@@ -22,7 +22,7 @@ timeout 300
 abc bmc3
 
 [script]
-read_slang --ignore-assertions pz_pkg.sv pz_ram_sp.sv pz_seq_next.sv pz_seq_stage.sv pz_seq_store.sv pz_iter_seq.sv --top pz_iter_seq -G N_MAX=32 -G DESC_DEPTH=16 -G MACRO_BITS=1048576
+read_slang --ignore-assertions pz_pkg.sv pz_ram_sp.sv pz_seq_delay.sv pz_seq_next.sv pz_seq_stage.sv pz_seq_store.sv pz_iter_seq.sv --top pz_iter_seq -G N_MAX=32 -G DESC_DEPTH=16 -G MACRO_BITS=1048576
 expose pz_iter_seq/w:go pz_iter_seq/w:next_blk pz_iter_seq/w:out_go pz_iter_seq/w:out_next pz_iter_seq/w:rd_load pz_iter_seq/w:rd_entry
 read_slang pz_pkg.sv fv_lat_store.sv --top fv_lat_store
 prep -top fv_lat_store
@@ -34,6 +34,7 @@ opt_clean
 [files]
 ../../rtl/pz_pkg.sv
 ../../rtl/pz_ram_sp.sv
+../../rtl/pz_seq_delay.sv
 ../../rtl/pz_seq_next.sv
 ../../rtl/pz_seq_stage.sv
 ../../rtl/pz_seq_store.sv
