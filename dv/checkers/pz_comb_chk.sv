@@ -259,9 +259,12 @@ module pz_comb_chk
   // ===========================================================================
 
   // The start decision is kept per sequence parity, since the last beats of
-  // one block can follow the next block's start.
+  // one block can follow the next block's start. A combining block's buffer
+  // is copied at its start, because the block that takes the buffer next
+  // can write its first lines before the last beats of the read arrive
+  // here (the store itself fetches them earlier).
+  logic [R_W-1:0]        slot_copy   [2][BUF_SYMBOLS];
   comb_outcome_t         slot_outcome[2];
-  logic [COMB_IDX_W-1:0] slot_index  [2];
   comb_rule_t            slot_rule   [2];
   int                    slot_row    [2];
   logic [ LANES-1:0][R_W-1:0] beat_expect;
@@ -275,7 +278,7 @@ module pz_comb_chk
     beat_combined = slot_outcome[parity] == COMB_DONE;
     for (int lane = 0; lane < LANES; lane++) begin
       beat_expect[lane] = beat_combined
-          ? combine(shadow[slot_index[parity]][row * SIDE + LANES * int'(in_beat) + lane],
+          ? combine(slot_copy[parity][row * SIDE + LANES * int'(in_beat) + lane],
                     in_r[lane], slot_rule[parity])
           : in_r[lane];
     end
@@ -287,7 +290,6 @@ module pz_comb_chk
     if (!rst_n) begin
       for (int i = 0; i < 2; i++) begin
         slot_outcome[i] <= COMB_NONE;
-        slot_index[i]   <= '0;
         slot_rule[i]    <= COMB_SUM;
         slot_row[i]     <= 0;
       end
@@ -304,9 +306,13 @@ module pz_comb_chk
       if (in_valid && in_eol) begin
         slot_row[in_seq[0]] <= slot_row[in_seq[0]] + 1;
       end
+      if (blk_start && start_outcome == COMB_DONE) begin
+        for (int i = 0; i < BUF_SYMBOLS; i++) begin
+          slot_copy[blk_seq[0]][i] <= shadow[int'(blk_req.index)][i];
+        end
+      end
       if (blk_start) begin
         slot_outcome[blk_seq[0]] <= start_outcome;
-        slot_index[blk_seq[0]]   <= blk_req.index;
         slot_rule[blk_seq[0]]    <= blk_cfg.comb_rule;
         slot_row[blk_seq[0]]     <= 0;
       end
