@@ -576,7 +576,7 @@ from reset.
 ===============  ====  ===============================  ===============  =====  =====  ================================
 Run              Part  Unit and size                    Engine           Mode   Depth  Held fixed or narrowed
 ===============  ====  ===============================  ===============  =====  =====  ================================
-lat_seq          1, 3  ``pz_iter_seq`` with             smtbmc,          prove  4      tag and fields the schedule does
+lat_seq          1, 3  ``pz_iter_seq`` with             smtbmc,          prove  11     tag and fields the schedule does
                        ``pz_lat_ctrl``, N_MAX = 32      bitwuzla                       not read, store of 8 entries
 lat_store        2     ``pz_iter_seq``, N_MAX = 32,     abc bmc3         bmc    44     tag of 4 bits, codes and
                        store of 16 entries in flops                                    shortenings, other fields zero
@@ -590,12 +590,26 @@ lat_release      8     ``pz_out_release``, 8 beats and  smtbmc, yices    prove  
                        2 blocks in flops
 lat_due          1     ``pz_lat_ctrl``, terminal build  smtbmc,          prove  10     none
                                                         bitwuzla
-lat_pass         T     ``pz_term_seq``, N_MAX = 32,     abc bmc3         bmc    100    I = 1, no abort or commit
+lat_pass         T     ``pz_term_seq``, N_MAX = 32,     abc bmc3         bmc    108    I = 1, no abort or commit
                        I = 1
+lat_comb         C     ``pz_comb``, N_MAX = 32,         smtbmc,          prove  10     none
+                       2 buffers in flops               bitwuzla
 ===============  ====  ===============================  ===============  =====  =====  ================================
 
 Part 5 is the transpose memory's own proof (section 7.4), and T in the
-table is the terminal pass schedule. Reset is held high after the first
+table is the terminal pass schedule. Part C is the combining store between
+the formatter and E1 (or pass 0), which gives every formatter beat and
+abort on exactly L_COMB cycles later. Parts 3 and T take that delay for
+stage 1's holder, E1's abort and the engine side of every pass, and their
+harnesses give the sequencers the formatter's abort L_COMB cycles late.
+
+With L_COMB in the schedule, the runs that it touches were measured as
+``make formal`` runs them, on a shared machine of 8 cores at a load average
+of about 30. lat_seq took 22 s of wall time (22 s of CPU), lat_store 116 s
+(104 s), lat_due 5 s (4 s), lat_pass 143 s (138 s) and lat_comb 7 s (6 s).
+lat_seq needs a depth of 11, because stage 1's holder is now loaded from
+the start delayed by L_COMB (7 cycles at N_MAX = 32) and the induction must
+reach past that delay. Reset is held high after the first
 cycle in every run.
 
 The engine is proved at N_MAX = 32 (L_ENG = 25), where every line is one
@@ -633,8 +647,8 @@ The bounded runs cover the following.
 * lat_pass. The first block starts in cycle 2, the first open slot after
   reset, and later blocks at any open slot, with I = 1 and no abort or
   commit. The bound covers pass 0 and pass 1 of the first block (pass 1
-  enters the engine in cycle 100), but not its descriptor at S_1 + L_ENG
-  (cycle 125).
+  enters the engine in cycle 107), but not its descriptor at S_1 + L_ENG
+  (cycle 132).
 
 Each bounded run was seen to fail on a fault planted in a copy of its
 unit: the store run on an inverted tag at the store's write (cycle 36), the
@@ -2375,3 +2389,107 @@ of buffer b in the cycle in which a combining read of b starts waits for
 that read to end. When a start-of-block inside a combining block combines
 the same buffer again, its read continues the old one, and a release that
 is waiting carries over to the new read.
+
+16.8 Proof
+----------
+
+The combining unit is proved in three parts at small sizes, and the parts
+compose through the store's read contract. Each part is a run that
+``make formal`` starts, and each property also runs as a concurrent
+assertion in simulation.
+
+The store map is the one that the proofs check. Symbol (row y, position x)
+of buffer b sits in bank (y + 2*floor(x/2)) mod 32, in word
+b*16*B_MAX^2 + floor(x/2)*B_MAX + floor(y/32) of that bank, in the low half
+of the word for even x. For a fixed bank, (floor(x/2), floor(y/32)) fixes
+y mod 32, so the map is a bijection of every buffer's grid onto the banks'
+words and halves, and no symbol can be lost or duplicated by the map itself.
+
+The store run (``comb_store``) takes ``pz_comb_store`` alone, with the banks
+cut out so that their read data is free. Writes reach the banks only in
+cycles of one phase and reads only in the other, and neither side's timing
+reads the other's state, so each task drives one side.
+
+* Write task. Column lines of every shape Bc and Br up to B_MAX arrive with
+  their beats back to back inside a block, and with gaps free between
+  blocks. Every symbol is zero except one tracked symbol of a kept block,
+  chosen freely. It must be written once, within B_MAX + 2*(B_MAX/2 + 2) + 2
+  cycles of its arrival, to the bank, word and half of the map, and every
+  other bank write must carry zeros. The write queue must never overflow,
+  and no read may be issued in a cycle that pops the queue. Invariants tie
+  the staging, the queue and the tracked symbol to the harness.
+* Address task. Reads start for every shape, at least one block time apart
+  or in the cycle after an abort. Every access must come in the read phase,
+  one every two cycles from the first after the start, with bank pair m
+  addressing the word of row pair r and column pair 16*b + ((m - r) mod 16)
+  for beat b, and with the due slot of the access's first row at
+  LEAD + 2*r*Br after the start on the slot counter (LEAD = B_MAX + 6).
+* Data task. The banks return zero in every word but one, chosen freely,
+  which holds a free value in one half. Beat q of the read must be on the
+  store's output exactly LEAD + q cycles after the start, with that value
+  in lane x mod 32 of beat y*Br + floor(x/32) and zero everywhere else.
+
+The unit run (``comb_unit``) takes ``pz_comb`` at N_MAX = 32 with two
+buffers and the store cut out, so that the store's read data is free. A
+reference of sections 16.2 to 16.4 in the harness follows every buffer. The
+taken buffer and index, the outcome of every start, COMB_HELD, the state and
+header of every buffer and both event pulses (one cycle after their events)
+must equal the reference. The store read must be started in the cycle after
+a combining start, for the requested buffer with the grid of the block's
+codes, and cancelled in the cycle after any abort. Every beat must leave as
+R_c of the block's rule, from the store's data in the cycle before and the
+block's own beat, if its block combined, and unchanged otherwise. One lane,
+chosen freely, carries data and the others are zero, since every lane is
+combined alike. The final check and the report arrive in order, as the
+output stage gives them.
+
+The lead run (``lat_comb``, part C of section 6.4) takes the whole unit at
+N_MAX = 32 with two buffers. Every beat and every abort must leave exactly
+L_COMB cycles after it came in, with its framing and sequence number,
+whatever the requests, the write side, the final check, the report and the
+releases do.
+
+The parts compose as follows. The unit takes only a FREE buffer for a kept
+block, and the write task places every symbol of that block at its place in
+the map. A buffer is read only while HELD, and it is taken again only after
+it is FREE, so its words are not written between the fill and the read. The
+address and data tasks return the word at the map place of each
+(row, position) of the block's grid as beat q at LEAD + q cycles after the
+read start, and the unit starts that read one cycle after the start beat
+and combines it with the block's own beat q. A combined beat therefore holds
+R_c of the R kept for its own buffer, row and position.
+
+The runs are listed below with their time as ``make formal`` runs them, on
+a shared machine of 8 cores at a load average of about 30. Every run uses
+the smtbmc engine, with Yices for ``comb_store`` and ``comb_unit`` and
+Bitwuzla for ``lat_comb``.
+
+==========  ==========  =====  ==  =====  =====  =========  ========  =====================
+Run         Task        N_MAX  NB  Mode   Depth  Wall       CPU       Held fixed or narrowed
+==========  ==========  =====  ==  =====  =====  =========  ========  =====================
+comb_store  write_n32   32     2   prove  4      78 s       29 s      banks cut, one symbol
+comb_store  addr_n32    32     2   prove  4      12 s       7 s       banks cut
+comb_store  addr_n128   128    8   prove  4      29 s       16 s      banks cut
+comb_store  addr_n256   256    4   prove  4      77 s       67 s      banks cut
+comb_store  data_n32    32     2   bmc    16     153 s      64 s      banks cut, one word
+comb_unit               32     2   bmc    20     356 s      156 s     store cut, one lane
+lat_comb                32     2   prove  10     7 s        6 s       none
+==========  ==========  =====  ==  =====  =====  =========  ========  =====================
+
+The bounded runs cover the following. In ``comb_unit`` a block can be taken
+in cycle 1, checked and reported by cycle 3 and combined from cycle 4, so
+the bound holds the whole life of a kept buffer and the first seven beats
+of its combined block, with every release, abort and restart that fits
+between. In ``data_n32`` a read started in cycle 1 has its beats 0 to 7
+due by cycle 16, which covers rows 0 to 7 of a 32-by-32 grid in both slot
+phases, but not the reuse of a slot by a later row.
+
+The following are in no proof and are checked in simulation only: the write
+side at N_MAX = 128 and 256 (its induction did not close within the
+timeout), the reorder slots past the first eight beats and at the larger
+sizes, the RAM wrapper and its macros, and write streams with gaps inside
+a block. The checker ``pz_comb_chk``, bound into ``pz_comb``, holds every
+property above as a concurrent assertion: the lead of every beat and abort,
+the read-back of every lane of every combined beat against a copy of the
+store that it fills from the write side, the taken buffer, the outcome,
+COMB_HELD and the event pulses.
