@@ -135,7 +135,7 @@ module pz_comb_chk
       start_outcome = COMB_NONE;
     end else if (int'(blk_req.index) >= NB) begin
       start_outcome = COMB_REFUSED;
-    end else if (state[blk_req.index] == HELD && header[blk_req.index] == start_header) begin
+    end else if (state[int'(blk_req.index)] == HELD && header[int'(blk_req.index)] == start_header) begin
       start_outcome = COMB_DONE;
     end else begin
       start_outcome = COMB_MISSED;
@@ -249,7 +249,7 @@ module pz_comb_chk
     line   = wr_first ? 0 : wr_line;
     if (wr_valid && keep && int'(buffer) < NB) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        shadow[buffer][(LANES * int'(wr_beat) + lane) * SIDE + line] <= wr_r[lane];
+        shadow[int'(buffer)][(LANES * int'(wr_beat) + lane) * SIDE + line] <= wr_r[lane];
       end
     end
   end

@@ -9,7 +9,8 @@
 # whatever block the store hands it, fires exactly at that block's offset.
 # That every stored block reaches every holder in time is not part of this
 # proof. The store is built with 8 descriptors to keep the model small,
-# since no property reads its history. Induction closes at 3 steps.
+# since no property reads its history. Induction needs 11 steps, past the
+# L_COMB delay (7 cycles) through which stage 1 takes the block's start.
 
 [options]
 mode prove
