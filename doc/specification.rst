@@ -2484,6 +2484,13 @@ between. In ``data_n32`` a read started in cycle 1 has its beats 0 to 7
 due by cycle 16, which covers rows 0 to 7 of a 32-by-32 grid in both slot
 phases, but not the reuse of a slot by a later row.
 
+Each run was seen to fail on a fault planted in a copy of its unit. The
+write task failed on a bank rotation of the wrong sign, the address task at
+N_MAX = 128 on column pair (m + r) mod 16 in place of (m - r) mod 16, and
+the unit run on the two combining rules swapped (cycle 14). The two store
+faults are found by the induction step, because the depth of 4 does not
+reach the first write or the second row pair from reset.
+
 The following are in no proof and are checked in simulation only: the write
 side at N_MAX = 128 and 256 (its induction did not close within the
 timeout), the reorder slots past the first eight beats and at the larger
