@@ -605,8 +605,8 @@ harnesses give the sequencers the formatter's abort L_COMB cycles late.
 
 With L_COMB in the schedule, the runs that it touches were measured as
 ``make formal`` runs them, on a shared machine of 8 cores at a load average
-of about 30. lat_seq took 22 s of wall time (22 s of CPU), lat_store 116 s
-(104 s), lat_due 5 s (4 s), lat_pass 143 s (138 s) and lat_comb 7 s (6 s).
+of about 30. lat_seq took 25 s of wall time (11 s of CPU), lat_store 159 s
+(110 s), lat_due 5 s (4 s), lat_pass 228 s (143 s) and lat_comb 13 s (6 s).
 lat_seq needs a depth of 11, because stage 1's holder is now loaded from
 the start delayed by L_COMB (7 cycles at N_MAX = 32) and the induction must
 reach past that delay. Reset is held high after the first
@@ -2472,8 +2472,8 @@ comb_store  addr_n32    32     2   prove  4      12 s       7 s       banks cut
 comb_store  addr_n128   128    8   prove  4      29 s       16 s      banks cut
 comb_store  addr_n256   256    4   prove  4      77 s       67 s      banks cut
 comb_store  data_n32    32     2   bmc    16     153 s      64 s      banks cut, one word
-comb_unit               32     2   bmc    20     356 s      156 s     store cut, one lane
-lat_comb                32     2   prove  10     7 s        6 s       none
+comb_unit               32     2   bmc    20     271 s      161 s     store cut, one lane
+lat_comb                32     2   prove  10     13 s       6 s       none
 ==========  ==========  =====  ==  =====  =====  =========  ========  =====================
 
 The bounded runs cover the following. In ``comb_unit`` a block can be taken
