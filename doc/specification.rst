@@ -2499,4 +2499,6 @@ a block. The checker ``pz_comb_chk``, bound into ``pz_comb``, holds every
 property above as a concurrent assertion: the lead of every beat and abort,
 the read-back of every lane of every combined beat against a copy of the
 store that it fills from the write side, the taken buffer, the outcome,
-COMB_HELD and the event pulses.
+COMB_HELD and the event pulses. The beats of an aborted block that are
+still in flight when the abort comes are not checked, because the abort
+cancels the store read and E1 drops those beats with the block.

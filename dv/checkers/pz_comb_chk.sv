@@ -350,11 +350,23 @@ module pz_comb_chk
       out_abort_valid == delay_abort[L_COMB-1]
       && (!out_abort_valid || out_abort_seq == delay_abort_seq[L_COMB-1]));
 
-  // The beat that meets its block's abort is dropped by E1.
+  // Every beat of an aborted block that is still in flight is dropped by E1
+  // with the block, and an abort cancels the store read, so those beats are
+  // not checked.
+  logic aborted[2**SEQ_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 2 ** SEQ_W; i++) aborted[i] <= 1'b0;
+    end else begin
+      if (blk_abort) aborted[abort_seq] <= 1'b1;
+      if (blk_start) aborted[blk_seq] <= 1'b0;
+    end
+  end
+
   a_read_back :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !out_valid || (out_abort_valid && out_abort_seq == out_seq)
-      || out_r == delay_expect[L_COMB-1]);
+      !out_valid || aborted[out_seq] || out_r == delay_expect[L_COMB-1]);
 
   a_take :
   assert property (@(posedge clk) disable iff (!rst_n)
