@@ -23,4 +23,6 @@ dv/checkers/pz_comb_cover_bind.sv
 dv/checkers/pz_link_cover_bind.sv
 dv/checkers/pz_soft_cover.sv
 dv/checkers/pz_soft_cover_bind.sv
+dv/checkers/pz_comb_chk.sv
+dv/checkers/pz_comb_chk_bind.sv
 dv/tb/link_top/tb_link_top.sv

@@ -17,4 +17,6 @@ dv/checkers/pz_fifo_cover.sv
 dv/checkers/pz_cover_bind.sv
 dv/checkers/pz_comb_cover.sv
 dv/checkers/pz_comb_cover_bind.sv
+dv/checkers/pz_comb_chk.sv
+dv/checkers/pz_comb_chk_bind.sv
 dv/tb/term_top/tb_term_top.sv
