@@ -9,7 +9,7 @@ SIM_CMD runs through bash with FILES, TOP, SEED, PLUSARGS and DUT set, DUT
 naming the RTL modules that the testbench instantiates."""
 
 import argparse
-import concurrent.futures
+import heapq
 import os
 import re
 import shlex
@@ -18,10 +18,22 @@ import signal
 import subprocess
 import sys
 import threading
+import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 ERROR_LINE = re.compile(r"^(\[\d+\]\s*)?%(Error|Fatal)|^(ERROR|FATAL):|[Aa]ssertion failed")
+
+
+def available_cores():
+    """Cores this process may run on, which taskset and CI runners narrow."""
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
+CORES = available_cores()
 
 
 # -----------------------------------------------------------------------------
@@ -66,9 +78,9 @@ def read_known(path):
 # One run with a wall-clock limit
 # -----------------------------------------------------------------------------
 
-def run(command, log, cwd, timeout, env=None):
+def run(command, log, cwd, timeout, env=None, mode="w"):
     """Returns the exit code, or None on timeout."""
-    with open(log, "w") as out:
+    with open(log, mode) as out:
         process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
                                    env=env, start_new_session=True)
         try:
@@ -108,28 +120,62 @@ BUILD_TIMEOUT = int(os.environ.get("BUILD_TIMEOUT", 1800))
 BUILDS_LOCK = threading.Lock()
 
 
-def build_verilator(test, root, build, timeout, threads):
+def build_name(test):
+    return f"{test['top']}-{test['files'].replace('/', '_')}"
+
+
+# A build whose per-cycle C++ passes this size and that serves a single test
+# compiles it without optimization. Such units (the register block and the
+# selector, among others) run for about a second, while their C++ takes
+# minutes at -O1. The full tops run many tests for tens of seconds each, and
+# there -O1 saves more in the runs than it costs to compile.
+UNOPTIMIZED_BYTES = int(os.environ.get("VERILATOR_O0_BYTES", 6_000_000))
+
+
+def build_verilator(test, root, build, timeout, threads=None, runs=1):
     """Builds each top and file list once a run; returns the binary or None."""
-    name = f"{test['top']}-{test['files'].replace('/', '_')}"
-    obj = Path(build).resolve() / "verilator" / name
+    obj = Path(build).resolve() / "verilator" / build_name(test)
     with BUILDS_LOCK:
         entry = BUILDS.setdefault(obj, {"lock": threading.Lock()})
     with entry["lock"]:
         if "ok" not in entry:
             shutil.rmtree(obj, ignore_errors=True)
             obj.mkdir(parents=True)
-            # The C++ of the full top takes minutes at -O2, so the per-cycle code
-            # is built at -O1 on every core, with a build limit of its own. The
-            # run-once code stays unoptimized, because its coverage set-up is one
-            # function of many thousand lines that takes the compiler a quarter
-            # of an hour at -O1 and seconds at -O0.
-            command = ["verilator", "--binary", "--assert", "--timing", "-O2", "-j",
-                       os.environ.get("VERILATOR_JOBS", str(os.cpu_count() or threads)),
-                       "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0",
-                       "--coverage-line", "--coverage-user", "--x-assign", "unique",
+            jobs = os.environ.get("VERILATOR_JOBS", str(threads or CORES))
+            limit = max(timeout, BUILD_TIMEOUT)
+            start = time.monotonic()
+
+            # Verilate
+            command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-O2",
+                       "-j", jobs, "--coverage-line", "--coverage-user", "--x-assign", "unique",
                        "--x-initial", "unique", "rtl/lint_waivers.vlt", "-f", test["files"],
                        "--top-module", test["top"], "--Mdir", str(obj), "-o", "sim"]
-            entry["ok"] = run(command, obj / "build.log", root, max(timeout, BUILD_TIMEOUT)) == 0
+            code = run(command, obj / "build.log", root, limit)
+
+            # Compile
+            if code == 0:
+                fast = sum(path.stat().st_size for path in obj.glob("*.cpp")
+                           if "Slow" not in path.name and "vm_classes" not in path.name)
+                level = "-O0" if runs == 1 and fast > UNOPTIMIZED_BYTES else "-O1"
+                entry["level"] = level
+                # The run-once code stays unoptimized, because its coverage set-up
+                # is one function of many thousand lines that takes the compiler a
+                # quarter of an hour at -O1 and seconds at -O0.
+                command = ["make", "-C", str(obj), "-f", f"V{test['top']}.mk", "-j", jobs,
+                           f"OPT_FAST={level}", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
+                env = None
+                # Every build compiles the same Verilator runtime, so with ccache
+                # present it is compiled once a run.
+                if shutil.which("ccache"):
+                    command.append("OBJCACHE=ccache")
+                    env = dict(os.environ)
+                    env.setdefault("CCACHE_DIR", str(Path(build).resolve() / "ccache"))
+                remaining = max(1, limit - (time.monotonic() - start))
+                with open(obj / "build.log", "a") as out:
+                    out.write(f"\nper-cycle C++ {fast} bytes, {runs} test(s): OPT_FAST={level}\n")
+                code = run(command, obj / "build.log", root, remaining, env, mode="a")
+            entry["seconds"] = time.monotonic() - start
+            entry["ok"] = code == 0 and (obj / "sim").exists()
     return obj / "sim" if entry["ok"] else None
 
 
@@ -205,7 +251,7 @@ def run_simulator(test, root, build, timeout):
     return ("pass", None) if reason is None else ("timeout" if code is None else "fail", reason)
 
 
-def run_testbench(test, root, build, timeout, threads=2, simulators=("verilator", "sim")):
+def run_testbench(test, root, build, timeout, threads=None, simulators=("verilator", "sim")):
     """Returns (status, reason): status is pass, fail, build, timeout or error.
 
     error means the test could not run at all, which is never a pass and, for a
@@ -255,6 +301,156 @@ def run_pytest(root, build, timeout):
 
 
 # -----------------------------------------------------------------------------
+# Scheduling
+# -----------------------------------------------------------------------------
+
+class TaskQueue:
+    """Runs tasks on a fixed number of threads, lowest rank first.
+
+    A running task may add tasks. An exception ends its task only, and is
+    handed to the task's own error handler.
+    """
+
+    def __init__(self):
+        self.heap = []
+        self.added = 0
+        self.pending = 0
+        self.condition = threading.Condition()
+
+    def add(self, rank, function, on_error):
+        with self.condition:
+            heapq.heappush(self.heap, (rank, self.added, function, on_error))
+            self.added += 1
+            self.pending += 1
+            self.condition.notify()
+
+    def work(self):
+        while True:
+            with self.condition:
+                while not self.heap and self.pending:
+                    self.condition.wait()
+                if not self.heap:
+                    return
+                _, _, function, on_error = heapq.heappop(self.heap)
+            try:
+                function()
+            except Exception as error:  # noqa: BLE001
+                on_error(f"{type(error).__name__}: {error}")
+            finally:
+                with self.condition:
+                    self.pending -= 1
+                    self.condition.notify_all()
+
+    def run(self, workers):
+        threads = [threading.Thread(target=self.work) for _ in range(max(1, workers))]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+
+
+def source_bytes(files, root):
+    return sum((Path(root) / name).stat().st_size
+               for name in set(list_sources(files, root)) if (Path(root) / name).exists())
+
+
+def run_all(chosen, root, build, timeout, jobs, with_pytest):
+    """Runs pytest and the testbenches; returns ({name: reason or None}, times).
+
+    Each Verilator build starts as early as it can, the largest first, since
+    the full tops take longest to build and carry the most runs. Runs follow
+    their build, and pytest and the simulator runs fill the cores in between.
+    """
+    queue = TaskQueue()
+    lock = threading.Lock()
+    parts = {test["name"]: [] for test in chosen}
+    times = {}
+    pytest_results = {}
+
+    def note(label, seconds, status="done"):
+        with lock:
+            times[label] = seconds
+            print(f"{status:8} {seconds:7.1f} s  {label}", flush=True)
+
+    def record(name, simulator, status, reason, seconds=None):
+        with lock:
+            parts[name].append((simulator, status, reason))
+        if seconds is not None:
+            note(f"{simulator} {name}", seconds, status)
+
+    def timed(function, *args):
+        start = time.monotonic()
+        result = function(*args)
+        return result, time.monotonic() - start
+
+    def verilator_run(test):
+        (status, reason), seconds = timed(run_verilator, test, root, build, timeout, None)
+        record(test["name"], "verilator", status, reason, seconds)
+
+    # Verilator builds, then their runs
+    groups = {}
+    for test in chosen:
+        groups.setdefault(build_name(test), []).append(test)
+    weights = {key: source_bytes(tests[0]["files"], root) * (1 + len(tests))
+               for key, tests in groups.items()}
+    for order, key in enumerate(sorted(groups, key=lambda key: -weights[key])):
+        tests = groups[key]
+
+        def verilator_build(tests=tests, order=order):
+            binary, seconds = timed(build_verilator, tests[0], root, build, timeout, None,
+                                    len(tests))
+            level = BUILDS.get(Path(build).resolve() / "verilator" / build_name(tests[0]),
+                               {}).get("level", "")
+            note(f"build {tests[0]['top']} ({tests[0]['files']}) {level}".rstrip(), seconds,
+                 "built" if binary else "failed")
+            for test in tests:
+                if binary is None:
+                    record(test["name"], "verilator", "build", "build failed, see build.log")
+                else:
+                    queue.add((1, order), lambda test=test: verilator_run(test),
+                              lambda error, test=test: record(test["name"], "verilator",
+                                                              "error", error))
+
+        queue.add((0, order), verilator_build,
+                  lambda error, tests=tests: [record(test["name"], "verilator", "error", error)
+                                              for test in tests])
+
+    # pytest
+    if with_pytest:
+        def pytest_task():
+            results, seconds = timed(run_pytest, root, build, timeout)
+            pytest_results.update(results)
+            note("pytest", seconds)
+
+        queue.add((2, 0), pytest_task,
+                  lambda error: pytest_results.update(pytest=f"pytest did not run: {error}"))
+
+    # Simulator runs
+    for order, test in enumerate(chosen):
+        if test["only"]:
+            continue
+
+        def simulator_run(test=test):
+            (status, reason), seconds = timed(run_simulator, test, root, build, timeout)
+            record(test["name"], "simulator", status, reason, seconds)
+
+        queue.add((3, order), simulator_run,
+                  lambda error, test=test: record(test["name"], "simulator", "error", error))
+
+    queue.run(jobs)
+
+    results = dict(pytest_results)
+    for test in chosen:
+        expected = 1 if test["only"] else 2
+        failed = [part for part in parts[test["name"]] if part[1] != "pass"]
+        if len(parts[test["name"]]) < expected:
+            failed.append(("runner", "error", "a run of this test never finished"))
+        results[test["name"]] = "; ".join(f"{simulator}: {reason}"
+                                          for simulator, _, reason in failed) or None
+    return results, times
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 
@@ -265,7 +461,7 @@ def main():
     parser.add_argument("--known", default="dv/known_failing.list")
     parser.add_argument("--build", default="build/tests")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 300)))
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("TEST_JOBS", CORES)))
     args = parser.parse_args()
 
     root = Path.cwd()
@@ -278,16 +474,22 @@ def main():
     for name in selected:
         if name not in tests and name != "pytest":
             results[name] = "not in the test list"
-    if not args.names or "pytest" in args.names:
-        results.update(run_pytest(root, args.build, args.timeout))
-
     chosen = [tests[name] for name in selected if name in tests]
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = {test["name"]: pool.submit(run_testbench, test, root, args.build, args.timeout)
-                   for test in chosen}
-        for name, future in futures.items():
-            status, reason = future.result()
-            results[name] = None if status == "pass" else reason
+    print(f"run_tests: {len(chosen)} testbenches on {args.jobs} threads, "
+          f"{CORES} cores available")
+    start = time.monotonic()
+    ran, times = run_all(chosen, root, args.build, args.timeout, args.jobs,
+                         not args.names or "pytest" in args.names)
+    results.update(ran)
+
+    # Times, longest first
+    lines = [f"{seconds:8.1f}  {name}" for name, seconds in
+             sorted(times.items(), key=lambda item: -item[1])]
+    lines.append(f"{time.monotonic() - start:8.1f}  wall clock of the whole run")
+    (Path(args.build) / "times.txt").write_text("\n".join(lines) + "\n")
+    print(f"Seconds of each build and run, longest first ({args.build}/times.txt):")
+    for line in lines[:-1][:10] + lines[-1:]:
+        print(line)
 
     passed = failed = unexpected = 0
     for name, reason in results.items():
