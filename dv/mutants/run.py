@@ -82,7 +82,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("MUTANT_TIMEOUT", 120)))
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int,
+                        default=int(os.environ.get("MUTANT_JOBS", run_tests.CORES)))
     parser.add_argument("ids", nargs="*", help="rows to run, whether or not their unit joined CI")
     args = parser.parse_args()
 
