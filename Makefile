@@ -26,9 +26,31 @@ LINK_TOPS := $(strip $(if $(filter pz_link_top,$(MODULES)),pz_link_top,\
 
 .PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw coverage accuracy formal synth synth-term pnr gatelevel gate-fault clean
 
-# Coverage reads the data that test leaves. The test summary closes the run,
-# so it is the last line CI reads.
-ci: lint test elab formal mutants coverage
+# Cores this make may use, which taskset and CI runners can narrow
+NPROC := $(shell nproc)
+
+# -----------------------------------------------------------------------------
+# CI
+# -----------------------------------------------------------------------------
+
+# The steps run in this order and the first that fails stops the run. Coverage
+# reads the data that test leaves. The test summary closes the run, so it is
+# the last line CI reads.
+CI_STEPS := lint vectors test elab formal mutants coverage
+CI_TIMES  = $(BUILD)/ci_times.txt
+
+ci:
+	@mkdir -p $(BUILD) && rm -f $(CI_TIMES)
+	@for step in $(CI_STEPS); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$step; status=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  printf '%-10s %6d s  exit %d\n' $$step $$seconds $$status >> $(CI_TIMES); \
+	  echo "ci: $$step took $$seconds s on $(NPROC) cores, exit $$status"; \
+	  if test $$status != 0; then cat $(CI_TIMES); exit $$status; fi; \
+	done
+	@echo "ci: seconds per step on $(NPROC) cores"
+	@cat $(CI_TIMES)
 	@cat $(BUILD)/tests/summary.txt
 
 # -----------------------------------------------------------------------------
@@ -81,17 +103,29 @@ endif
 
 export SIM_CMD
 
-# Test vectors from the reference model, at the paths the test list names
-VECTORS := build/vectors
+# Test vectors from the reference model, at the paths the test list names.
+# Each set is written once, on all cores, and again only when a generator,
+# a case file or the model changes, so that test and mutants share them.
+VECTORS       := build/vectors
+VECTOR_INPUTS := $(wildcard dv/tests/gen_*.py dv/tests/cases/*.json dv/model/pzmodel/*.py)
+
+VECTOR_SETS                  := link term hi_engine_32.vec hi_engine_256.vec hi_engine.vec \
+                                link_n64 enc
+VECTOR_GEN_link              := gen_link.py
+VECTOR_GEN_link_n64          := gen_link.py --n-max 64
+VECTOR_GEN_term              := gen_term.py
+VECTOR_GEN_hi_engine.vec     := gen_engine.py
+VECTOR_GEN_hi_engine_256.vec := gen_engine.py --n-max 256
+VECTOR_GEN_hi_engine_32.vec  := gen_engine.py --n-max 32
+VECTOR_GEN_enc               := gen_enc.py
 
 vectors:
-	$(PYTHON) dv/tests/gen_engine.py --out $(VECTORS)/hi_engine.vec
-	$(PYTHON) dv/tests/gen_engine.py --n-max 256 --out $(VECTORS)/hi_engine_256.vec
-	$(PYTHON) dv/tests/gen_engine.py --n-max 32 --out $(VECTORS)/hi_engine_32.vec
-	$(PYTHON) dv/tests/gen_link.py --out $(VECTORS)/link
-	$(PYTHON) dv/tests/gen_link.py --n-max 64 --out $(VECTORS)/link_n64
-	$(PYTHON) dv/tests/gen_term.py --out $(VECTORS)/term
-	$(PYTHON) dv/tests/gen_enc.py --out $(VECTORS)/enc
+	@$(MAKE) --no-print-directory -j$(NPROC) -Otarget $(VECTOR_SETS:%=$(VECTORS)/.%.done)
+
+$(VECTORS)/.%.done: $(VECTOR_INPUTS)
+	@rm -f $@
+	$(PYTHON) dv/tests/$(VECTOR_GEN_$*) --out $(VECTORS)/$*
+	@touch $@
 
 test: vectors
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/tests $(TESTS)
@@ -134,14 +168,32 @@ accuracy:
 # holds only sby's status database and is skipped.
 FORMAL_BUILD  := $(abspath $(BUILD))/formal
 FORMAL_PROOFS := $(wildcard formal/*/*.sby)
-FORMAL_JOBS   ?= 2
+FORMAL_JOBS   ?= $(NPROC)
+
+# Every task of a proof file runs on its own, so that the runs below, which
+# take minutes, start first and the short ones fill the cores at the end.
+FORMAL_FIRST  := tmem_read_addr_n256 tmem_write_n256 lat_release_ram lat_pass \
+                 tmem_read_addr_n128 lat_pack lat_store tmem_read_data_n32
 
 formal:
 	@rm -rf $(FORMAL_BUILD) && mkdir -p $(FORMAL_BUILD)
-	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} sh -c '\
-	  name=$$(basename {} .sby); echo "formal: $$name"; \
-	  cd $$(dirname {}) && sby -f --prefix $(FORMAL_BUILD)/$$name $$name.sby \
-	    > $(FORMAL_BUILD)/$$name.log 2>&1 || echo $$name >> $(FORMAL_BUILD)/failed'
+	@for proof in $(FORMAL_PROOFS); do \
+	  name=$$(basename $$proof .sby); \
+	  tasks=$$(cd $$(dirname $$proof) && sby --dumptasks $$name.sby) \
+	    || { echo "formal: sby cannot read $$proof"; echo $$name >> $(FORMAL_BUILD)/failed; continue; }; \
+	  for task in $${tasks:--}; do \
+	    if test $$task = -; then echo "$$name $$proof -"; else echo "$${name}_$$task $$proof $$task"; fi; \
+	  done; \
+	done > $(FORMAL_BUILD)/runs.all
+	@for run in $(FORMAL_FIRST); do grep "^$$run " $(FORMAL_BUILD)/runs.all; done \
+	  > $(FORMAL_BUILD)/runs || true
+	@grep -v -x -F -f $(FORMAL_BUILD)/runs $(FORMAL_BUILD)/runs.all >> $(FORMAL_BUILD)/runs || true
+	@echo "formal: $$(wc -l < $(FORMAL_BUILD)/runs) runs, $(FORMAL_JOBS) at a time"
+	@xargs -P $(FORMAL_JOBS) -L 1 sh -c '\
+	  run=$$1; name=$$(basename $$2 .sby); task=$${3#-}; echo "formal: $$run"; \
+	  cd $$(dirname $$2) && sby -f --prefix $(FORMAL_BUILD)/$$name $$name.sby $$task \
+	    > $(FORMAL_BUILD)/$$run.log 2>&1 || echo $$run >> $(FORMAL_BUILD)/failed' formal \
+	  < $(FORMAL_BUILD)/runs
 	@fail=0; \
 	test ! -e $(FORMAL_BUILD)/failed || { echo "  sby failed on: $$(cat $(FORMAL_BUILD)/failed)"; fail=1; }; \
 	for run in $(FORMAL_BUILD)/*/; do \
