@@ -124,11 +124,11 @@ def build_name(test):
     return f"{test['top']}-{test['files'].replace('/', '_')}"
 
 
-# A build whose per-cycle C++ passes this size and that serves a single test
-# compiles it without optimization. Such units (the register block and the
-# selector, among others) run for about a second, while their C++ takes
-# minutes at -O1. The full tops run many tests for tens of seconds each, and
-# there -O1 saves more in the runs than it costs to compile.
+# A build with more per-cycle C++ than this for each of its tests compiles it
+# without optimization. Such builds (the register block, the selector, the
+# link top at N_MAX = 64) run for seconds, while their C++ takes minutes at
+# -O1. The link and terminal tops run many tests, several of them for tens of
+# seconds, and there -O1 saves more in the runs than it costs to compile.
 UNOPTIMIZED_BYTES = int(os.environ.get("VERILATOR_O0_BYTES", 6_000_000))
 
 
@@ -156,7 +156,7 @@ def build_verilator(test, root, build, timeout, threads=None, runs=1):
             if code == 0:
                 fast = sum(path.stat().st_size for path in obj.glob("*.cpp")
                            if "Slow" not in path.name and "vm_classes" not in path.name)
-                level = "-O0" if runs == 1 and fast > UNOPTIMIZED_BYTES else "-O1"
+                level = "-O0" if fast > UNOPTIMIZED_BYTES * runs else "-O1"
                 entry["level"] = level
                 # The run-once code stays unoptimized, because its coverage set-up
                 # is one function of many thousand lines that takes the compiler a
