@@ -57,7 +57,8 @@ ci:
 # Lint
 # -----------------------------------------------------------------------------
 
-lint: lint-link lint-term
+lint:
+	@$(MAKE) --no-print-directory -j$(NPROC) -Otarget lint-link lint-term
 
 lint-link:
 	@echo "lint: link build, tops: $(or $(LINK_TOPS),none yet (package only))"
