@@ -121,7 +121,7 @@ VECTOR_GEN_hi_engine_32.vec  := gen_engine.py --n-max 32
 VECTOR_GEN_enc               := gen_enc.py
 
 vectors:
-	@$(MAKE) --no-print-directory -j$(NPROC) -Otarget $(VECTOR_SETS:%=$(VECTORS)/.%.done)
+	@$(MAKE) --no-print-directory -s -j$(NPROC) -Otarget $(VECTOR_SETS:%=$(VECTORS)/.%.done)
 
 $(VECTORS)/.%.done: $(VECTOR_INPUTS)
 	@rm -f $@
