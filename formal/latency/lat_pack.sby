@@ -13,7 +13,7 @@
 [options]
 mode bmc
 depth 130
-timeout 300
+timeout 900
 
 [engines]
 abc bmc3

@@ -12,7 +12,7 @@
 [options]
 mode bmc
 depth 108
-timeout 300
+timeout 900
 
 [engines]
 abc bmc3

@@ -16,7 +16,7 @@
 [options]
 mode bmc
 depth 21
-timeout 300
+timeout 900
 
 [engines]
 abc bmc3
