@@ -46,11 +46,15 @@ module pz_enc_path
   localparam logic [1:0] KIND_CPAR = 2'd2;  // column BCH parity row
   localparam logic [1:0] KIND_COVR = 2'd3;  // column overall parity row
 
+  // Only codes below CODES reach the logic, so a build at N_MAX = 128 holds
+  // no m = 8 term.
   function automatic logic [PAR_W-1:0] code_poly(int code);
     case (code)
       0:       return POLY_M5[PAR_W-1:0];
       1:       return POLY_M6[PAR_W-1:0];
-      default: return POLY_M7[PAR_W-1:0];
+      2:       return POLY_M7[PAR_W-1:0];
+      3:       return POLY_M8[PAR_W-1:0];
+      default: return '0;
     endcase
   endfunction
 
@@ -406,6 +410,14 @@ module pz_enc_path
       out_sob  <= row_sob_q;
       out_eob  <= row_eob_q;
     end
+  end
+
+  // ===========================================================================
+  // Build size
+  // ===========================================================================
+
+  if (N_MAX < LANES || N_MAX > (1 << M_MAX) || (N_MAX & (N_MAX - 1)) != 0) begin : g_size_check
+    $error("pz_enc_path: N_MAX must be 32, 64, 128 or 256");
   end
 
   // ===========================================================================
