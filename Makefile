@@ -92,6 +92,7 @@ vectors:
 	$(PYTHON) dv/tests/gen_link.py --n-max 64 --out $(VECTORS)/link_n64
 	$(PYTHON) dv/tests/gen_term.py --out $(VECTORS)/term
 	$(PYTHON) dv/tests/gen_enc.py --out $(VECTORS)/enc
+	$(PYTHON) dv/tests/gen_enc.py --n-max 256 --out $(VECTORS)/enc_256
 
 test: vectors
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/tests $(TESTS)

@@ -30,6 +30,9 @@ accepted.
 The epoch counts the resets before a block started. Beats of a block still
 open at a reset are the grid of its information so far, so the testbench
 may only see a prefix of them.
+
+``--n-max 256`` writes the cases of ``enc_256.json`` for an encoder built at
+N_MAX = 256, whose settings also draw the code (256,247).
 """
 
 import argparse
@@ -42,7 +45,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from pzmodel import channel, encoder, grid  # noqa: E402
-from pzmodel.config import LANES, code_k  # noqa: E402
+from pzmodel.config import LANES, code_k, code_n  # noqa: E402
 
 DRAIN_IDLE = 1200
 
@@ -52,8 +55,9 @@ DRAIN_IDLE = 1200
 # -----------------------------------------------------------------------------
 
 class Plan:
-    def __init__(self, rng, sink_percent=100, throughput=False):
+    def __init__(self, rng, codes, sink_percent=100, throughput=False):
         self.rng = rng
+        self.codes = codes
         self.items = []
         self.sink_seed = int(rng.integers(1, 1 << 32))
         self.sink_percent = sink_percent
@@ -62,7 +66,7 @@ class Plan:
         self.marked = 0
 
     def junk_setting(self):
-        row, col = (int(value) for value in self.rng.integers(0, 3, 2))
+        row, col = (self.codes[value] for value in self.rng.integers(0, len(self.codes), 2))
         return encoder.setting_word(encoder.setting(
             row, int(self.rng.integers(0, code_k(row))), col,
             int(self.rng.integers(0, code_k(col)))))
@@ -99,8 +103,8 @@ class Plan:
         self.model.reset()
 
 
-def random_setting(rng, short_chance=0.6):
-    row, col = (int(value) for value in rng.integers(0, 3, 2))
+def random_setting(rng, codes, short_chance=0.6):
+    row, col = (codes[value] for value in rng.integers(0, len(codes), 2))
     shorts = []
     for code in (row, col):
         k = code_k(code)
@@ -118,9 +122,9 @@ def source_idle(rng, chance, longest):
 # Cases
 # -----------------------------------------------------------------------------
 
-def case_b2b(spec, rng):
+def case_b2b(spec, rng, codes):
     """Every code pair at no, some and the most shortening, back to back."""
-    plan = Plan(rng, throughput=True)
+    plan = Plan(rng, codes, throughput=True)
     some = {int(code): values for code, values in spec["some"].items()}
     turn = {code: 0 for code in some}
 
@@ -135,8 +139,8 @@ def case_b2b(spec, rng):
 
     levels = ("none", "some", "most")
     settings = []
-    for row in encoder.ENC_CODES:
-        for col in encoder.ENC_CODES:
+    for row in codes:
+        for col in codes:
             for row_level in levels:
                 for col_level in levels:
                     settings.append(encoder.setting(row, level(row, row_level), col,
@@ -160,18 +164,18 @@ def case_b2b(spec, rng):
     return plan
 
 
-def case_stalls(spec, rng):
+def case_stalls(spec, rng, codes):
     """Random settings with random source gaps and sink stalls."""
-    plan = Plan(rng, sink_percent=spec["sink_percent"])
+    plan = Plan(rng, codes, sink_percent=spec["sink_percent"])
     idle = source_idle(rng, spec["gap_chance"], spec["gap_longest"])
     for _ in range(spec["blocks"]):
-        plan.block(random_setting(rng), idle=idle)
+        plan.block(random_setting(rng, codes), idle=idle)
     return plan
 
 
-def case_sob(spec, rng):
+def case_sob(spec, rng, codes):
     """Start-of-block inside blocks, and beats with no start-of-block."""
-    plan = Plan(rng, sink_percent=spec["sink_percent"])
+    plan = Plan(rng, codes, sink_percent=spec["sink_percent"])
     idle = source_idle(rng, spec["gap_chance"], 3)
     plan.stray()
     plan.stray(idle=2)
@@ -185,19 +189,19 @@ def case_sob(spec, rng):
         # strays right after the last beat, after a gap, then a start
         plan.stray()
         plan.stray(idle=int(rng.integers(1, 40)))
-        plan.block(random_setting(rng), idle=idle, sent=1)
-        plan.block(random_setting(rng), idle=idle)
+        plan.block(random_setting(rng, codes), idle=idle, sent=1)
+        plan.block(random_setting(rng, codes), idle=idle)
     return plan
 
 
-def case_reset(spec, rng):
+def case_reset(spec, rng, codes):
     """Reset alone in mid-block and in a block's parity rows."""
-    plan = Plan(rng, sink_percent=spec["sink_percent"])
+    plan = Plan(rng, codes, sink_percent=spec["sink_percent"])
     small = encoder.setting(0, 0, 0, 0)
     large = encoder.setting(2, 0, 2, 0)
     for index, (cycles, where, after, held) in enumerate(spec["resets"]):
         for _ in range(2):
-            plan.block(random_setting(rng), idle=int(rng.integers(0, 4)))
+            plan.block(random_setting(rng, codes), idle=int(rng.integers(0, 4)))
         cfg = large if index % 2 == 0 else encoder.setting(1, 9, 2, 31)
         beats = encoder.info_beats(cfg)
         sent = {"first": 1, "middle": beats // 2, "last": beats}[where]
@@ -208,7 +212,7 @@ def case_reset(spec, rng):
             plan.block(small, idle=int(rng.integers(0, 3)))
         else:
             plan.block(small if index % 2 else large)
-    plan.block(random_setting(rng))
+    plan.block(random_setting(rng, codes))
     return plan
 
 
@@ -255,15 +259,20 @@ def write(plan, folder, name):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--cases", default=str(Path(__file__).parent / "cases" / "enc.json"))
+    parser.add_argument("--n-max", type=int, choices=(128, 256), default=128,
+                        help="largest code length of the encoder build")
+    parser.add_argument("--cases", help="case file (enc.json, or enc_256.json at N_MAX = 256)")
     parser.add_argument("--out", required=True, help="folder of the case files")
     parser.add_argument("names", nargs="*", help="cases to write (all by default)")
     args = parser.parse_args()
 
-    specs = json.loads(Path(args.cases).read_text())
+    default_cases = "enc.json" if args.n_max == 128 else f"enc_{args.n_max}.json"
+    cases = Path(args.cases) if args.cases else Path(__file__).parent / "cases" / default_cases
+    codes = tuple(code for code in range(4) if code_n(code) <= args.n_max)
+    specs = json.loads(cases.read_text())
     for name in args.names or list(specs):
         spec = specs[name]
-        plan = CASES[name](spec, channel.generator(spec["seed"]))
+        plan = CASES[name](spec, channel.generator(spec["seed"]), codes)
         beats = write(plan, Path(args.out), name)
         model = plan.model
         print(f"{args.out}/{name}: {len(plan.items)} items, {len(model.blocks)} blocks, "

@@ -2,10 +2,13 @@
 // tb_enc.sv : encoder unit testbench against model grid beats
 // =============================================================================
 
-module tb_enc;
+module tb_enc
   import pz_pkg::*;
+#(
+    parameter int    N_MAX = LINK_N_MAX,
+    parameter string TEST  = "enc"
+);
 
-  localparam int N_MAX   = LINK_N_MAX;
   localparam int WORD_W  = 32;
   localparam int REPORTS = 20;
   localparam int STALL_LIMIT = 20000;
@@ -58,19 +61,23 @@ module tb_enc;
   code_cfg_t chk_row;
   code_cfg_t chk_col;
 
-  pz_enc_syndrome_chk #(
-      .N_MAX(N_MAX)
-  ) u_syndrome_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .tvalid (m_axis_code_tvalid),
-      .tready (m_axis_code_tready),
-      .tdata  (m_axis_code_tdata),
-      .tuser  (m_axis_code_tuser),
-      .tlast  (m_axis_code_tlast),
-      .row_cfg(chk_row),
-      .col_cfg(chk_col)
-  );
+  // The syndrome checker holds no polynomial for m = 8, so it is left out above
+  // N_MAX = 128 to avoid false failures. The model's beats still check every bit there.
+  if (N_MAX <= LINK_N_MAX) begin : g_syndrome_chk
+    pz_enc_syndrome_chk #(
+        .N_MAX(N_MAX)
+    ) u_syndrome_chk (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .tvalid (m_axis_code_tvalid),
+        .tready (m_axis_code_tready),
+        .tdata  (m_axis_code_tdata),
+        .tuser  (m_axis_code_tuser),
+        .tlast  (m_axis_code_tlast),
+        .row_cfg(chk_row),
+        .col_cfg(chk_col)
+    );
+  end
 
   initial begin
     clk   = 1'b0;
@@ -561,7 +568,7 @@ module tb_enc;
              cycle + 1, out_beats, dones, starts, prompt_checks, idle_starts);
     if (out_beats == 0) $fatal(1, "tb_enc: the case checked no grid beat");
     if (errors != 0) $fatal(1, "tb_enc: %0d errors", errors);
-    $display("PASS enc checks=%0d", checks);
+    $display("PASS %s checks=%0d", TEST, checks);
     $finish;
   end
 
