@@ -5,6 +5,8 @@
 encoder of its code, built on the specification's polynomial as in the
 component code test."""
 
+import importlib.util
+import json
 import sys
 from functools import lru_cache
 from pathlib import Path
@@ -15,12 +17,15 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from pzmodel import code, decoder, encoder, grid  # noqa: E402
+from pzmodel import channel, code, decoder, encoder, grid  # noqa: E402
 from pzmodel.config import LANES, code_k, code_m, code_n  # noqa: E402
 
 galois.GF2.compile("python-calculate")
 
 PAIRS = [(row, col) for row in encoder.ENC_CODES for col in encoder.ENC_CODES]
+
+# pairs that only an encoder built at N_MAX = 256 takes
+PAIRS_256 = [(row, col) for row in range(4) for col in range(4) if 3 in (row, col)]
 
 
 @lru_cache(maxsize=None)
@@ -36,8 +41,8 @@ def shortenings(code_index):
     return sorted({0, 1, min(33, k - 2), k - 1})
 
 
-def settings():
-    for row, col in PAIRS:
+def settings(*pair):
+    for row, col in [pair] if pair else PAIRS:
         for s2 in shortenings(row):
             for s1 in (0, code_k(col) // 2, code_k(col) - 1):
                 yield encoder.setting(row, s2, col, s1)
@@ -58,30 +63,60 @@ def galois_line(info, code_index, short):
 # Block encoding
 # -----------------------------------------------------------------------------
 
-@pytest.mark.parametrize("row,col", PAIRS)
+def check_grid(bits, info, cfg):
+    """A block grid against galois codewords of its dense information."""
+    assert bits.shape == (LANES * cfg.bc, LANES * cfg.br)
+    array = grid.grid_to_code(bits, cfg)
+
+    # information rows: galois row codewords of the dense information
+    rows = info.reshape(cfg.k1 - cfg.s1, cfg.k2 - cfg.s2)
+    assert (array[cfg.s1:cfg.k1] == galois_line(rows, cfg.row_code, cfg.s2)).all()
+
+    # every column, parity positions included, a galois column codeword
+    columns = array[cfg.s1:cfg.k1].T
+    assert (array.T == galois_line(columns, cfg.col_code, cfg.s1)).all()
+
+    # parity rows are row codewords too
+    parity_rows = array[cfg.k1:, cfg.s2:cfg.k2]
+    assert (array[cfg.k1:] == galois_line(parity_rows, cfg.row_code, cfg.s2)).all()
+
+    # shortened rows and positions go out as zero
+    assert not array[:cfg.s1].any() and not array[:, :cfg.s2].any()
+    assert not bits[grid.empty_mask(cfg)].any()
+
+
+@pytest.mark.parametrize("row,col", PAIRS + PAIRS_256)
 def test_grid_against_galois(row, col):
     rng = np.random.default_rng(500 + 3 * row + col)
-    for cfg in (c for c in settings() if (c.row_code, c.col_code) == (row, col)):
+    for cfg in (c for c in settings(row, col)):
         info = rng.integers(0, 2, cfg.info_bits, dtype=np.uint8)
-        bits = encoder.encode_info(info, cfg)
-        assert bits.shape == (LANES * cfg.bc, LANES * cfg.br)
-        array = grid.grid_to_code(bits, cfg)
+        check_grid(encoder.encode_info(info, cfg), info, cfg)
 
-        # information rows: galois row codewords of the dense information
-        rows = info.reshape(cfg.k1 - cfg.s1, cfg.k2 - cfg.s2)
-        assert (array[cfg.s1:cfg.k1] == galois_line(rows, row, cfg.s2)).all()
 
-        # every column, parity positions included, a galois column codeword
-        columns = array[cfg.s1:cfg.k1].T
-        assert (array.T == galois_line(columns, col, cfg.s1)).all()
+def load_gen_enc():
+    path = Path(__file__).resolve().parent / "gen_enc.py"
+    spec = importlib.util.spec_from_file_location("gen_enc", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module, path.parent / "cases" / "enc_256.json"
 
-        # parity rows are row codewords too
-        parity_rows = array[cfg.k1:, cfg.s2:cfg.k2]
-        assert (array[cfg.k1:] == galois_line(parity_rows, row, cfg.s2)).all()
 
-        # shortened rows and positions go out as zero
-        assert not array[:cfg.s1].any() and not array[:, :cfg.s2].any()
-        assert not bits[grid.empty_mask(cfg)].any()
+@pytest.mark.parametrize("name", ["b2b", "stalls"])
+def test_bench_vectors_at_256_against_galois(name):
+    """Expected beats of the N_MAX = 256 bench cases, every block with (256,247)."""
+    gen_enc, cases = load_gen_enc()
+    spec = json.loads(cases.read_text())[name]
+    plan = gen_enc.CASES[name](spec, channel.generator(spec["seed"]), (0, 1, 2, 3))
+    lines = gen_enc.expected(plan)
+    checked = 0
+    for index, block in enumerate(plan.model.blocks):
+        cfg = block.cfg
+        words = [data for data, _, _, _, number in lines if number == index]
+        assert len(words) == cfg.block_time
+        if 3 in (cfg.row_code, cfg.col_code):
+            check_grid(encoder.words_grid(words, cfg), block.info, cfg)
+            checked += 1
+    assert checked > 0
 
 
 @pytest.mark.parametrize("cfg", list(settings())[::7], ids=str)
