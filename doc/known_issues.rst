@@ -54,9 +54,8 @@ a known data corruption or a hang.
        link64_const_delay, link64_backpressure). A link top at N_MAX = 32
        passes lint and synthesis lint but runs in no test. A terminal top
        below N_MAX = 256 has never been simulated, and slang reports a shift
-       and a cast in ``pz_term_seq`` at N_MAX = 32 and 64. The encoder holds
-       no polynomial for m = 8, so an encoder built at N_MAX = 256 would be
-       wrong for (256,247). No shipped build is affected.
+       and a cast in ``pz_term_seq`` at N_MAX = 32 and 64. No shipped build
+       is affected.
    * - Output latency of reduced sizes
      - L_OUT at N_MAX = 32 and 64 (Penzance-TPC specification, section 8.5)
        rests on packing leads measured by simulating the output stage over

@@ -1600,8 +1600,14 @@ The link build holds a systematic product encoder (``pz_enc``) with its own
 streams and its own code setting. It takes the information bits of a block
 densely, 32 per beat, and gives the block's code grid (section 3) at one grid
 beat per cycle, with shortened rows and positions as 0. The row code
-(n2, s2) and the column code (n1, s1) are chosen independently from codes 0
-to 2 ((32, 26) to (128, 120)) with 0 <= s <= k - 1.
+(n2, s2) and the column code (n1, s1) are chosen independently from the codes
+of the encoder's build size N_MAX, with 0 <= s <= k - 1.
+
+The encoder can be built at N_MAX = 32, 64, 128 or 256, and then takes every
+code with n <= N_MAX. The link build places it at N_MAX = 128, so codes 0 to
+2 ((32, 26) to (128, 120)) are taken there. At N_MAX = 256 code 3
+((256, 247)) is taken as well. Any other N_MAX stops elaboration with an
+error.
 
 A block starts with the information beat that carries the start-of-block
 marker. In the cycle that beat is accepted the encoder takes the register
@@ -1646,7 +1652,9 @@ grid beat of a row per cycle. Its state is an m2-bit remainder, and a step
 multiplies it by x^32 and adds the beat's 32 positions, each a constant
 element of the field, so a step is a fixed XOR network per code. The
 remainder after the row's last beat is its BCH parity, and position n2-1
-takes the even parity of the row.
+takes the even parity of the row. Networks and polynomials are built only
+for the codes of the build size, so a build at N_MAX = 128 holds no logic
+for m = 8.
 
 Column parity is accumulated for every grid position over the rows s1 to
 k1-1 after their row parity has been inserted. Each position has an m1-bit
@@ -1741,9 +1749,12 @@ shortened positions at 0 and the grid framing (start-of-block on beat 0,
 ``tlast`` on beat T-1). The same properties are checked in simulation on
 every block of the code stream by ``pz_enc_syndrome_chk``, which the encoder
 and link encoder testbenches instantiate. The checker sums each column
-syndrome by Horner's rule, one row at a time. The proofs run at N_MAX = 32,
-so every block is a 32 by 32 grid of code 0 with free shortening, one beat
-per row.
+syndrome by Horner's rule, one row at a time. It holds the polynomials of
+codes 0 to 2 only, so the encoder testbench built at N_MAX = 256 leaves it
+out. There every grid beat is compared with the model, whose grids with
+(256, 247) rows or columns are checked against the galois library's BCH
+codewords. The proofs run at N_MAX = 32, so every block is a 32 by 32 grid
+of code 0 with free shortening, one beat per row.
 
 The proof is split at the input of the parity datapath (stage 2). The
 whole-encoder run shows that every row entering the datapath is the next row
