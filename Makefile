@@ -111,7 +111,7 @@ VECTORS       := build/vectors
 VECTOR_INPUTS := $(wildcard dv/tests/gen_*.py dv/tests/cases/*.json dv/model/pzmodel/*.py)
 
 VECTOR_SETS                  := link term hi_engine_32.vec hi_engine_256.vec hi_engine.vec \
-                                link_n64 enc
+                                link_n64 enc enc_256
 VECTOR_GEN_link              := gen_link.py
 VECTOR_GEN_link_n64          := gen_link.py --n-max 64
 VECTOR_GEN_term              := gen_term.py
@@ -119,6 +119,7 @@ VECTOR_GEN_hi_engine.vec     := gen_engine.py
 VECTOR_GEN_hi_engine_256.vec := gen_engine.py --n-max 256
 VECTOR_GEN_hi_engine_32.vec  := gen_engine.py --n-max 32
 VECTOR_GEN_enc               := gen_enc.py
+VECTOR_GEN_enc_256           := gen_enc.py --n-max 256
 
 vectors:
 	@$(MAKE) --no-print-directory -s -j$(NPROC) -Otarget $(VECTOR_SETS:%=$(VECTORS)/.%.done)

@@ -41,7 +41,8 @@ module pz_enc_syndrome_chk
     case (code)
       0:       return PAR_W'(POLY_M5);
       1:       return PAR_W'(POLY_M6);
-      default: return PAR_W'(POLY_M7);
+      2:       return PAR_W'(POLY_M7);
+      default: return PAR_W'(POLY_M8);
     endcase
   endfunction
 

@@ -2,10 +2,13 @@
 // tb_enc.sv : encoder unit testbench against model grid beats
 // =============================================================================
 
-module tb_enc;
+module tb_enc
   import pz_pkg::*;
+#(
+    parameter int    N_MAX = LINK_N_MAX,
+    parameter string TEST  = "enc"
+);
 
-  localparam int N_MAX   = LINK_N_MAX;
   localparam int WORD_W  = 32;
   localparam int REPORTS = 20;
   localparam int STALL_LIMIT = 20000;
@@ -561,7 +564,7 @@ module tb_enc;
              cycle + 1, out_beats, dones, starts, prompt_checks, idle_starts);
     if (out_beats == 0) $fatal(1, "tb_enc: the case checked no grid beat");
     if (errors != 0) $fatal(1, "tb_enc: %0d errors", errors);
-    $display("PASS enc checks=%0d", checks);
+    $display("PASS %s checks=%0d", TEST, checks);
     $finish;
   end
 
