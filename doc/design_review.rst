@@ -175,8 +175,8 @@ below. Each was checked against the specification as it stands.
 
 The plan for soft output and soft combining was reviewed before design work
 in the same way, against the specification of the first release. The ids
-continue after DR15. Soft combining is not built yet, so DR17 to DR20 carry
-their fix in the plan and no covering test.
+continue after DR15. Each finding names the tests that cover its fix in the
+built design (specification, section 16).
 
 .. list-table::
    :header-rows: 1
@@ -213,7 +213,9 @@ their fix in the plan and no covering test.
      - Buffers are filled at the last half-iteration, only for blocks that
        asked to be kept, and held only when the block fails. NB = 8 in the
        link build and 4 in the terminal build.
-     - none yet, soft combining is not built
+     - link_comb_rules and term_comb_rules (failed blocks kept and combined
+       long after, both rules); link_comb_exhaust and term_comb_exhaust
+       (a failure beyond NB not kept and counted); comb and comb_term
    * - DR18
      - Combined values written in place under the combine index. A
        retransmission that aborts at beat 300 destroys the kept block, and a
@@ -223,7 +225,10 @@ their fix in the plan and no covering test.
        combined block that fails again is kept in a newly taken buffer. The
        combined buffer is freed when the retransmission's input completes
        and stays held if it aborts.
-     - none yet, soft combining is not built
+     - link_comb_abort and term_comb_abort (retransmission aborted
+       mid-block, buffer still HELD, sent again and combined; a
+       start-of-block inside a combining block); link_comb_again (a
+       combined block that fails again takes a new buffer); comb
    * - DR19
      - In the terminal build (NB = 4) an index of 5 gave two outcomes in the
        plan's table, and a write to buffer 5 wrapped onto buffer 1.
@@ -231,7 +236,8 @@ their fix in the plan and no covering test.
      - Combining only reads. An index not below NB is refused and nothing is
        read or written. Keeping takes a free buffer chosen by the unit, not
        the index.
-     - none yet, soft combining is not built
+     - term_comb_refused (indices 4 to 7 refused, nothing read or
+       written, counted); comb_term; proof comb_unit (section 16.8)
    * - DR20
      - The read lead L_COMB moves the latency of blocks that use neither
        feature, so a system in constant-delay mode at the reset total has
@@ -240,4 +246,6 @@ their fix in the plan and no covering test.
      - Kept and stated. The lead is a fixed cost of every block, L_LINK
        stays at most 5,000, and the reset values, ID version and figures
        follow the new formulas.
-     - none yet, soft combining is not built
+     - every link and terminal top-level test (first beat at the new
+       formula, L_LINK = 4,564); regs, regs_term, regs_32 and regs_64
+       (reset values of TOTAL, LATENCY and ID)
