@@ -130,22 +130,20 @@ module pz_tmem
   // ===========================================================================
 
   // Registered in front of the banks. Writes load in odd cycles and reads in
-  // even cycles, so each access uses the opposite slot. Enable and write
-  // enable are copied once per bank pair, as the address is, so that no flop
-  // drives the pins of every macro.
-  logic [PAIRS-1:0]             port_en;
-  logic [PAIRS-1:0]             port_we;
+  // even cycles, so each access uses the opposite slot.
+  logic                         port_en;
+  logic                         port_we;
   logic [PAIRS-1:0][ADDR_W-1:0] port_addr;
   logic [LANES-1:0][WORD_W-1:0] port_wdata;
   logic [LANES-1:0][WORD_W-1:0] bank_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_en <= '0;
-      port_we <= '0;
+      port_en <= 1'b0;
+      port_we <= 1'b0;
     end else begin
-      port_en <= {PAIRS{slot_write || issue}};
-      port_we <= {PAIRS{slot_write}};
+      port_en <= slot_write || issue;
+      port_we <= slot_write;
     end
   end
 
@@ -166,8 +164,8 @@ module pz_tmem
     ) u_bank (
         .clk  (clk),
         .rst_n (rst_n),
-        .en   (port_en[g/2]),
-        .we   (port_we[g/2]),
+        .en   (port_en),
+        .we   (port_we),
         .addr (port_addr[g/2]),
         .wdata(port_wdata[g]),
         .rdata(bank_rdata[g])
@@ -207,10 +205,10 @@ module pz_tmem
   assert property (@(posedge clk) disable iff (!rst_n) !(slot_write && issue));
 
   a_write_even :
-  assert property (@(posedge clk) disable iff (!rst_n) port_en[0] && port_we[0] |-> !now[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) port_en && port_we |-> !now[0]);
 
   a_read_odd :
-  assert property (@(posedge clk) disable iff (!rst_n) port_en[0] && !port_we[0] |-> now[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) port_en && !port_we |-> now[0]);
 
   a_now_steps :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> now == $past(now) + 1'b1);
