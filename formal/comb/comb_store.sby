@@ -15,6 +15,8 @@
 
 [tasks]
 write_n32 write n32
+write_n128 write n128
+write_n256 write n256
 addr_n32 addr n32
 addr_n128 addr n128
 addr_n256 addr n256
@@ -39,6 +41,8 @@ n256: read_slang --ignore-assertions --no-implicit-memories --blackboxed-module 
 cutpoint -blackbox
 expose pz_comb_store/w:phase pz_comb_store/w:tick pz_comb_store/w:push pz_comb_store/w:pop pz_comb_store/w:count_q pz_comb_store/w:issue pz_comb_store/w:issue_addr pz_comb_store/w:rd_active_q pz_comb_store/w:port_en pz_comb_store/w:port_we pz_comb_store/w:port_addr pz_comb_store/w:port_wdata pz_comb_store/w:bank_rdata pz_comb_store/w:bank_q pz_comb_store/w:take_q pz_comb_store/w:buf_q pz_comb_store/w:odd_q pz_comb_store/w:pair_q pz_comb_store/w:head_q pz_comb_store/w:tail_q pz_comb_store/w:rd_buf_q pz_comb_store/w:rd_br_m1_q pz_comb_store/w:rd_last_row_q pz_comb_store/w:rd_row_q pz_comb_store/w:rd_beat_q pz_comb_store/w:rd_due_q pz_comb_store/w:queue pz_comb_store/w:even_line
 write_n32: read_slang pz_pkg.sv fv_comb_store.sv --top fv_comb_store -G N_MAX=32 -G NB=2 -G READS=0
+write_n128: read_slang pz_pkg.sv fv_comb_store.sv --top fv_comb_store -G N_MAX=128 -G NB=8 -G READS=0
+write_n256: read_slang pz_pkg.sv fv_comb_store.sv --top fv_comb_store -G N_MAX=256 -G NB=4 -G READS=0
 addr_n32: read_slang pz_pkg.sv fv_comb_store.sv --top fv_comb_store -G N_MAX=32 -G NB=2 -G WRITES=0 -G DATA=0
 addr_n128: read_slang pz_pkg.sv fv_comb_store.sv --top fv_comb_store -G N_MAX=128 -G NB=8 -G WRITES=0 -G DATA=0
 addr_n256: read_slang pz_pkg.sv fv_comb_store.sv --top fv_comb_store -G N_MAX=256 -G NB=4 -G WRITES=0 -G DATA=0

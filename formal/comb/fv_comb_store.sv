@@ -39,14 +39,16 @@ module fv_comb_store
   localparam int BUF_WORDS = PAIRS * B_MAX * B_MAX;
   localparam int DEPTH = NB * BUF_WORDS;
   localparam int ADDR_W = $clog2(DEPTH);
-  localparam int QUEUE = B_MAX / 2 + 2;
+  localparam int QUEUE_BOUND = B_MAX / 2 + 2;
+  localparam int QUEUE = 1 << $clog2(QUEUE_BOUND);
   localparam int QCOUNT_W = $clog2(QUEUE + 1);
+  localparam int HALF_LINE = (B_MAX + 1) / 2;
   localparam int SLOTS = 2 * B_MAX + 4;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int LEAD = B_MAX + 6;
   localparam int T_W = $clog2(LANES * B_MAX * B_MAX + 1);
   localparam int AGE_W = T_W + 1;
-  localparam int WRITE_BOUND = 2 * QUEUE + 2;
+  localparam int WRITE_BOUND = 2 * QUEUE_BOUND + 2;
 
   // ===========================================================================
   // Bank map
@@ -577,15 +579,31 @@ module fv_comb_store
   logic write_state_ok;
   logic read_state_ok;
 
+  // Queue occupancy bound. An odd line pushes every cycle and the queue pops
+  // every other cycle, so the count is bounded by the pushes still due in
+  // the current odd line, or by the pops left in the even line before it.
+  int queue_limit;
+
+  always_comb begin
+    if (!w_open) begin
+      queue_limit = HALF_LINE + int'(phase);
+    end else if (!w_line[0]) begin
+      queue_limit = HALF_LINE + int'(phase) - (int'(w_beat) + int'(phase)) / 2;
+    end else begin
+      queue_limit = HALF_LINE - (int'(w_bc_m1) - int'(w_beat) + 1 - int'(phase)) / 2;
+    end
+  end
+
   assign write_state_ok = (WRITES || (!w_open && !t_pending && count_q == '0))
       && (!t_pending || t_taken)
-      && int'(count_q) <= QUEUE && int'(dut_head) < QUEUE
+      && int'(count_q) <= queue_limit && int'(dut_head) < QUEUE
       && int'(dut_tail) == (int'(dut_head) + int'(count_q)) % QUEUE
       && (!w_open || (dut_take == w_take && dut_buf == w_buf && dut_odd == w_line[0]
                       && int'(dut_pair) == int'(w_line >> 1) && int'(w_bc_m1) < B_MAX
                       && int'(w_br_m1) < B_MAX && w_beat <= w_bc_m1
                       && w_line <= (LINE_W + 1)'({w_br_m1, 5'h1f})))
-      && (!t_pending || t_paired || (w_open && !t_line[0]
+      && (!t_pending || t_paired || (w_open && w_take && t_buf == w_buf && !t_line[0]
+          && t_beat <= w_bc_m1
           && ((w_line == t_line && w_beat > t_beat)
               || (w_line == t_line + 1'b1 && w_beat <= t_beat))
           && int'(t_age) + int'(t_beat) + 1
@@ -627,7 +645,7 @@ module fv_comb_store
             && dut_queue[index].rot == (LANE_W - 1)'(t_line >> 1)) begin
           // one pop every two cycles keeps it within the write bound
           found = 1'b1;
-          write_data_ok &= int'(t_age) + 2 * i <= B_MAX + 2 * QUEUE;
+          write_data_ok &= int'(t_age) + 2 * i <= B_MAX + 2 * QUEUE_BOUND;
         end else begin
           write_data_ok &= dut_queue[index].words == '0;
         end
