@@ -5,13 +5,13 @@
 # The store alone, with its banks cut out so that their read data is free.
 # Writes reach the banks in one phase and reads in the other, and neither
 # side's timing reads the other's state, so each task drives one side. The
-# write task tracks one symbol to its bank, word and half at N_MAX = 32. The
-# address tasks check every read access of every row shape against the bank
-# map and its due slot, with NB = 8 at N_MAX = 128 (link) and NB = 4 at 256
-# (terminal). The data task adds the reorder slots at N_MAX = 32, with one
-# bank word free and the rest zero. Its bound of 16 cycles holds a read
-# started in cycle 1 up to its beat 7 (rows 0 to 7 of a 32-by-32 grid). The write task does not close by induction at N_MAX = 128 and
-# 256 within the timeout, so those sizes are left out.
+# write tasks track one symbol to its bank, word and half, and the address
+# tasks check every read access of every row shape against the bank map and
+# its due slot. Both run at N_MAX = 32, at 128 with NB = 8 (link) and at 256
+# with NB = 4 (terminal). The data task adds the reorder slots at N_MAX =
+# 32, with one bank word free and the rest zero. Its bound of 16 cycles
+# holds a read started in cycle 1 up to its beat 7 (rows 0 to 7 of a
+# 32-by-32 grid).
 
 [tasks]
 write_n32 write n32

@@ -41,6 +41,7 @@ module fv_comb_store
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int QUEUE_BOUND = B_MAX / 2 + 2;
   localparam int QUEUE = 1 << $clog2(QUEUE_BOUND);
+  localparam int QPTR_W = $clog2(QUEUE);
   localparam int QCOUNT_W = $clog2(QUEUE + 1);
   localparam int HALF_LINE = (B_MAX + 1) / 2;
   localparam int SLOTS = 2 * B_MAX + 4;
@@ -266,8 +267,8 @@ module fv_comb_store
   logic [ BUF_W-1:0]            dut_buf;
   logic                         dut_odd;
   logic [$clog2(PAIRS * B_MAX)-1:0] dut_pair;
-  logic [$clog2(QUEUE)-1:0]     dut_head;
-  logic [$clog2(QUEUE)-1:0]     dut_tail;
+  logic [QPTR_W-1:0]            dut_head;
+  logic [QPTR_W-1:0]            dut_tail;
   logic [ BUF_W-1:0]            dut_rd_buf;
   logic [BEAT_W-1:0]            dut_rd_br_m1;
   logic [$clog2(PAIRS * B_MAX)-1:0] dut_rd_last_row;
@@ -588,16 +589,16 @@ module fv_comb_store
     if (!w_open) begin
       queue_limit = HALF_LINE + int'(phase);
     end else if (!w_line[0]) begin
-      queue_limit = HALF_LINE + int'(phase) - (int'(w_beat) + int'(phase)) / 2;
+      queue_limit = HALF_LINE + int'(phase) - ((int'(w_beat) + int'(phase)) >>> 1);
     end else begin
-      queue_limit = HALF_LINE - (int'(w_bc_m1) - int'(w_beat) + 1 - int'(phase)) / 2;
+      queue_limit = HALF_LINE - ((int'(w_bc_m1) - int'(w_beat) + 1 - int'(phase)) >>> 1);
     end
   end
 
   assign write_state_ok = (WRITES || (!w_open && !t_pending && count_q == '0))
       && (!t_pending || t_taken)
       && int'(count_q) <= queue_limit && int'(dut_head) < QUEUE
-      && int'(dut_tail) == (int'(dut_head) + int'(count_q)) % QUEUE
+      && dut_tail == QPTR_W'(dut_head + count_q)
       && (!w_open || (dut_take == w_take && dut_buf == w_buf && dut_odd == w_line[0]
                       && int'(dut_pair) == int'(w_line >> 1) && int'(w_bc_m1) < B_MAX
                       && int'(w_br_m1) < B_MAX && w_beat <= w_bc_m1
@@ -633,12 +634,12 @@ module fv_comb_store
   end
 
   always_comb begin
-    logic found;
-    int   index;
+    logic              found;
+    logic [QPTR_W-1:0] index;
     write_data_ok = 1'b1;
     found         = 1'b0;
     for (int i = 0; i < QUEUE; i++) begin
-      index = (int'(dut_head) + i) % QUEUE;
+      index = dut_head + QPTR_W'(i);
       if (i < int'(count_q)) begin
         if (t_pending && t_paired && !found && dut_queue[index].words == q_words
             && dut_queue[index].addr == t_addr
