@@ -32,7 +32,8 @@ data: depth 16
 timeout 600
 
 [engines]
-smtbmc yices
+~write_n256: smtbmc yices
+write_n256: smtbmc bitwuzla
 
 [script]
 n32: read_slang --ignore-assertions --no-implicit-memories --blackboxed-module pz_ram_sp pz_pkg.sv pz_ram_sp.sv pz_comb_store.sv --top pz_comb_store -G N_MAX=32 -G NB=2 -G MACRO_BITS=1073741824
