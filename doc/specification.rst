@@ -2460,7 +2460,9 @@ words and halves, and no symbol can be lost or duplicated by the map itself.
 The store run (``comb_store``) takes ``pz_comb_store`` alone, with the banks
 cut out so that their read data is free. Writes reach the banks only in
 cycles of one phase and reads only in the other, and neither side's timing
-reads the other's state, so each task drives one side.
+reads the other's state, so each task drives one side. The write and
+address tasks run at N_MAX = 32 with two buffers, at 128 with NB = 8 (link)
+and at 256 with NB = 4 (terminal).
 
 * Write task. Column lines of every shape Bc and Br up to B_MAX arrive with
   their beats back to back inside a block, and with gaps free between
@@ -2469,7 +2471,14 @@ reads the other's state, so each task drives one side.
   cycles of its arrival, to the bank, word and half of the map, and every
   other bank write must carry zeros. The write queue must never overflow,
   and no read may be issued in a cycle that pops the queue. Invariants tie
-  the staging, the queue and the tracked symbol to the harness.
+  the staging, the queue and the tracked symbol to the harness, and bound
+  the queue count by the position in the line. With h = ceil(B_MAX/2), and
+  with f = 1 in a cycle that can pop and 0 otherwise, the count is at most
+  h + f between blocks, h + f - floor((j + f)/2) at beat j of an even line
+  and h - floor((Bc - j - f)/2) at beat j of an odd line. It never exceeds
+  h + 1 (5 at N_MAX = 256), within the B_MAX/2 + 2 entries of section 16.6.
+  The three write tasks are unbounded proofs, and with the address tasks
+  they cover the bank map at the sizes of both builds.
 * Address task. Reads start for every shape, at least one block time apart
   or in the cycle after an abort. Every access must come in the read phase,
   one every two cycles from the first after the start, with bank pair m
@@ -2514,12 +2523,15 @@ R_c of the R kept for its own buffer, row and position.
 The runs are listed below with their time as ``make formal`` runs them, on
 a shared machine of 8 cores at a load average of about 30. Every run uses
 the smtbmc engine, with Yices for ``comb_store`` and ``comb_unit`` and
-Bitwuzla for ``lat_comb``.
+Bitwuzla for ``write_n256`` and ``lat_comb``. Yices had not finished the
+induction step of ``write_n256`` after seven minutes.
 
 ==========  ==========  =====  ==  =====  =====  =========  ========  =====================
 Run         Task        N_MAX  NB  Mode   Depth  Wall       CPU       Held fixed or narrowed
 ==========  ==========  =====  ==  =====  =====  =========  ========  =====================
-comb_store  write_n32   32     2   prove  4      78 s       29 s      banks cut, one symbol
+comb_store  write_n32   32     2   prove  4      40 s       30 s      banks cut, one symbol
+comb_store  write_n128  128    8   prove  4      112 s      98 s      banks cut, one symbol
+comb_store  write_n256  256    4   prove  4      142 s      122 s     banks cut, one symbol
 comb_store  addr_n32    32     2   prove  4      12 s       7 s       banks cut
 comb_store  addr_n128   128    8   prove  4      29 s       16 s      banks cut
 comb_store  addr_n256   256    4   prove  4      77 s       67 s      banks cut
@@ -2539,16 +2551,20 @@ phases, but not the reuse of a slot by a later row.
 Each run was seen to fail on a fault planted in a copy of its unit. The
 write task failed on a bank rotation of the wrong sign, the address task at
 N_MAX = 128 on column pair (m + r) mod 16 in place of (m - r) mod 16, and
-the unit run on the two combining rules swapped (cycle 14). The two store
-faults are found by the induction step, because the depth of 4 does not
-reach the first write or the second row pair from reset.
+the unit run on the two combining rules swapped (cycle 14). The write task
+at N_MAX = 128 failed on a bank rotation that adds the beat to the column
+pair. The beat is always 0 at N_MAX = 32, so ``write_n32`` passes on this
+fault. The store faults are found by the induction step, because the depth
+of 4 does not reach the first write or the second row pair from reset. In
+bmc mode the rotation fault also fails from reset, on the queue invariant
+in cycle 6, and on the bank map itself in cycle 8 when the invariants are
+left out.
 
-The following are in no proof and are checked in simulation only: the write
-side at N_MAX = 128 and 256 (its induction did not close within the
-timeout), the reorder slots past the first eight beats and at the larger
-sizes, the RAM wrapper and its macros, and write streams with gaps inside
-a block. The checker ``pz_comb_chk``, bound into ``pz_comb``, holds every
-property above as a concurrent assertion: the lead of every beat and abort,
+The following are in no proof and are checked in simulation only: the
+reorder slots past the first eight beats and at the larger sizes, the RAM
+wrapper and its macros, and write streams with gaps inside a block. The
+checker ``pz_comb_chk``, bound into ``pz_comb``, holds every property above
+as a concurrent assertion: the lead of every beat and abort,
 the read-back of every lane of every combined beat against a copy of the
 store that it fills from the write side, the taken buffer, the outcome,
 COMB_HELD and the event pulses. The beats of an aborted block that are

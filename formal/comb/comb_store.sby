@@ -32,6 +32,8 @@ data: depth 16
 timeout 600
 
 [engines]
+# Yices had not finished the write induction at N_MAX = 256 after seven
+# minutes, where Bitwuzla closes it in under three.
 ~write_n256: smtbmc yices
 write_n256: smtbmc bitwuzla
 
