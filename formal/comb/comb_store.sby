@@ -31,9 +31,9 @@ data: mode bmc
 data: depth 16
 timeout 600
 
-[engines]
 # Yices had not finished the write induction at N_MAX = 256 after seven
 # minutes, where Bitwuzla closes it in under three.
+[engines]
 ~write_n256: smtbmc yices
 write_n256: smtbmc bitwuzla
 
