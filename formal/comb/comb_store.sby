@@ -5,16 +5,18 @@
 # The store alone, with its banks cut out so that their read data is free.
 # Writes reach the banks in one phase and reads in the other, and neither
 # side's timing reads the other's state, so each task drives one side. The
-# write task tracks one symbol to its bank, word and half at N_MAX = 32. The
-# address tasks check every read access of every row shape against the bank
-# map and its due slot, with NB = 8 at N_MAX = 128 (link) and NB = 4 at 256
-# (terminal). The data task adds the reorder slots at N_MAX = 32, with one
-# bank word free and the rest zero. Its bound of 16 cycles holds a read
-# started in cycle 1 up to its beat 7 (rows 0 to 7 of a 32-by-32 grid). The write task does not close by induction at N_MAX = 128 and
-# 256 within the timeout, so those sizes are left out.
+# write tasks track one symbol to its bank, word and half, and the address
+# tasks check every read access of every row shape against the bank map and
+# its due slot. Both run at N_MAX = 32, at 128 with NB = 8 (link) and at 256
+# with NB = 4 (terminal). The data task adds the reorder slots at N_MAX =
+# 32, with one bank word free and the rest zero. Its bound of 16 cycles
+# holds a read started in cycle 1 up to its beat 7 (rows 0 to 7 of a
+# 32-by-32 grid).
 
 [tasks]
 write_n32 write n32
+write_n128 write n128
+write_n256 write n256
 addr_n32 addr n32
 addr_n128 addr n128
 addr_n256 addr n256
@@ -29,8 +31,11 @@ data: mode bmc
 data: depth 16
 timeout 600
 
+# Yices had not finished the write induction at N_MAX = 256 after seven
+# minutes, where Bitwuzla closes it in under three.
 [engines]
-smtbmc yices
+~write_n256: smtbmc yices
+write_n256: smtbmc bitwuzla
 
 [script]
 n32: read_slang --ignore-assertions --no-implicit-memories --blackboxed-module pz_ram_sp pz_pkg.sv pz_ram_sp.sv pz_comb_store.sv --top pz_comb_store -G N_MAX=32 -G NB=2 -G MACRO_BITS=1073741824
@@ -39,6 +44,8 @@ n256: read_slang --ignore-assertions --no-implicit-memories --blackboxed-module 
 cutpoint -blackbox
 expose pz_comb_store/w:phase pz_comb_store/w:tick pz_comb_store/w:push pz_comb_store/w:pop pz_comb_store/w:count_q pz_comb_store/w:issue pz_comb_store/w:issue_addr pz_comb_store/w:rd_active_q pz_comb_store/w:port_en pz_comb_store/w:port_we pz_comb_store/w:port_addr pz_comb_store/w:port_wdata pz_comb_store/w:bank_rdata pz_comb_store/w:bank_q pz_comb_store/w:take_q pz_comb_store/w:buf_q pz_comb_store/w:odd_q pz_comb_store/w:pair_q pz_comb_store/w:head_q pz_comb_store/w:tail_q pz_comb_store/w:rd_buf_q pz_comb_store/w:rd_br_m1_q pz_comb_store/w:rd_last_row_q pz_comb_store/w:rd_row_q pz_comb_store/w:rd_beat_q pz_comb_store/w:rd_due_q pz_comb_store/w:queue pz_comb_store/w:even_line
 write_n32: read_slang pz_pkg.sv fv_comb_store.sv --top fv_comb_store -G N_MAX=32 -G NB=2 -G READS=0
+write_n128: read_slang pz_pkg.sv fv_comb_store.sv --top fv_comb_store -G N_MAX=128 -G NB=8 -G READS=0
+write_n256: read_slang pz_pkg.sv fv_comb_store.sv --top fv_comb_store -G N_MAX=256 -G NB=4 -G READS=0
 addr_n32: read_slang pz_pkg.sv fv_comb_store.sv --top fv_comb_store -G N_MAX=32 -G NB=2 -G WRITES=0 -G DATA=0
 addr_n128: read_slang pz_pkg.sv fv_comb_store.sv --top fv_comb_store -G N_MAX=128 -G NB=8 -G WRITES=0 -G DATA=0
 addr_n256: read_slang pz_pkg.sv fv_comb_store.sv --top fv_comb_store -G N_MAX=256 -G NB=4 -G WRITES=0 -G DATA=0

@@ -39,14 +39,17 @@ module fv_comb_store
   localparam int BUF_WORDS = PAIRS * B_MAX * B_MAX;
   localparam int DEPTH = NB * BUF_WORDS;
   localparam int ADDR_W = $clog2(DEPTH);
-  localparam int QUEUE = B_MAX / 2 + 2;
+  localparam int QUEUE_BOUND = B_MAX / 2 + 2;
+  localparam int QUEUE = 1 << $clog2(QUEUE_BOUND);
+  localparam int QPTR_W = $clog2(QUEUE);
   localparam int QCOUNT_W = $clog2(QUEUE + 1);
+  localparam int HALF_LINE = (B_MAX + 1) / 2;
   localparam int SLOTS = 2 * B_MAX + 4;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int LEAD = B_MAX + 6;
   localparam int T_W = $clog2(LANES * B_MAX * B_MAX + 1);
   localparam int AGE_W = T_W + 1;
-  localparam int WRITE_BOUND = 2 * QUEUE + 2;
+  localparam int WRITE_BOUND = 2 * QUEUE_BOUND + 2;
 
   // ===========================================================================
   // Bank map
@@ -264,8 +267,8 @@ module fv_comb_store
   logic [ BUF_W-1:0]            dut_buf;
   logic                         dut_odd;
   logic [$clog2(PAIRS * B_MAX)-1:0] dut_pair;
-  logic [$clog2(QUEUE)-1:0]     dut_head;
-  logic [$clog2(QUEUE)-1:0]     dut_tail;
+  logic [QPTR_W-1:0]            dut_head;
+  logic [QPTR_W-1:0]            dut_tail;
   logic [ BUF_W-1:0]            dut_rd_buf;
   logic [BEAT_W-1:0]            dut_rd_br_m1;
   logic [$clog2(PAIRS * B_MAX)-1:0] dut_rd_last_row;
@@ -577,15 +580,31 @@ module fv_comb_store
   logic write_state_ok;
   logic read_state_ok;
 
+  // Queue occupancy bound. An odd line pushes every cycle and the queue pops
+  // every other cycle, so the count is bounded by the pushes still due in
+  // the current odd line, or by the pops left in the even line before it.
+  int queue_limit;
+
+  always_comb begin
+    if (!w_open) begin
+      queue_limit = HALF_LINE + int'(phase);
+    end else if (!w_line[0]) begin
+      queue_limit = HALF_LINE + int'(phase) - ((int'(w_beat) + int'(phase)) >>> 1);
+    end else begin
+      queue_limit = HALF_LINE - ((int'(w_bc_m1) - int'(w_beat) + 1 - int'(phase)) >>> 1);
+    end
+  end
+
   assign write_state_ok = (WRITES || (!w_open && !t_pending && count_q == '0))
       && (!t_pending || t_taken)
-      && int'(count_q) <= QUEUE && int'(dut_head) < QUEUE
-      && int'(dut_tail) == (int'(dut_head) + int'(count_q)) % QUEUE
+      && int'(count_q) <= queue_limit && int'(dut_head) < QUEUE
+      && dut_tail == QPTR_W'(dut_head + count_q)
       && (!w_open || (dut_take == w_take && dut_buf == w_buf && dut_odd == w_line[0]
                       && int'(dut_pair) == int'(w_line >> 1) && int'(w_bc_m1) < B_MAX
                       && int'(w_br_m1) < B_MAX && w_beat <= w_bc_m1
                       && w_line <= (LINE_W + 1)'({w_br_m1, 5'h1f})))
-      && (!t_pending || t_paired || (w_open && !t_line[0]
+      && (!t_pending || t_paired || (w_open && w_take && t_buf == w_buf && !t_line[0]
+          && t_beat <= w_bc_m1
           && ((w_line == t_line && w_beat > t_beat)
               || (w_line == t_line + 1'b1 && w_beat <= t_beat))
           && int'(t_age) + int'(t_beat) + 1
@@ -615,19 +634,19 @@ module fv_comb_store
   end
 
   always_comb begin
-    logic found;
-    int   index;
+    logic              found;
+    logic [QPTR_W-1:0] index;
     write_data_ok = 1'b1;
     found         = 1'b0;
     for (int i = 0; i < QUEUE; i++) begin
-      index = (int'(dut_head) + i) % QUEUE;
+      index = dut_head + QPTR_W'(i);
       if (i < int'(count_q)) begin
         if (t_pending && t_paired && !found && dut_queue[index].words == q_words
             && dut_queue[index].addr == t_addr
             && dut_queue[index].rot == (LANE_W - 1)'(t_line >> 1)) begin
           // one pop every two cycles keeps it within the write bound
           found = 1'b1;
-          write_data_ok &= int'(t_age) + 2 * i <= B_MAX + 2 * QUEUE;
+          write_data_ok &= int'(t_age) + 2 * i <= B_MAX + 2 * QUEUE_BOUND;
         end else begin
           write_data_ok &= dut_queue[index].words == '0;
         end
