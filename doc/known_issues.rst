@@ -15,10 +15,6 @@ a known data corruption or a hang.
 
    * - Item
      - Reason
-   * - Soft combining not built
-     - Soft combining of retransmitted blocks, the second feature of the
-       release that brings soft output, is not built. Its plan and review
-       findings stand in the design review, section 3 (DR17 to DR20).
    * - Hold margin in layout (make pnr)
      - Every unit meets hold at both corners, but only lat_ctrl keeps the
        margin that the hold repair aims at (20 ps, 40 ps on out_release).
@@ -31,7 +27,7 @@ a known data corruption or a hang.
      - The property is proved in parts (Penzance-TPC specification,
        section 6.4). The descriptor store passage, the release buffer and
        block queue in RAM and the terminal pass schedule are proved only to
-       bounded depths (44, 21 and 100 cycles), which stop short of two
+       bounded depths (44, 21 and 108 cycles), which stop short of two
        blocks end to end. Near those depths a solver step takes up to a
        minute in the first two runs and 4 to 10 seconds in the third, and
        the time grows with each step, while a second block
@@ -56,6 +52,48 @@ a known data corruption or a hang.
        below N_MAX = 256 has never been simulated, and slang reports a shift
        and a cast in ``pz_term_seq`` at N_MAX = 32 and 64. No shipped build
        is affected.
+   * - Soft-combining proof scope
+     - The store's bank map and write side are proved by k-induction at
+       N_MAX = 32, 128 and 256, with the banks cut out, one tracked symbol
+       and the beats of a block back to back (specification, section 16.8).
+       The store's read data (rows 0 to 7, 16 cycles) and the unit's buffer
+       states and outcomes (20 cycles) are proved to bounded depths, and the
+       claim that a combined beat reads exactly the kept R rests on these
+       parts composed through the store's read contract, because an end to
+       end run reached 36 of the 80 cycles that it needs. Gaps inside a
+       block and slot reuse are checked in simulation only (comb,
+       comb_term and the top-level combining tests).
+   * - Combining store macros
+     - The link build's store sits on 128 fakeram7_256x32 macros, of whose
+       bits 62.5 % are used, and the terminal build's on 32
+       fakeram7_2048x39 macros (51 %). A link bank is exactly 2,048 words
+       deep, and the RAM wrapper takes the 2048-word macro only above that
+       depth.
+   * - Aborted combined block
+     - The store read of a combined block stops one cycle after the block
+       aborts, so its last beats in the L_COMB delay carry stale store data
+       into E1, which drops them with the block. No decoded value depends
+       on them.
+   * - Combining event cycles in the top-level tests
+     - The model places the final check of a block anywhere within eight
+       cycles after its last beat, so the top-level combining tests keep
+       starts, takes, releases and register reads at least 12 cycles away
+       from such events. Meetings in one cycle are tested at the top level
+       only where the specification defines their outcome (a start-of-block
+       inside a combining block, a release in the start cycle of a read, a
+       read directly after the last beat), and in the unit testbench
+       otherwise. A refused request cannot occur in the link build, whose
+       3-bit index always names one of its eight buffers.
+   * - Terminal descriptor entries
+     - The terminal sequencer now holds each block's entry L_COMB cycles
+       longer. Four entries still suffice (at T = 32 an entry frees about
+       1.5 slots after its last pass starts and the next block needs it
+       three slots later), which an assertion checks in every terminal
+       test, but no proof covers it.
+   * - Bound checkers
+     - The combining checker and cover points are bound to ``pz_comb`` by
+       module name. Verilator drops a bind to a module that does not exist
+       without an error, so a renamed unit would lose them silently.
    * - Output latency of reduced sizes
      - L_OUT at N_MAX = 32 and 64 (Penzance-TPC specification, section 8.5)
        rests on packing leads measured by simulating the output stage over
