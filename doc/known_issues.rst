@@ -15,6 +15,9 @@ a known data corruption or a hang.
 
    * - Item
      - Reason
+   * - Terminal build timing (make synth-term)
+     - The terminal build misses 2,083 ps by 352.9 ps at the transpose
+       memory's macro write enables (section 2), after two attempts.
    * - Hold margin in layout (make pnr)
      - Every unit meets hold at both corners, but only lat_ctrl keeps the
        margin that the hold repair aims at (20 ps, 40 ps on out_release).
@@ -158,19 +161,32 @@ before layout repair.
 Figure                                      make synth (link)  make synth-term
 ==========================================  =================  =================
 Clock target                                2,083 ps           2,083 ps
-Worst setup slack                           +31.4 ps           +182.6 ps
-Total negative slack                        0                  0
-Cells                                       955,223            220,126
-Macros                                      710                105
+Worst setup slack                           +76.5 ps           -352.9 ps
+Total negative slack                        0                  -22,585.8 ps
+Cells                                       986,705            257,471
+Macros                                      838                137
 Hold                                        not timed          not timed
 ==========================================  =================  =================
 
-Both builds now meet the clock. Synthesis spends spare slack on area, so
-the worst path moves between runs. Paths that surfaced in the last runs and
-were fixed in the RTL are the encoder's beat sequencer, the pattern
-decoder's partial syndrome and located position, the release buffer's RAM
-queue, the output FIFO's RAM queue behind the sink ready, the input
-formatter's block end and the terminal latency controller's due cycle.
+The link build meets the clock. The terminal build misses it by 352.9 ps at
+64 endpoints, the write enable pins of the transpose memory's 64 macros,
+which one inverter drives from the port register ``port_we`` of
+``pz_tmem``. The same net met the clock in release 1.0, before soft
+combining added its store, and why the pre-layout wire model now times it
+at 2,244 ps was not established. The synthesis layout estimate meets the
+clock with 11 ps to spare. Two attempts did not fix it. Copies of the
+register for each bank pair were merged back into one by synthesis, and a
+fan-out limit of 16 in the constraints left the net unbuffered (same slack,
+271,455 cells). The expected fix is a write enable gated by the row select
+of each macro in the RAM wrapper, which makes each pair's net a distinct
+function.
+
+Synthesis spends spare slack on area, so the worst path moves between runs.
+Paths that surfaced in earlier runs and were fixed in the RTL are the
+encoder's beat sequencer, the pattern decoder's partial syndrome and
+located position, the release buffer's RAM queue, the output FIFO's RAM
+queue behind the sink ready, the input formatter's block end and the
+terminal latency controller's due cycle.
 
 3 Layout
 ========
