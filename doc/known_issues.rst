@@ -22,10 +22,10 @@ a known data corruption or a hang.
      - Every unit meets hold at both corners, but only lat_ctrl keeps the
        margin that the hold repair aims at (20 ps, 40 ps on out_release).
        At the fast corner the others end between 10.68 ps (tmem) and
-       19.36 ps (in_fmt), with out_tp (12.83 ps), iter_seq (13.72 ps) and
-       out_fifo (13.85 ps) next. The repair reaches its margin on global
-       route parasitics (20.01 ps on tmem), and detailed routing takes part
-       of it back (section 3).
+       19.55 ps (in_fmt), with comb (10.89 ps), out_tp (12.83 ps),
+       iter_seq (12.84 ps) and out_fifo (13.85 ps) next. The repair
+       reaches its margin on global route parasitics, and detailed routing
+       takes part of it back (section 3).
    * - Exact latency proof
      - The property is proved in parts (Penzance-TPC specification,
        section 6.4). The descriptor store passage, the release buffer and
@@ -192,13 +192,11 @@ terminal latency controller's due cycle.
 ========
 
 ``make pnr`` lays out every unit at the sizes of the README, at both corners
-and at 2,083 ps. In the run of this release every unit routes with no DRC
-violation and no unrouted net, meets setup and hold at both corners and is
-proved equal to its RTL. The equivalence check no longer takes an unknown
-value of the RTL as don't care, and the output transpose passes without it.
-The units of the output stage run with soft output. The output transpose
-now runs at (64,57), with its banks on 16 64x256 macros, where it ran at
-(32,26) in flops before.
+and at 2,083 ps. In the run of this release, unit by unit, every unit
+routes with no DRC violation and no unrouted net, meets setup and hold at
+both corners and is proved equal to its RTL. The units of the output stage
+run with soft output, and the combining unit runs at (64,57) with its
+store on 32 macros of 256x32.
 
 The lowest setup slack is 96.10 ps at WC in the transpose memory, on the
 recovery of ``rst_n`` at a bank port register. Recovery is timed from the
