@@ -172,6 +172,9 @@ pz_comb_cover.c_release_held            link      link_comb_exhaust  COMB_RELEAS
 pz_comb_cover.c_release_held            terminal  term_comb_exhaust  as above
 pz_comb_cover.c_release_deferred        link      link_comb_release  COMB_RELEASE names a buffer during its combining read
 pz_comb_cover.c_release_deferred        terminal  term_comb_abort    as above
+pz_comb_chk.c_combined_beat             link      link_comb_rules    a combined beat leaves the combining unit and is checked
+                                                                     against the R kept for its position
+pz_comb_chk.c_combined_beat             terminal  term_comb_rules    as above
 pz_comb_cover.c_reset_held              link      link_comb_reset    reset is asserted while a buffer is HELD
 pz_comb_cover.c_reset_held              terminal  term_comb_reset    as above
 ======================================  ========  =================  ========================================================
