@@ -7,7 +7,11 @@ equiv_induct) between a unit and its mutant, at the parameters given.
 
     equiv.py ROW TOP [--seq=N] [NAME=VALUE ...] [-SLANG_OPTION ...]
 
---seq sets the depth of the sequential passes (5 by default). --list=FILE
+--seq sets the depth of the sequential passes (5 by default). --identical
+instead writes both elaborated designs, without source locations, and
+passes only if they are the same text, which proves a mutant that changes
+nothing that synthesis keeps (an assertion, or the message of an error that
+never elaborates) without a long equivalence search. --list=FILE
 reads the sources from a file list instead of the default set, for a unit
 with submodules, and can be given more than once. Other options
 that start with a dash go to the reader of both designs, for example
@@ -36,10 +40,31 @@ def read(label, files, top, params, options):
             f"design -stash {label}\n")
 
 
+def same_text(folder, base, row, gate, top, params, options):
+    """Elaborates both designs and compares them as text, source locations left out."""
+    texts = []
+    for label, source in (("gold", row["file"]), ("gate", str(gate))):
+        out = Path(folder) / f"{label}.il"
+        script = (read(label, base + [source], top, params, options)
+                  + f"design -load {label}\nrename {label} {top}\n"
+                  + f"write_rtlil -selected {out}\n")
+        code = subprocess.run(["yosys", "-q", "-p", script], capture_output=True).returncode
+        if code != 0 or not out.exists():
+            print(f"equiv: row {row['id']}: {label} did not elaborate")
+            return 1
+        texts.append([line for line in out.read_text().splitlines()
+                      if "attribute \\src" not in line and not line.startswith("autoidx")])
+    same = texts[0] == texts[1]
+    print(f"equiv: row {row['id']}: {'identical designs, proven equivalent' if same else 'designs differ, NOT proven'}")
+    return 0 if same else 1
+
+
 def main():
     row_id, top, *rest = sys.argv[1:]
     lists = [word.split("=", 1)[1] for word in rest if word.startswith("--list=")]
     rest = [word for word in rest if not word.startswith("--list=")]
+    identical = "--identical" in rest
+    rest = [word for word in rest if word != "--identical"]
     sources = [line.strip() for name in lists for line in Path(name).read_text().splitlines()
                if line.strip().endswith(".sv") and not line.lstrip().startswith("//")] or SOURCES
     depths = [int(word.split("=", 1)[1]) for word in rest if word.startswith("--seq=")]
@@ -59,6 +84,8 @@ def main():
         lines[number] = row["new"] + "\n"
         gate.write_text("".join(lines))
         base = [source for source in sources if source != row["file"]]
+        if identical:
+            return same_text(folder, base, row, gate, top, params, options)
         script = (read("gold", base + [row["file"]], top, params, options)
                   + read("gate", base + [str(gate)], top, params, options)
                   + "design -copy-from gold -as gold gold\n"
