@@ -87,6 +87,15 @@ a known data corruption or a hang.
        read directly after the last beat), and in the unit testbench
        otherwise. A refused request cannot occur in the link build, whose
        3-bit index always names one of its eight buffers.
+   * - Combining cases at the terminal top
+     - The terminal top runs five combining cases (both rules, exhaustion,
+       refused indices, an aborted retransmission with a release during its
+       read, and reset with buffers held). A miss while the buffer is being
+       filled or its header differs, a kept frame dropped at overrun, a
+       combined block that fails again, the saturated sum on every lane,
+       maximum shortening and mixed traffic run at the link top only, and
+       at the terminal size in the unit testbench (comb_term), which shares
+       the unit with the link build.
    * - Terminal descriptor entries
      - The terminal sequencer now holds each block's entry L_COMB cycles
        longer. Four entries still suffice (at T = 32 an entry frees about
