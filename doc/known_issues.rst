@@ -18,6 +18,12 @@ a known data corruption or a hang.
    * - Terminal build timing (make synth-term)
      - The terminal build misses 2,083 ps by 352.9 ps at the transpose
        memory's macro write enables (section 2), after two attempts.
+   * - CI time on two cores
+     - ``.ci/run`` took 3,448 s (57.5 minutes) on two cores against an aim
+       of 60 minutes (README, section 4), which leaves 2.5 minutes for the
+       features still to come. The test step is 2,258 s of it, and the link
+       top's simulation build alone takes 700 s. The run on eight cores
+       was not measured.
    * - Hold margin in layout (make pnr)
      - Every unit meets hold at both corners, but only lat_ctrl keeps the
        margin that the hold repair aims at (20 ps, 40 ps on out_release).
