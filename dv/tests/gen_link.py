@@ -1020,6 +1020,10 @@ def case_mixed(trace, spec, rng):
     codes = trace.build.codes
     pairs = [(row, col) for row in codes for col in codes]
     order = euler_order(pairs)
+
+    # A top with one code pair walks it again until the block count is met
+    blocks = spec.get("blocks", len(order))
+    order = [order[index % len(order)] for index in range(max(blocks, len(order)))]
     shortening = {int(code): values for code, values in spec["shortening"].items()}
     turn = {code: 0 for code in shortening}
 
@@ -1058,7 +1062,8 @@ def check_mixed(trace, result):
     shapes = {(cfg.row_code, cfg.col_code) for cfg in configs}
     moves = {((a.row_code, a.col_code), (b.row_code, b.col_code))
              for a, b in zip(configs, configs[1:])}
-    if len(shapes) != len(codes) ** 2 or len(moves) != len(shapes) * (len(shapes) - 1):
+    changes = {(a, b) for a in shapes for b in shapes if a != b}
+    if len(shapes) != len(codes) ** 2 or not changes <= moves:
         raise SystemExit("the mixed case misses a code pair or a change between two of them")
     for a, b in zip(configs, configs[1:]):
         if ((a.row_code, a.col_code, a.s2, a.s1, a.patterns, a.rule)
@@ -2038,6 +2043,10 @@ def build(name, spec, size=LINK):
     kind = spec.get("case", name)
     end = CASES[kind](trace, spec, rng)
     trace.grow(end)
+    stated = spec.get("natural_latency")
+    if stated is not None and trace.build.l_link != stated:
+        raise SystemExit(f"the model's L_LINK at N_MAX = {trace.build.n_max} is "
+                         f"{trace.build.l_link}, the specification states {stated}")
     result = solve(trace)
     if kind in CHECKS:
         CHECKS[kind](trace, result)
