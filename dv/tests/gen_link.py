@@ -1142,8 +1142,8 @@ def case_const_delay(trace, spec, rng):
     wrong_high = enter.with_(total=base + P_MAX + 1)
     wrong_low = enter.with_(total=base - 1)
 
-    # enter at the lowest total
-    send(natural)
+    # enter at the lowest total, after a look at TOTAL's reset value
+    send(natural, [("read", TOTAL, base, 0xFFFFF)] if spec.get("read_reset_total") else ())
     send(natural, commit(enter) + [("gap", 4), status(1, 0), in_force(base)])
     send(enter, [("gap", 8), status(0, 1), in_force(enter.total)])
     send(enter)
