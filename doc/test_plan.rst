@@ -267,15 +267,18 @@ only at elaboration.
 =======================
 
 A link top can be built below (128,120), and its latency constants then
-follow its own N_MAX. The link top testbench takes N_MAX as a parameter,
-and ``tb_link_top_n64`` runs it at N_MAX = 64, where the top holds the
-codes (32,26) and (64,57). The model takes B_MAX, T_MAX, L_ENG, L_TP, L_OUT,
-the natural latency and P_MAX of the size from the Penzance-TPC
-specification, section 6.2, and writes the cases of
-``dv/tests/cases/link_n64.json``. Every output beat is checked against the
+follow its own N_MAX. The link top testbench takes N_MAX as a parameter.
+``tb_link_top_n64`` runs it at N_MAX = 64, where the top holds the codes
+(32,26) and (64,57), and ``tb_link_top_n32`` at N_MAX = 32, where it holds
+(32,26) alone. The model takes B_MAX, T_MAX, L_ENG, L_TP, L_OUT, the natural
+latency and P_MAX of the size from the Penzance-TPC specification, section
+6.2, and writes the cases of ``dv/tests/cases/link_n64.json`` and
+``link_n32.json``. A case at N_MAX = 32 also carries the natural latency
+that the specification's table gives, and its generator stops if the
+model's formula gives another. Every output beat is checked against the
 model to the cycle, so a frame that leaves one cycle early or late fails.
 
-The tests at N_MAX = 64 are listed below.
+The tests at the reduced sizes are listed below.
 
 ======================  ============================================================
 Test                    Stimulus
@@ -290,10 +293,18 @@ link64_const_delay      constant-delay mode entered, raised to L_LINK + P_MAX wi
 link64_backpressure     random sink ready, a 64-beat stall absorbed, and stalls that
                         drop a frame at its first beat and cut frames at the
                         middle and last beat
+link32_b2b              14 back-to-back (32,26)^2 blocks, each with a new shortening
+                        pair up to k - 1 on either axis, pattern count, rule and
+                        parameters, two of them failing the final check
+link32_const_delay      constant-delay mode entered, raised to L_LINK + P_MAX over
+                        blocks shortened to k - 1 on one or both axes, refused
+                        totals and codes above N_MAX, a lowered total held over
+                        back-to-back blocks, and the mode left
 ======================  ============================================================
 
 Each of these runs in Verilator and in the simulator and measures the
-natural latency of the N_MAX = 64 top, 1,392 cycles, on every frame.
+natural latency of its top on every frame, 1,392 cycles at N_MAX = 64 and
+570 cycles at N_MAX = 32.
 
 5 Gate level
 ============
