@@ -25,6 +25,10 @@ measuring window that a start-of-block accepted in the cycle belongs to.
 with latency the first-beat delay of every frame started in the window, and
 throughput 1 when the window's starts are to be measured against 32/(2I).
 
+``--n-max`` gives the size of the terminal top, whose latency constants and
+codes then follow its own N_MAX, and picks ``cases/term_n<N_MAX>.json``
+below 256.
+
 The source holds every beat until it is accepted, as AXI4-Stream requires, so
 the model steps cycle by cycle and register accesses are placed as the case
 goes along.
@@ -44,8 +48,8 @@ from pzmodel import channel, comb, decoder, grid, terminal  # noqa: E402
 from pzmodel.config import LANES, code_k  # noqa: E402
 from pzmodel.config import ID_TERM  # noqa: E402
 from gen_link import check_margins, comb_values  # noqa: E402
-from pzmodel.terminal import (TERM_NB, TERM_OUT_LAT, TERM_P_MAX,  # noqa: E402
-                              TermConfig)
+from pzmodel.terminal import (TERM_N_MAX, TERM_NB, TERM_OUT_LAT, TERM_P_MAX,  # noqa: E402
+                              TermBuild, TermConfig)
 
 ROOT = Path(__file__).resolve().parents[2]
 
@@ -94,10 +98,11 @@ class Bench:
     be placed at any cycle the model has not stepped yet.
     """
 
-    def __init__(self, rng):
+    def __init__(self, rng, n_max=TERM_N_MAX):
         self.rng = rng
+        self.n_max = n_max
         self.sink = {}
-        self.term = terminal.Terminal(self.sink)
+        self.term = terminal.Terminal(self.sink, n_max)
         self.cycle = 0
         self.rst = {}
         self.lines = {}           # cycle -> (valid, tuser, tdata)
@@ -440,14 +445,14 @@ def random_hi(rng, alpha=(2, 12), beta=(8, 40), gamma=(16, 48)):
                   int(rng.integers(gamma[0], gamma[1] + 1))) for _ in range(16))
 
 
-def make_config(entry, iterations, rng):
+def make_config(entry, iterations, rng, n_max=TERM_N_MAX):
     row, col = entry["codes"]
     shorts = entry.get("short", [0, 0])
     short = [code_k(code) - 1 if value == "max" else value for code, value in zip((row, col),
                                                                                    shorts)]
     return TermConfig(row_code=row, col_code=col, row_short=short[0], col_short=short[1],
                       patterns=int(rng.choice([4, 8, 16])), rule=int(rng.integers(0, 2)),
-                      hi=random_hi(rng), iterations=iterations)
+                      hi=random_hi(rng), iterations=iterations, n_max=n_max)
 
 
 def snr_ebn0(cfg, snr_db):
@@ -475,7 +480,7 @@ def case_b2b(bench, spec, rng):
     opening(bench)
     iterations = spec["iterations"]
     for entry in spec["configs"]:
-        cfg = make_config(entry, iterations, rng)
+        cfg = make_config(entry, iterations, rng, bench.n_max)
         blocks = entry.get("blocks", 2 * cfg.interleave + 1)
         run_group(bench, cfg, blocks, spec["snr_db"], measure=blocks > cfg.interleave)
         bench.report.append((cfg, blocks))
@@ -486,7 +491,7 @@ def case_changes(bench, spec, rng):
     """Code, shortening, parameters and iterations change between blocks."""
     opening(bench)
     for entry in spec["configs"]:
-        cfg = make_config(entry, entry["iterations"], rng)
+        cfg = make_config(entry, entry["iterations"], rng, bench.n_max)
         run_group(bench, cfg, entry.get("blocks", 2), spec["snr_db"], measure=False)
         bench.report.append((cfg, entry.get("blocks", 2)))
     return bench.cycle
@@ -495,7 +500,8 @@ def case_changes(bench, spec, rng):
 def case_const_delay(bench, spec, rng):
     """One programmed total over the largest and smallest natural latencies."""
     opening(bench)
-    configs = [make_config(entry, entry["iterations"], rng) for entry in spec["configs"]]
+    configs = [make_config(entry, entry["iterations"], rng, bench.n_max)
+               for entry in spec["configs"]]
     total = max(cfg.natural for cfg in configs) + spec["total_above_largest"]
     held = [cfg.with_(const_delay=True, total=total) for cfg in configs]
     if not all(cfg.total_in_range for cfg in held):
@@ -526,7 +532,7 @@ def case_abort(bench, spec, rng):
     """Aborts at the first, a middle and the last beat, each followed by a good block."""
     opening(bench)
     for entry in spec["configs"]:
-        cfg = make_config(entry, entry["iterations"], rng)
+        cfg = make_config(entry, entry["iterations"], rng, bench.n_max)
         bench.run_to(bench.commit(cfg))
         bench.open_window(cfg, measure=False)
         t = cfg.block_time
@@ -555,7 +561,7 @@ def case_abort(bench, spec, rng):
 def case_sob_storm(bench, spec, rng):
     """A start-of-block on every offered beat, alone and behind a block in flight."""
     opening(bench)
-    cfg = make_config(spec["config"], spec["iterations"], rng)
+    cfg = make_config(spec["config"], spec["iterations"], rng, bench.n_max)
     bench.run_to(bench.commit(cfg))
     bench.open_window(cfg, measure=False)
     bench.offer(cfg, spec["ebn0_db"])
@@ -575,7 +581,7 @@ def case_sob_storm(bench, spec, rng):
 def case_backpressure(bench, spec, rng):
     """Random sink ready, an absorbed 63-cycle stall and cuts at chosen beats."""
     opening(bench)
-    cfg = make_config(spec["config"], spec["iterations"], rng)
+    cfg = make_config(spec["config"], spec["iterations"], rng, bench.n_max)
     bench.run_to(bench.commit(cfg))
     bench.open_window(cfg, measure=False, latency=False)
     beats = cfg.frame_beats
@@ -634,7 +640,7 @@ def find_cut(bench, target, beat):
 def case_reset(bench, spec, rng):
     """Reset in mid-traffic, then a register access and a beat at once."""
     opening(bench)
-    cfg = make_config(spec["config"], spec["iterations"], rng)
+    cfg = make_config(spec["config"], spec["iterations"], rng, bench.n_max)
     bench.run_to(bench.commit(cfg))
     for _ in range(spec["blocks_before"]):
         bench.offer(cfg, spec["ebn0_db"])
@@ -652,12 +658,12 @@ def case_reset(bench, spec, rng):
         raise SystemExit(f"the COMMIT after reset takes {end - after - 2} wait states")
     end = bench.apb_read(STATUS, 1, 0xFF01, end)
     bench.apb_write(IRQ_ENABLE, IRQ_ALL, end)
-    bench.open_window(TermConfig(), measure=False)
-    block = bench.offer(TermConfig(), spec["ebn0_db"])
+    bench.open_window(TermConfig(n_max=bench.n_max), measure=False)
+    block = bench.offer(TermConfig(n_max=bench.n_max), spec["ebn0_db"])
     if block.start != after:
         raise SystemExit(f"first block after reset starts at {block.start}, planned {after}")
     for _ in range(spec["blocks_after"] - 1):
-        bench.offer(TermConfig(), spec["ebn0_db"])
+        bench.offer(TermConfig(n_max=bench.n_max), spec["ebn0_db"])
     bench.drain_queue()
     bench.close_window()
     return bench.cycle
@@ -666,7 +672,8 @@ def case_reset(bench, spec, rng):
 def case_commit_race(bench, spec, rng):
     """Commits in, just before and just after the cycle of a block start."""
     opening(bench)
-    configs = [make_config(entry, entry["iterations"], rng) for entry in spec["configs"]]
+    configs = [make_config(entry, entry["iterations"], rng, bench.n_max)
+               for entry in spec["configs"]]
     a, b, c, d = configs
     if b.interleave < 3:
         raise SystemExit("the second configuration needs K = 3 to leave a free slot")
@@ -719,8 +726,8 @@ def case_drain_cut(bench, spec, rng):
     """A cut frame in the output while a commit waits for the drain."""
     opening(bench)
     for entry in spec["rounds"]:
-        cut = make_config(entry["cut"], entry["cut"]["iterations"], rng)
-        after = make_config(entry["next"], entry["next"]["iterations"], rng)
+        cut = make_config(entry["cut"], entry["cut"]["iterations"], rng, bench.n_max)
+        after = make_config(entry["next"], entry["next"]["iterations"], rng, bench.n_max)
         bench.run_to(bench.commit(cut))
         bench.open_window(cut, measure=False, latency=False)
         group = [bench.offer(cut, spec["ebn0_db"]) for _ in range(2)]
@@ -751,7 +758,7 @@ def case_parity(bench, spec, rng):
     """Blocks accepted on even and on odd cycles, each alone in the decoder."""
     opening(bench)
     for entry in spec["configs"]:
-        cfg = make_config(entry, entry["iterations"], rng)
+        cfg = make_config(entry, entry["iterations"], rng, bench.n_max)
         bench.run_to(bench.commit(cfg))
         bench.open_window(cfg, measure=False)
         for parity in (0, 1):
@@ -780,9 +787,9 @@ def comb_request(keep=0, combine=0, index=0):
 KEEP = comb_request(keep=1)
 
 
-def comb_config(spec, rule=0):
+def comb_config(spec, rule=0, n_max=TERM_N_MAX):
     return TermConfig(row_code=spec["codes"][0], col_code=spec["codes"][1],
-                      iterations=spec["iterations"], comb_rule=rule)
+                      iterations=spec["iterations"], comb_rule=rule, n_max=n_max)
 
 
 def failing(bench, cfg, ebn0_db, request=KEEP, tries=200):
@@ -823,8 +830,8 @@ def counter_read(bench, addr, value):
 def case_comb_rules(bench, spec, rng):
     """Failed blocks kept, then combined long after under the sum and the mean rule."""
     opening(bench)
-    sums = comb_config(spec["config"], 0)
-    means = comb_config(spec["config"], 1)
+    sums = comb_config(spec["config"], 0, bench.n_max)
+    means = comb_config(spec["config"], 1, bench.n_max)
     bench.run_to(bench.commit(sums))
     low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
     kept = [failing(bench, sums, low) for _ in range(TERM_NB)]
@@ -850,7 +857,7 @@ def case_comb_rules(bench, spec, rng):
 def case_comb_exhaust(bench, spec, rng):
     """NB + 1 failures kept, then a release and the lowest buffer taken again."""
     opening(bench)
-    cfg = comb_config(spec["config"])
+    cfg = comb_config(spec["config"], 0, bench.n_max)
     bench.run_to(bench.commit(cfg))
     low = spec["ebn0_db"]
     kept = [failing(bench, cfg, low) for _ in range(TERM_NB + 1)]
@@ -880,7 +887,7 @@ def case_comb_exhaust(bench, spec, rng):
 def case_comb_refused(bench, spec, rng):
     """Indices without a buffer refused, a miss on a free one, and a refused abort."""
     opening(bench)
-    cfg = comb_config(spec["config"])
+    cfg = comb_config(spec["config"], 0, bench.n_max)
     bench.run_to(bench.commit(cfg))
     again = spec["ebn0_db"]
     for index in range(TERM_NB, 8):
@@ -904,7 +911,7 @@ def case_comb_refused(bench, spec, rng):
 def case_comb_abort(bench, spec, rng):
     """A retransmission aborted and sent again, and a release during a read."""
     opening(bench)
-    cfg = comb_config(spec["config"])
+    cfg = comb_config(spec["config"], 0, bench.n_max)
     bench.run_to(bench.commit(cfg))
     low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
     kept = [failing(bench, cfg, low) for _ in range(2)]
@@ -939,7 +946,7 @@ def case_comb_abort(bench, spec, rng):
 def case_comb_reset(bench, spec, rng):
     """Reset with buffers held, and a request in the first block after it."""
     opening(bench)
-    cfg = comb_config(spec["config"])
+    cfg = comb_config(spec["config"], 0, bench.n_max)
     bench.run_to(bench.commit(cfg))
     low = spec["ebn0_db"]
     kept = [failing(bench, cfg, low) for _ in range(2)]
@@ -954,7 +961,7 @@ def case_comb_reset(bench, spec, rng):
     bench.comb_values_planned[after] = 0
     end = bench.comb_read(COMB_HELD, after)
     bench.apb_write(IRQ_ENABLE, IRQ_ALL, end)
-    block = resend(bench, TermConfig(), spec["ebn0_db"], kept[0], 0)
+    block = resend(bench, TermConfig(n_max=bench.n_max), spec["ebn0_db"], kept[0], 0)
     expect(bench, block, outcome=MISSED)
     bench.drain_queue()
     bench.idle(40)
@@ -1089,9 +1096,9 @@ def write(bench, result, folder, name):
             out.write(f"{window:x} {iterations:x} {latency:x} {measure:x}\n")
 
 
-def build(name, spec):
+def build(name, spec, n_max=TERM_N_MAX):
     rng = channel.generator(spec["seed"])
-    bench = Bench(rng)
+    bench = Bench(rng, n_max)
     bench.report = []
     bench.plan = []
     bench.drains = []
@@ -1106,18 +1113,23 @@ def build(name, spec):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--cases", default=str(Path(__file__).parent / "cases" / "term.json"))
+    parser.add_argument("--n-max", type=int, default=TERM_N_MAX, help="N_MAX of the terminal top")
+    parser.add_argument("--cases", help="case file, cases/term.json or cases/term_n<N_MAX>.json")
     parser.add_argument("--out", required=True, help="folder of the case files")
     parser.add_argument("names", nargs="*", help="cases to write (all by default)")
     args = parser.parse_args()
 
-    in_package = package_out_lat()
-    if in_package != TERM_OUT_LAT:
-        raise SystemExit(f"the model's TERM_OUT_LAT is {TERM_OUT_LAT}, the RTL package "
-                         f"gives {in_package}")
-    specs = json.loads(Path(args.cases).read_text())
+    size = TermBuild(args.n_max)
+    suffix = "" if size.n_max == TERM_N_MAX else f"_n{size.n_max}"
+    cases = args.cases or str(Path(__file__).parent / "cases" / f"term{suffix}.json")
+    if size.n_max == TERM_N_MAX:
+        in_package = package_out_lat()
+        if in_package != TERM_OUT_LAT:
+            raise SystemExit(f"the model's TERM_OUT_LAT is {TERM_OUT_LAT}, the RTL package "
+                             f"gives {in_package}")
+    specs = json.loads(Path(cases).read_text())
     for name in args.names or list(specs):
-        bench, result = build(name, specs[name])
+        bench, result = build(name, specs[name], size.n_max)
         write(bench, result, Path(args.out), name)
         passed = sum(int(r.passed) for r in result.decoded.values())
         print(f"{args.out}/{name}: {bench.cycle} cycles, {len(result.decoded)} complete blocks "

@@ -373,3 +373,67 @@ def test_reset_clears_blocks_and_ready_waits_a_cycle():
     assert ready[20:24] == [0, 0, 0, 0] and ready[24] == 1
     assert [block.start for block in term.blocks] == [24]
     assert term.registers.config().iterations == 4
+
+
+# -----------------------------------------------------------------------------
+# Terminal top at N_MAX = 64
+# -----------------------------------------------------------------------------
+
+N64 = terminal.TermBuild(64)
+
+
+def shapes_n64():
+    return sorted({32 * br * bc for br in (1, 2) for bc in (1, 2)})
+
+
+def test_n64_build_constants():
+    assert (N64.b_max, N64.t_max, N64.l_comb, N64.l_eng, N64.l_tp) == (2, 128, 8, 26, 136)
+    assert (N64.tp_rd_lat, N64.out_lat, N64.p_max, N64.codes) == (6, 86, 65536, (0, 1))
+    assert [N64.interleave(t) for t in shapes_n64()] == [3, 2, 2]
+    for t in shapes_n64():
+        assert N64.interleave(t) * t - N64.l_eng >= t + 8
+
+
+def test_n64_natural_latency_hand_worked():
+    assert TermConfig(n_max=64, iterations=1).natural == 2 + 8 + 96 + 26 + 136 + 86 == 354
+    assert TermConfig(n_max=64).natural == 2 + 8 + 7 * 96 + 26 + 136 + 86 == 930
+    largest = TermConfig(n_max=64, row_code=1, col_code=1, iterations=8)
+    assert largest.natural == 2 + 8 + 15 * 256 + 26 + 136 + 86 == 4098
+    # (64,57) rows over (32,26) columns: T = 64, K = 2
+    mixed = TermConfig(n_max=64, row_code=1, iterations=2)
+    assert (mixed.block_time, mixed.interleave) == (64, 2)
+    assert mixed.natural == 2 + 8 + 3 * 128 + 26 + 136 + 86
+
+
+def test_n64_pass_times():
+    cfg = TermConfig(n_max=64, row_code=1, col_code=1, iterations=2)
+    times = PassTimes(100, cfg)
+    assert [times.engine(p) for p in range(4)] == [110 + p * 256 for p in range(4)]
+    assert times.write(0) == 136 and times.read(1) == 110 + 256 - 6
+    assert times.final == 110 + 3 * 256 + 26
+    assert times.natural_due == 100 + cfg.natural
+
+
+def test_n64_codes_above_n_max_are_refused():
+    with pytest.raises(ValueError):
+        TermConfig(n_max=64, row_code=2)
+    registers = terminal.Registers(64)
+    for row, col in ((2, 0), (0, 3), (1, 1)):
+        registers.reset()
+        registers.write(terminal.CODE, row | col << 16)
+        registers.write(terminal.CTRL, 1)
+        assert (registers.pending is not None) == (row <= 1 and col <= 1)
+    assert registers.config().n_max == 64
+
+
+@pytest.mark.parametrize("rows, cols, iterations", [(0, 0, 1), (1, 1, 2), (1, 0, 8)])
+def test_n64_throughput_and_latency(rows, cols, iterations):
+    cfg = TermConfig(n_max=64, row_code=rows, col_code=cols, iterations=iterations)
+    t, k = cfg.block_time, cfg.interleave
+    term = configure(Terminal(n_max=64), cfg)
+    blocks = k + 1
+    period = 2 * iterations * k * t
+    starts = terminal.steady_source(term, [t] * blocks, 4, 4 + period + 1)
+    assert len(starts) == blocks and starts[k] - starts[0] == period
+    for frame in term.release().frames:
+        assert frame.first == frame.block.start + cfg.natural

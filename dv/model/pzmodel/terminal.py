@@ -10,6 +10,8 @@ link model's half-iteration serves here unchanged.
 ``TermConfig`` adds the iteration count to ``BlockConfig`` and gives the
 block time T, the interleave K and the natural latency L_TERM, which holds
 the store read lead L_COMB of soft combining like every engine start.
+``n_max`` is the size of the terminal top that runs the block (256 by
+default), and ``TermBuild(n_max)`` holds the latency constants of that size.
 ``decode_block(r, cfg, tag)`` returns the link model's ``BlockResult`` after
 2I passes. ``PassTimes(start, cfg)`` gives the cycles of every pass of a
 block accepted at ``start``.
@@ -27,7 +29,8 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import code, decoder, grid, timing
-from .config import COMB_EXTRA, HI_RESET, LANES, PATTERN_FIELD, BlockConfig, LinkBuild, code_k
+from .config import (COMB_EXTRA, HI_RESET, LANES, LINK_OUT_LATENCY, PATTERN_FIELD, BlockConfig,
+                     LinkBuild, code_k, code_n)
 
 # -----------------------------------------------------------------------------
 # Build constants
@@ -54,22 +57,82 @@ TURNAROUND = TERM_L_ENG + 8
 
 HI_TERM_RESET = HI_RESET + (HI_RESET[-1],) * (TERM_HI - len(HI_RESET))
 
+# L_OUT_T of each size; the output stage is the link build's unit, so the
+# leads depend on N_MAX alone
+TERM_OUT_LATENCY = {**LINK_OUT_LATENCY, TERM_N_MAX: TERM_OUT_LAT}
 
-def interleave(block_time):
-    """K, the smallest count with (K - 1)*T >= L_ENG + 8."""
-    return 1 + -(-TURNAROUND // block_time)
+
+@dataclass(frozen=True)
+class TermBuild:
+    """Sizes and latency constants of a terminal top built at ``n_max``."""
+
+    n_max: int = TERM_N_MAX
+
+    def __post_init__(self):
+        if TERM_OUT_LATENCY.get(self.n_max) is None:
+            raise ValueError(f"no terminal build size is given for N_MAX = {self.n_max}")
+
+    @property
+    def b_max(self):
+        return self.n_max // LANES
+
+    @property
+    def t_max(self):
+        return LANES * self.b_max * self.b_max
+
+    @property
+    def l_comb(self):
+        return self.b_max + COMB_EXTRA
+
+    @property
+    def l_eng(self):
+        return self.b_max + 24
+
+    @property
+    def l_tp(self):
+        return self.t_max + 8
+
+    @property
+    def tp_rd_lat(self):
+        return self.b_max + 4
+
+    @property
+    def out_lat(self):
+        return TERM_OUT_LATENCY[self.n_max]
+
+    @property
+    def p_max(self):
+        return TERM_P_MAX
+
+    def interleave(self, block_time):
+        """K, the smallest count with (K - 1)*T >= L_ENG + 8."""
+        return 1 + -(-(self.l_eng + 8) // block_time)
+
+    @property
+    def codes(self):
+        """Code indices up to N_MAX."""
+        return tuple(code for code in range(4) if code_n(code) <= self.n_max)
+
+
+TERM = TermBuild()
+
+
+def interleave(block_time, build=TERM):
+    return build.interleave(block_time)
 
 
 def natural_latency(cfg):
     """L_TERM = L_FMT + L_COMB + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T."""
+    build = cfg.build
     slot = cfg.interleave * cfg.block_time
-    return (TERM_L_FMT + TERM_L_COMB + (2 * cfg.iterations - 1) * slot + TERM_L_ENG + TERM_L_TP
-            + TERM_OUT_LAT)
+    return (TERM_L_FMT + build.l_comb + (2 * cfg.iterations - 1) * slot + build.l_eng
+            + build.l_tp + build.out_lat)
 
 
 @dataclass(frozen=True)
 class TermConfig(BlockConfig):
     hi:         tuple = field(default=HI_TERM_RESET)
+    n_max:      int = TERM_N_MAX
     iterations: int = 4
 
     def __post_init__(self):
@@ -78,6 +141,13 @@ class TermConfig(BlockConfig):
             raise ValueError(f"{TERM_HI} half-iteration parameter sets are needed")
         if not 1 <= self.iterations <= ITERATIONS_MAX:
             raise ValueError(f"iterations must be 1 to {ITERATIONS_MAX}, not {self.iterations}")
+        if self.row_code not in self.build.codes or self.col_code not in self.build.codes:
+            raise ValueError(f"codes {self.row_code} and {self.col_code} must be at most "
+                             f"N_MAX = {self.n_max}")
+
+    @property
+    def build(self):
+        return TermBuild(self.n_max)
 
     @property
     def passes(self):
@@ -85,7 +155,7 @@ class TermConfig(BlockConfig):
 
     @property
     def interleave(self):
-        return interleave(self.block_time)
+        return self.build.interleave(self.block_time)
 
     @property
     def natural(self):
@@ -97,7 +167,7 @@ class TermConfig(BlockConfig):
 
     @property
     def total_in_range(self):
-        return self.natural <= self.total <= self.natural + TERM_P_MAX
+        return self.natural <= self.total <= self.natural + self.build.p_max
 
     @property
     def throughput(self):
@@ -138,31 +208,35 @@ class PassTimes:
     start: int
     cfg: TermConfig
 
+    @property
+    def build(self):
+        return self.cfg.build
+
     def engine(self, index):
         """First engine input cycle of pass ``index``, S_p."""
-        return (self.start + TERM_L_FMT + TERM_L_COMB
+        return (self.start + TERM_L_FMT + self.build.l_comb
                 + index * self.cfg.interleave * self.cfg.block_time)
 
     def write(self, index):
         """Transpose write start of pass ``index`` (every pass but the last)."""
-        return self.engine(index) + TERM_L_ENG
+        return self.engine(index) + self.build.l_eng
 
     def read(self, index):
         """Transpose read start of pass ``index`` (every pass but the first)."""
-        return self.engine(index) - TERM_TP_RD_LAT
+        return self.engine(index) - self.build.tp_rd_lat
 
     @property
     def final(self):
         """First engine output beat of the last pass."""
-        return self.engine(self.cfg.passes - 1) + TERM_L_ENG
+        return self.engine(self.cfg.passes - 1) + self.build.l_eng
 
     @property
     def out_read(self):
-        return self.final + TERM_L_TP
+        return self.final + self.build.l_tp
 
     @property
     def natural_due(self):
-        return self.out_read + TERM_OUT_LAT
+        return self.out_read + self.build.out_lat
 
     @property
     def engine_end(self):
@@ -206,9 +280,10 @@ def config_writes(cfg, total=True):
 
 
 class Registers:
-    """Shadow, pending and active configuration of the terminal build."""
+    """Shadow, pending and active configuration of a terminal top of ``n_max``."""
 
-    def __init__(self):
+    def __init__(self, n_max=TERM_N_MAX):
+        self.build = TermBuild(n_max)
         self.reset()
 
     def reset(self):
@@ -238,10 +313,13 @@ class Registers:
     def check(self, fields):
         if fields["patterns"] is None or not 1 <= fields["iterations"] <= ITERATIONS_MAX:
             return False
+        if fields["row_code"] not in self.build.codes or fields["col_code"] not in self.build.codes:
+            return False
         if (fields["row_short"] > code_k(fields["row_code"]) - 1
                 or fields["col_short"] > code_k(fields["col_code"]) - 1):
             return False
-        return not fields["const_delay"] or TermConfig(**fields).total_in_range
+        return (not fields["const_delay"]
+                or TermConfig(n_max=self.build.n_max, **fields).total_in_range)
 
     def write(self, addr, value):
         """A write at the end of its access cycle."""
@@ -255,7 +333,7 @@ class Registers:
             self.shadow[addr] = value
 
     def config(self):
-        return TermConfig(cfg_index=self.index, **self.active)
+        return TermConfig(cfg_index=self.index, n_max=self.build.n_max, **self.active)
 
     def apply(self):
         self.active = self.pending
@@ -290,13 +368,14 @@ class Terminal:
 
     ``sink`` maps a cycle to ``m_axis_tready`` (missing cycles are ready).
     It is read only up to the cycle being stepped, to find whether the
-    output stage has drained for a waiting commit. A new instance is out of
-    reset.
+    output stage has drained for a waiting commit. ``n_max`` is the size of
+    the terminal top. A new instance is out of reset.
     """
 
-    def __init__(self, sink=None):
+    def __init__(self, sink=None, n_max=TERM_N_MAX):
         self.sink = {} if sink is None else sink
-        self.registers = Registers()
+        self.build = TermBuild(n_max)
+        self.registers = Registers(n_max)
         self.segments = []
         self.events = []
         self.ready_trace = {}
@@ -386,7 +465,7 @@ class Terminal:
         # beat, because the idle rule is kept on the s_axis timeline and a
         # block accepted then reaches the engine L_COMB cycles later.
         self.flight = [block for block in self.flight
-                       if block.times.engine_end - TERM_L_COMB >= cycle]
+                       if block.times.engine_end - self.build.l_comb >= cycle]
         if self.idle():
             self.anchor = None
             self.occupied.clear()
