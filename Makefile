@@ -111,10 +111,11 @@ VECTORS       := build/vectors
 VECTOR_INPUTS := $(wildcard dv/tests/gen_*.py dv/tests/cases/*.json dv/model/pzmodel/*.py)
 
 VECTOR_SETS                  := link term hi_engine_32.vec hi_engine_256.vec hi_engine.vec \
-                                link_n64 enc enc_256
+                                link_n64 term_n64 enc enc_256
 VECTOR_GEN_link              := gen_link.py
 VECTOR_GEN_link_n64          := gen_link.py --n-max 64
 VECTOR_GEN_term              := gen_term.py
+VECTOR_GEN_term_n64          := gen_term.py --n-max 64
 VECTOR_GEN_hi_engine.vec     := gen_engine.py
 VECTOR_GEN_hi_engine_256.vec := gen_engine.py --n-max 256
 VECTOR_GEN_hi_engine_32.vec  := gen_engine.py --n-max 32

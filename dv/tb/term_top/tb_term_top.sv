@@ -2,8 +2,12 @@
 // tb_term_top.sv : terminal build top against model frames
 // =============================================================================
 
-module tb_term_top;
+module tb_term_top
   import pz_pkg::*;
+#(
+    parameter int    N_MAX = TERM_N_MAX,
+    parameter string NAME  = "term_top"
+);
 
   localparam int S_DATA_W    = LANES * R_W;
   localparam int M_DATA_W    = 32;
@@ -43,30 +47,61 @@ module tb_term_top;
   logic                    pslverr;
   logic                    irq;
 
-  pz_term_top u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tuser (s_axis_tuser),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tuser (m_axis_tuser),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .pready       (pready),
-      .prdata       (prdata),
-      .pslverr      (pslverr),
-      .irq          (irq)
-  );
+  // The shipped size takes no parameter override, because the gate-level run puts
+  // the netlist, which has no parameters, in place of the top.
+  if (N_MAX == TERM_N_MAX) begin : g_shipped
+    pz_term_top u_dut (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .s_axis_tvalid(s_axis_tvalid),
+        .s_axis_tready(s_axis_tready),
+        .s_axis_tdata (s_axis_tdata),
+        .s_axis_tuser (s_axis_tuser),
+        .m_axis_tvalid(m_axis_tvalid),
+        .m_axis_tready(m_axis_tready),
+        .m_axis_tdata (m_axis_tdata),
+        .m_axis_tlast (m_axis_tlast),
+        .m_axis_tuser (m_axis_tuser),
+        .psel         (psel),
+        .penable      (penable),
+        .pwrite       (pwrite),
+        .paddr        (paddr),
+        .pwdata       (pwdata),
+        .pstrb        (pstrb),
+        .pprot        (pprot),
+        .pready       (pready),
+        .prdata       (prdata),
+        .pslverr      (pslverr),
+        .irq          (irq)
+    );
+  end else begin : g_reduced
+    pz_term_top #(
+        .N_MAX(N_MAX)
+    ) u_dut (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .s_axis_tvalid(s_axis_tvalid),
+        .s_axis_tready(s_axis_tready),
+        .s_axis_tdata (s_axis_tdata),
+        .s_axis_tuser (s_axis_tuser),
+        .m_axis_tvalid(m_axis_tvalid),
+        .m_axis_tready(m_axis_tready),
+        .m_axis_tdata (m_axis_tdata),
+        .m_axis_tlast (m_axis_tlast),
+        .m_axis_tuser (m_axis_tuser),
+        .psel         (psel),
+        .penable      (penable),
+        .pwrite       (pwrite),
+        .paddr        (paddr),
+        .pwdata       (pwdata),
+        .pstrb        (pstrb),
+        .pprot        (pprot),
+        .pready       (pready),
+        .prdata       (prdata),
+        .pslverr      (pslverr),
+        .irq          (irq)
+    );
+  end
 
   // rst_n falls before the first clock edge, so the flops start reset and not random
   initial begin
@@ -461,7 +496,7 @@ module tb_term_top;
              cycle + 1, transfers, ready_checks, apb_checks);
     if (transfers == 0 || apb_checks == 0) $fatal(1, "tb_term_top: the case checked nothing");
     if (errors != 0) $fatal(1, "tb_term_top: %0d errors", errors);
-    $display("PASS term_top checks=%0d", checks);
+    $display("PASS %s checks=%0d", NAME, checks);
     $finish;
   end
 
