@@ -295,7 +295,73 @@ link64_backpressure     random sink ready, a 64-beat stall absorbed, and stalls 
 Each of these runs in Verilator and in the simulator and measures the
 natural latency of the N_MAX = 64 top, 1,392 cycles, on every frame.
 
-5 Gate level
+5 Reduced-size terminal top
+===========================
+
+The terminal top testbench also takes N_MAX as a parameter, and
+``tb_term_top_n64`` runs it at N_MAX = 64 with the checkers and cover
+points of the shipped terminal top. At that size the top holds the codes
+(32,26) and (64,57), and its block time T is 32, 64 or 128 cycles. The
+model takes L_COMB, L_ENG, L_TP and L_OUT_T of the size from the
+Penzance-TPC specification, sections 1, 8.5 and 13, so that
+
+  L_TERM = 2 + 8 + (2I - 1)*K*T + 26 + 136 + 86 cycles,
+
+with K = 3 at T = 32 and 2 otherwise, and P_MAX stays 65,536. It writes the
+cases of ``dv/tests/cases/term_n64.json``. As in the terminal tests at
+N_MAX = 256, every output beat, its tlast and its status word and tag are
+checked against the model in their cycle, ``s_axis_tready`` in every cycle,
+and the delay from each start to its frame's first beat against the
+window's latency. LATENCY and ACTIVE_TOTAL reset to L_TERM of the reset
+configuration at this size, 930 cycles.
+
+The tests at N_MAX = 64 are listed below.
+
+======================  ============================================================
+Test                    Stimulus
+======================  ============================================================
+term64_b2b_i1           TOTAL, LATENCY and ACTIVE_TOTAL read after reset, then
+                        back-to-back blocks at I = 1 of (32,26)^2, (64,57)^2,
+                        (64,57) rows shortened by 20 over (32,26) columns,
+                        (32,26) rows over (64,57) columns shortened by 32, and
+                        both codes at maximum shortening, with the input rate
+                        measured against 32/(2I)
+term64_b2b_i2           the same at I = 2 over (64,57)^2, (32,26)^2 at maximum
+                        shortening, and (32,26) rows over (64,57) columns
+term64_b2b_i8           the same at I = 8 over (32,26)^2, (64,57)^2, and (64,57)
+                        rows at maximum shortening over (32,26) columns
+term64_changes          code, shortening, pattern count, rule, parameters and I
+                        changed by a COMMIT while blocks are in flight, each
+                        applied after the drain
+term64_const_delay      totals refused above L_TERM + P_MAX and below L_TERM, then
+                        one total, 21 cycles above the largest L_TERM of the case
+                        ((64,57)^2 at I = 8), held over (32,26)^2 at I = 1 and
+                        (64,57) by (32,26) at I = 3
+term64_abort            aborts by a gap and by a start-of-block at the first, a
+                        middle and the last beat, each followed by a good block,
+                        alone and behind a block in flight, at T = 32 and 64,
+                        and beats outside a block at a free slot start
+term64_backpressure     random sink ready, a 63-cycle stall absorbed, and stalls
+                        that drop a frame at its first beat and cut frames at the
+                        middle and last beat
+======================  ============================================================
+
+Each runs in Verilator and in the simulator. The natural latencies measured
+on every frame of these tests are given below, each equal to the formula
+above.
+
+============  ===  ===  =====  =======
+Code          I    T    K      L_TERM
+============  ===  ===  =====  =======
+(32,26)^2     1    32   3      354
+(64,57)^2     1    128  2      514
+(32,26)^2     2    32   3      546
+(64,57)^2     2    128  2      1,026
+(64,57)^2     8    128  2      4,098
+(32,26)^2     8    32   3      1,698
+============  ===  ===  =====  =======
+
+6 Gate level
 ============
 
 ``make gatelevel`` synthesizes the terminal top at full size and runs its

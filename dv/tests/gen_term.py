@@ -475,9 +475,20 @@ def run_group(bench, cfg, blocks, snr_db, measure=True):
     return started
 
 
+def reset_reads(bench):
+    """TOTAL, LATENCY and ACTIVE_TOTAL of the reset configuration at the top's size."""
+    reset = TermConfig(n_max=bench.n_max)
+    end = bench.apb_read(TOTAL, RESET_TOTAL, 0xFFFFF)
+    end = bench.apb_read(LATENCY, reset.natural, 0xFFFFF, end)
+    end = bench.apb_read(ACTIVE_TOTAL, reset.natural, 0xFFFFF, end)
+    bench.run_to(end)
+
+
 def case_b2b(bench, spec, rng):
     """Back-to-back blocks over every code at one iteration count."""
     opening(bench)
+    if spec.get("reset_reads"):
+        reset_reads(bench)
     iterations = spec["iterations"]
     for entry in spec["configs"]:
         cfg = make_config(entry, iterations, rng, bench.n_max)
