@@ -333,8 +333,9 @@ term64_b2b_i8           the same at I = 8 over (32,26)^2, (64,57)^2, and (64,57)
 term64_changes          code, shortening, pattern count, rule, parameters and I
                         changed by a COMMIT while blocks are in flight, each
                         applied after the drain
-term64_const_delay      totals refused above L_TERM + P_MAX and below L_TERM, then
-                        one total, 21 cycles above the largest L_TERM of the case
+term64_const_delay      totals refused above L_TERM + P_MAX and below L_TERM, codes
+                        (128,120) and (256,247) refused, then one total, 21 cycles
+                        above the largest L_TERM of the case
                         ((64,57)^2 at I = 8), held over (32,26)^2 at I = 1 and
                         (64,57) by (32,26) at I = 3
 term64_abort            aborts by a gap and by a start-of-block at the first, a

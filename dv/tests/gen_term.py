@@ -508,6 +508,10 @@ def case_changes(bench, spec, rng):
     return bench.cycle
 
 
+def natural_of(cfg):
+    return cfg.with_(const_delay=False, total=cfg.natural)
+
+
 def case_const_delay(bench, spec, rng):
     """One programmed total over the largest and smallest natural latencies."""
     opening(bench)
@@ -523,6 +527,13 @@ def case_const_delay(bench, spec, rng):
     largest = max(held, key=lambda cfg: cfg.natural)
     end = bench.commit(smallest.with_(total=smallest.natural + TERM_P_MAX + 1))
     end = bench.commit(largest.with_(total=largest.natural - 1), end)
+
+    # codes above the top's N_MAX, with constant delay off so that only the code refuses
+    if spec.get("refused_codes"):
+        end = bench.apb_write(DECODE, terminal.decode_word(natural_of(smallest)), end)
+        for row, col in spec["refused_codes"]:
+            end = bench.apb_write(CODE, row | col << 16, end)
+            end = bench.apb_write(CTRL, COMMIT, end)
     bench.apb_read(STATUS, status_of, 0x1, end)
     bench.run_to(end + 8)
     bench.apb_read(IRQ_STATUS, IRQ_CFG_ERROR, IRQ_CFG_ERROR)
