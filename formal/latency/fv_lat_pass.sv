@@ -32,16 +32,19 @@ module fv_lat_pass
   localparam int PASSES = 2 * ITER_MAX;
   localparam int PASS_W = $clog2(PASSES);
   localparam int SLOTS = PASSES * INTERLEAVE;
-  localparam int ENTRY_W = 2;
+  localparam int BLOCKS = 4;
+  localparam int ENTRY_W = $clog2(BLOCKS);
   localparam int HOLD_W = $clog2(L_ENG);
-  localparam int GRID_W = 2 * BEAT_W + 1;
   localparam int PHASE_W = $clog2(T_BLOCK);
   localparam int SLOT_W = $clog2(SLOTS);
-  localparam int SPAN_W = GRID_W + 2 + PASS_W + LANE_W;
   localparam int LIFE = L_IN + L_ENG + SLOT_STEP * (PASSES - 1);
   localparam int COUNT_W = $clog2(LIFE + SLOT_STEP * PASSES + 1);
 
-  // whole slot steps of K*T = 96 cycles, as shifts
+  if (SLOT_STEP != 96) begin : g_step_check
+    $error("fv_lat_pass: steps() assumes K*T = 96");
+  end
+
+  // whole slot steps of K*T, as shifts
   function automatic logic [COUNT_W-1:0] steps(logic [PASS_W:0] count);
     return (COUNT_W'(count) << 6) + (COUNT_W'(count) << 5);
   endfunction
@@ -50,10 +53,6 @@ module fv_lat_pass
   function automatic logic [COUNT_W-1:0] span(logic [PASS_W:0] total);
     return COUNT_W'(L_IN + L_ENG) + steps(total - 1'b1);
   endfunction
-
-  // Slot grid to the engine: a pass is chosen at phase 1 of its slot and
-  // enters the engine L_COMB + 1 cycles later.
-  localparam int GO_LEAD = L_COMB + 1;
 
   // A finished block keeps the decoder busy until its last engine output
   // beat in s_axis time, T - 1 cycles past its descriptor and L_COMB ahead.
@@ -141,14 +140,25 @@ module fv_lat_pass
 
   // the latency controller's due cycle, seven cycles after the start
   logic [DUE_LAT-1:0] due_pipe;
-  logic               begun;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       due_pipe <= '0;
-      begun    <= 1'b0;
     end else begin
       due_pipe <= {due_pipe[DUE_LAT-2:0], blk_start};
+    end
+  end
+
+  // first cycle after reset, and first block seen
+  logic settled;
+  logic begun;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled <= 1'b0;
+      begun   <= 1'b0;
+    end else begin
+      settled <= 1'b1;
       if (blk_start) begin
         begun <= 1'b1;
       end
@@ -189,17 +199,16 @@ module fv_lat_pass
     logic               last;
   } pass_t;
 
+  // The low fields of the shape register, which sit at the same place
+  // whatever the width of the grid field above them.
   typedef struct packed {
-    logic [BEAT_W-1:0]  br_m1;
-    logic [BEAT_W-1:0]  bc_m1;
-    logic [GRID_W-1:0]  grid;
     logic [PHASE_W-1:0] t_m1;
     logic               k3;
     logic [PASS_W-1:0]  last_pass;
     logic [SLOTS-1:0]   mask;
     logic [LANE_W-1:0]  row_void;
     logic [LANE_W-1:0]  col_void;
-  } shape_t;
+  } shape_low_t;
 
   typedef struct packed {
     logic              valid;
@@ -226,31 +235,31 @@ module fv_lat_pass
     code_cfg_t         code;
   } frame_t;
 
-  logic                               eng_go;
-  pass_t                              eng_pass;
-  logic                               started_q;
-  logic    [PHASE_W-1:0]              phase_q;
-  logic    [  SLOTS-1:0]              occ_q;
-  logic    [  SLOTS-1:0][ENTRY_W-1:0] owner_q;
-  entry_t  [        3:0]              entry_q;
-  logic    [ENTRY_W-1:0]              free_q;
-  logic                               free_any_q;
-  shape_t                             run_q;
-  pz_cfg_t                            run_cfg_q;
-  logic                               input_busy_q;
-  logic                               finish_live_q;
-  logic    [ TIME_W-1:0]              finish_end_q;
-  logic    [ TIME_W-1:0]              start_time_q;
-  hold_t   [        1:0]              hold_q;
-  logic                               hold_turn_q;
-  logic    [ L_COMB-1:0]              go_delay_valid;
-  frame_t  [ 0:L_COMB-1]              go_delay_data;
-  logic    [  SEQ_W-1:0]              start_seq_q;
-  pz_cfg_t                            start_cfg_q;
-  logic    [ TIME_W-1:0]              end_off_q;
-  logic    [ SPAN_W-1:0]              span_q;
-  logic    [ TIME_W-1:0]              input_end_q;
-  logic                               open_q;
+  logic                                  eng_go;
+  pass_t                                 eng_pass;
+  logic                                  started_q;
+  logic       [PHASE_W-1:0]              phase_q;
+  logic       [  SLOTS-1:0]              occ_q;
+  logic       [  SLOTS-1:0][ENTRY_W-1:0] owner_q;
+  entry_t     [ BLOCKS-1:0]              entry_q;
+  logic       [ENTRY_W-1:0]              free_q;
+  logic                                  free_any_q;
+  shape_low_t                            run_low;
+  pz_cfg_t                               run_cfg_q;
+  logic                                  input_busy_q;
+  logic                                  finish_live_q;
+  logic       [ TIME_W-1:0]              finish_end_q;
+  logic       [ TIME_W-1:0]              start_time_q;
+  hold_t      [        1:0]              hold_q;
+  logic                                  hold_turn_q;
+  logic       [ L_COMB-1:0]              go_delay_valid;
+  frame_t     [ 0:L_COMB-1]              go_delay_data;
+  logic       [  SEQ_W-1:0]              start_seq_q;
+  pz_cfg_t                               start_cfg_q;
+  logic       [ TIME_W-1:0]              end_off_q;
+  logic       [ TIME_W-1:0]              slot_kt_q;
+  logic       [ TIME_W-1:0]              input_end_q;
+  logic                                  open_q;
 
   // elaborated at N_MAX and ITER_MAX by the proof script
   pz_term_seq u_dut (
@@ -302,7 +311,7 @@ module fv_lat_pass
       .entry_q       (entry_q),
       .free_q        (free_q),
       .free_any_q    (free_any_q),
-      .run_q         (run_q),
+      .run_low       (run_low),
       .run_cfg_q     (run_cfg_q),
       .input_busy_q  (input_busy_q),
       .finish_live_q (finish_live_q),
@@ -315,7 +324,7 @@ module fv_lat_pass
       .start_seq_q   (start_seq_q),
       .start_cfg_q   (start_cfg_q),
       .end_off_q     (end_off_q),
-      .span_q        (span_q),
+      .slot_kt_q     (slot_kt_q),
       .input_end_q   (input_end_q),
       .open_q        (open_q)
   );
@@ -415,34 +424,35 @@ module fv_lat_pass
   // A block is alive from its start until its descriptor has left. Its wait
   // is the time to its next engine pass (or to one slot step past its last),
   // and its offset is that pass's slot start from the current slot start.
-  logic [           TRACK-1:0]            alive;
-  logic [           TRACK-1:0]            fresh;
-  logic [         COUNT_W-1:0]            wait_of     [TRACK];
-  logic [         COUNT_W-1:0]            left_of     [TRACK];
-  logic [         TRACK_W-1:0]            dist_of     [TRACK];
-  logic [         TRACK_W-1:0]            open_index;
-  logic [          TIME_W-1:0]            finish_left;
-  logic [            PASS_W:0]            run_total;
-  logic [           SLOTS-1:0]            run_mask;
-  logic [           TRACK-1:0]            track_ok;
-  logic [           TRACK-1:0]            order_ok;
-  logic [           TRACK-1:0]            finish_ok;
-  logic [TRACK*(PASSES+1)-1:0]            place_ok;
-  logic [TRACK*(PASSES+1)-1:0][SLOTS-1:0] slot_bits;
-  logic [           SLOTS-1:0]            expect_occ;
-  logic [                 3:0]            entry_ok;
-  logic [                 1:0]            hold_ok;
-  logic [           TRACK-1:0]            held_ok;
-  logic [          L_COMB-1:0]            delay_ok;
-  logic [           TRACK-1:0]            delayed_ok;
-  logic                                   began_ok;
-  logic                                   end_ok;
-  logic                                   open_ok;
-  logic [          TIME_W-1:0]            span_time;
-  logic                                   input_ok;
-  logic                                   config_ok;
-  logic                                   distinct_ok;
-  logic                                   free_ok;
+  logic [  TRACK-1:0]            alive;
+  logic [  TRACK-1:0]            fresh;
+  logic [COUNT_W-1:0]            wait_of     [TRACK];
+  logic [COUNT_W-1:0]            left_of     [TRACK];
+  logic [TRACK_W-1:0]            dist_of     [TRACK];
+  logic [TRACK_W-1:0]            open_index;
+  logic [ TIME_W-1:0]            finish_left;
+  logic [   PASS_W:0]            run_total;
+  logic [  SLOTS-1:0]            run_mask;
+  logic [  TRACK-1:0]            track_ok;
+  logic [  TRACK-1:0]            order_ok;
+  logic [  TRACK-1:0]            finish_ok;
+  logic [  TRACK-1:0]            place_ok;
+  logic [  TRACK-1:0][SLOTS-1:0] slot_bits;
+  logic [  SLOTS-1:0]            expect_occ;
+  logic [ BLOCKS-1:0]            entry_ok;
+  logic [        1:0]            hold_ok;
+  logic [  TRACK-1:0]            held_ok;
+  logic [ L_COMB-1:0]            delay_ok;
+  logic [  TRACK-1:0]            delayed_ok;
+  logic                          began_ok;
+  logic                          end_ok;
+  logic                          open_ok;
+  logic [ TIME_W-1:0]            span_time;
+  logic                          input_ok;
+  logic [COUNT_W-1:0]            open_length;
+  logic                          config_ok;
+  logic                          distinct_ok;
+  logic                          free_ok;
 
   assign open_index  = TRACK_W'(open_seq);
   assign finish_left = finish_end_q - now;
@@ -470,17 +480,19 @@ module fv_lat_pass
   for (genvar i = 0; i < TRACK; i++) begin : g_block
     localparam int NEWER = (i + 1) % TRACK;
     logic [COUNT_W-1:0] length;
+    logic [COUNT_W-1:0] passes_time;
     logic [COUNT_W-1:0] newer_gap;
 
     assign length = span(track_total[i]);
+    assign passes_time = steps(track_passes[i]);
     assign newer_gap = left_of[NEWER] - left_of[i];
 
-    assign track_ok[i] = !alive[i] || (left_of[i] + steps(
-        track_passes[i]
-    ) == wait_of[i] + length - COUNT_W'(L_IN) && track_passes[i] <= track_total[i] &&
-        track_total[i] == run_total && wait_of[i] >= COUNT_W'(1) &&
-        wait_of[i] <= COUNT_W'(SLOT_STEP) && left_of[i] < length && dist_of[i] != '0 &&
-        PHASE_W'(wait_of[i] - COUNT_W'(L_IN) + COUNT_W'(phase_q)) == '0);
+    assign track_ok[i] = !alive[i]
+        || (left_of[i] + passes_time == wait_of[i] + length - COUNT_W'(L_IN)
+            && track_passes[i] <= track_total[i] && track_total[i] == run_total
+            && wait_of[i] >= COUNT_W'(1) && wait_of[i] <= COUNT_W'(SLOT_STEP)
+            && left_of[i] < length && dist_of[i] != '0
+            && PHASE_W'(wait_of[i] - COUNT_W'(L_IN) + COUNT_W'(phase_q)) == '0);
 
     assign order_ok[i] = !alive[i] || (open && open_index == TRACK_W'(i))
         || (dist_of[i] == TRACK_W'(1) ? left_of[i] + COUNT_W'(T_BLOCK) <= length
@@ -504,57 +516,81 @@ module fv_lat_pass
   end
 
   // the block at the input, and the configuration every block in flight runs
+  assign open_length = span(track_total[open_index]);
+
   assign input_ok = input_busy_q == open
       && (!open || (alive[open_index] && open_seq == next_seq - 1'b1
           && open_age >= AGE_W'(1) && open_age <= AGE_W'(T_BLOCK - 1)
-          && left_of[open_index] + COUNT_W'(open_age) == span(
-      track_total[open_index]
-  ) && start_time_q == now - TIME_W'(open_age)));
+          && left_of[open_index] + COUNT_W'(open_age) == open_length
+          && start_time_q == now - TIME_W'(open_age)));
 
   assign config_ok = run_cfg.row.code == CODE_32 && run_cfg.col.code == CODE_32
       && run_cfg.row.short_len < SHORT_W'(INFO_MAX) && run_cfg.col.short_len < SHORT_W'(INFO_MAX)
       && run_cfg.iterations >= ITER_W'(1) && run_cfg.iterations <= ITER_W'(ITER_MAX)
-      && (begun || track_live == '0) && (!begun || started_q || (run_cfg_q.iterations == run_cfg.iterations
-          && run_q.t_m1 == PHASE_W'(T_BLOCK - 1) && run_q.k3 && run_q.grid == GRID_W'(1)
-          && {1'b0, run_q.last_pass} == run_total - 1'b1 && run_q.mask == run_mask));
+      && (begun || track_live == '0) && (!settled || slot_kt_q == TIME_W'(SLOT_STEP))
+      && run_low.t_m1 == PHASE_W'(T_BLOCK - 1) && run_low.k3
+      && (!begun || started_q || (run_cfg_q.iterations == run_cfg.iterations
+          && {1'b0, run_low.last_pass} == run_total - 1'b1 && run_low.mask == run_mask));
 
   // Every pass of a block from the one just run to its last sits in the slot
   // of its offset, owned by the block's entry, and no other slot is taken.
+  // The passes still to run start at slot base and follow K slots apart.
+  function automatic logic [SLOTS+INTERLEAVE-1:0] pattern(logic [PASS_W:0] count);
+    logic [SLOTS+INTERLEAVE-1:0] bits;
+    bits = '0;
+    for (int pass = 0; pass < PASSES; pass++) begin
+      if (pass < int'(count)) begin
+        bits[pass*INTERLEAVE] = 1'b1;
+      end
+    end
+    return bits;
+  endfunction
+
+  logic [SLOTS-1:0] slot_valid;
+  logic [TRACK_W-1:0] slot_seq[SLOTS];
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_owner
+    assign slot_valid[s] = entry_q[owner_q[s]].valid;
+    assign slot_seq[s]   = TRACK_W'(entry_q[owner_q[s]].seq);
+  end
+
   for (genvar i = 0; i < TRACK; i++) begin : g_slot
-    for (genvar step = 0; step <= PASSES; step++) begin : g_step
-      logic [COUNT_W-1:0] offset;
-      logic [ SLOT_W-1:0] slot;
-      logic [ENTRY_W-1:0] owner;
-      logic               counted;
-      logic               placed;
+    logic [         COUNT_W-1:0] offset;
+    logic [                 1:0] base;
+    logic [SLOTS+INTERLEAVE-1:0] ahead;
+    logic [           SLOTS-1:0] bits;
+    logic                        counted;
 
-      // step 0 is the pass that ran last
-      assign offset = wait_of[i] + COUNT_W'(step * SLOT_STEP) - COUNT_W'(SLOT_STEP + L_IN)
-          + COUNT_W'(phase_q);
-      assign slot = offset[LANE_W+:SLOT_W];
-      assign owner = owner_q[slot];
-      assign counted = alive[i] && !fresh[i] && track_passes[i] + step >= (PASS_W + 1)'(1)
-          && {1'b0, track_passes[i]} + step <= {1'b0, track_total[i]};
-      assign placed = counted && offset < COUNT_W'(SLOTS * T_BLOCK);
+    assign counted = alive[i] && !fresh[i];
+    assign offset = wait_of[i] - COUNT_W'(L_IN) + COUNT_W'(phase_q);
+    assign base = offset[LANE_W+:2];
+    assign ahead = pattern(track_total[i] - track_passes[i]) << base;
+    assign bits    = ahead[SLOTS-1:0]
+        | (base == 2'(INTERLEAVE) && track_passes[i] != '0 ? SLOTS'(1) : '0);
 
-      assign slot_bits[i*(PASSES+1)+step] = placed ? SLOTS'(1) << slot : '0;
-      assign place_ok[i*(PASSES+1)+step] = counted
-          ? (placed ? occ_q[slot] && entry_q[owner].valid && TRACK_W'(entry_q[owner].seq) == TRACK_W'(i)
-             : step == 0)
-          : 1'b1;
+    assign slot_bits[i] = counted ? bits : '0;
+
+    always_comb begin
+      place_ok[i] = !counted || (offset < COUNT_W'(INTERLEAVE * T_BLOCK + 1)
+          && ahead[SLOTS+INTERLEAVE-1:SLOTS] == '0);
+      for (int s = 0; s < SLOTS; s++) begin
+        if (counted && bits[s] && !(occ_q[s] && slot_valid[s] && slot_seq[s] == TRACK_W'(i))) begin
+          place_ok[i] = 1'b0;
+        end
+      end
     end
   end
 
   always_comb begin
     expect_occ = '0;
-    for (int index = 0; index < TRACK * (PASSES + 1); index++) begin
-      expect_occ = expect_occ | slot_bits[index];
+    for (int i = 0; i < TRACK; i++) begin
+      expect_occ = expect_occ | slot_bits[i];
     end
   end
 
   // An entry belongs to a live block and holds its next pass to choose,
   // which runs one ahead of the engine while a pass is in the delay.
-  for (genvar e = 0; e < 4; e++) begin : g_entry
+  for (genvar e = 0; e < BLOCKS; e++) begin : g_entry
     logic [TRACK_W-1:0] index;
     logic               ahead;
     logic               unique_seq;
@@ -564,7 +600,7 @@ module fv_lat_pass
 
     always_comb begin
       unique_seq = 1'b1;
-      for (int other = 0; other < 4; other++) begin
+      for (int other = 0; other < BLOCKS; other++) begin
         if (other != e && entry_q[other].valid && TRACK_W'(entry_q[other].seq) == index) begin
           unique_seq = 1'b0;
         end
@@ -634,8 +670,7 @@ module fv_lat_pass
   assign span_time = TIME_W'(steps(run_total - 1'b1));
 
   assign end_ok = !open
-      || ((open_age < AGE_W'(3) || TIME_W'(span_q) == span_time)
-          && (open_age < AGE_W'(4) || end_off_q == TIME_W'(FMT_LAT + L_ENG + T_BLOCK - 1) + span_time)
+      || ((open_age < AGE_W'(4) || end_off_q == TIME_W'(FMT_LAT + L_ENG + T_BLOCK - 1) + span_time)
           && (open_age < AGE_W'(5) || input_end_q == now - TIME_W'(open_age)
               + TIME_W'(FMT_LAT + L_ENG + T_BLOCK - 1) + span_time));
 
