@@ -36,7 +36,6 @@ module fv_lat_pass
   localparam int ENTRY_W = $clog2(BLOCKS);
   localparam int HOLD_W = $clog2(L_ENG);
   localparam int PHASE_W = $clog2(T_BLOCK);
-  localparam int SLOT_W = $clog2(SLOTS);
   localparam int LIFE = L_IN + L_ENG + SLOT_STEP * (PASSES - 1);
   localparam int COUNT_W = $clog2(LIFE + SLOT_STEP * PASSES + 1);
 
@@ -253,6 +252,7 @@ module fv_lat_pass
   hold_t      [        1:0]              hold_q;
   logic                                  hold_turn_q;
   logic       [ L_COMB-1:0]              go_delay_valid;
+  // The exposed delay holds stage 0 in its top bits, hence the ascending range.
   frame_t     [ 0:L_COMB-1]              go_delay_data;
   logic       [  SEQ_W-1:0]              start_seq_q;
   pz_cfg_t                               start_cfg_q;
