@@ -4,10 +4,11 @@
 
 module fv_lat_store
   import pz_pkg::*;
+  import fv_lat_store_pkg::*;
 #(
     parameter int N_MAX  = 32,
     parameter int STAGES = HI_LINK,
-    parameter int TRACK  = 16,
+    parameter int DEPTH  = 16,
     parameter bit ABORTS = 1'b1
 ) (
     input logic               clk,
@@ -18,7 +19,8 @@ module fv_lat_store
     input logic [SHORT_W-1:0] start_row_short,
     input logic [SHORT_W-1:0] start_col_short,
     input logic [        3:0] start_tag,
-    input logic [        3:0] start_due
+    input logic [        3:0] start_due,
+    input logic               watch_pick
 );
 
   localparam int L_ENG = eng_lat(N_MAX);
@@ -28,8 +30,25 @@ module fv_lat_store
   localparam int T_BLOCK = t_max(N_MAX);
   localparam int INFO_MAX = code_k(CODE_32);
   localparam int AGE_W = $clog2(T_BLOCK + 1);
-  localparam int TRACK_W = $clog2(TRACK);
   localparam int LIFE_W = $clog2(OUT_OFFSET + 2);
+  localparam logic [LIFE_W-1:0] LIFE_END = '1;
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int LEVEL_W = $clog2(DEPTH + 1);
+  localparam int READERS = STAGES;
+  localparam int OUT_READER = READERS - 1;
+  localparam int WAIT_MAX = READERS;
+  localparam int SINCE_W = 6;
+  localparam int STORED_AGE = T_BLOCK + 1;
+  localparam int OUT_FIRE = OUT_OFFSET - 1;
+
+  function automatic int stage_offset(int stage);
+    return in_lat(N_MAX) + (stage - 1) * STAGE_STEP;
+  endfunction
+
+  // reader r fills the holder of stage r + 2, the last one the output holder
+  function automatic int fire_age(int reader);
+    return reader == STAGES - 1 ? OUT_FIRE : stage_offset(reader + 2) - 1;
+  endfunction
 
   // ===========================================================================
   // Time base and block events
@@ -132,253 +151,510 @@ module fv_lat_store
   // Unit under proof
   // ===========================================================================
 
-  logic      [STAGES-1:0]             eng_valid;
-  logic      [STAGES-1:0]             eng_sol;
-  logic      [STAGES-1:0]             eng_eol;
-  logic      [STAGES-1:0][BEAT_W-1:0] eng_beat;
-  eng_ctx_t  [STAGES-1:0]             eng_ctx;
-  logic      [STAGES-2:0]             tp_wr_sob;
-  logic      [STAGES-2:0][BEAT_W-1:0] tp_wr_bw_m1;
-  logic      [STAGES-2:0][BEAT_W-1:0] tp_wr_rb_m1;
-  logic      [STAGES-2:0][ SEQ_W-1:0] tp_wr_seq;
-  logic      [STAGES-2:0]             tp_rd_start;
-  logic      [STAGES-2:0][TIME_W-1:0] tp_rd_w0;
-  logic      [STAGES-2:0][BEAT_W-1:0] tp_rd_bw_m1;
-  logic      [STAGES-2:0][BEAT_W-1:0] tp_rd_rb_m1;
-  logic                               desc_valid;
-  blk_desc_t                          desc;
-  logic      [TIME_W-1:0]             desc_due;
+  logic       [ STAGES-1:0]             go;
+  logic       [ STAGES-1:0]             next_valid;
+  logic       [ STAGES-1:0][TIME_W-1:0] next_time;
+  stage_blk_t [ STAGES-1:0]             next_blk;
+  logic                                 out_go;
+  logic                                 out_next_valid;
+  logic       [ TIME_W-1:0]             out_next_time;
+  entry_t                               out_next;
+  logic                                 open_valid;
+  entry_t                               open_entry;
+  logic                                 store_write;
+  logic       [   ADDR_W:0]             wr_ptr;
+  logic       [READERS-1:0][  ADDR_W:0] rd_ptr;
+  logic       [READERS-1:0]             rd_load;
+  entry_t                               rd_entry;
+  entry_t     [  DEPTH-1:0]             store;
 
-  // the sequencer's own holder types, whose holders the proof script exposes
-  typedef struct packed {
-    logic [SEQ_W-1:0]  seq;
-    logic [TIME_W-1:0] start;
-    code_cfg_t         code;
-    logic [BEAT_W-1:0] beats_m1;
-    logic [BEAT_W-1:0] cross_m1;
-    logic [LANE_W-1:0] void_lines;
-    pat_t              patterns;
-    rule_t             rule;
-    hi_param_t         hi;
-  } stage_blk_t;
-
-  typedef struct packed {
-    blk_desc_t         desc;
-    logic [TIME_W-1:0] due;
-  } entry_t;
-
-  logic       [STAGES-1:0] go;
-  stage_blk_t [STAGES-1:0] next_blk;
-  logic                    out_go;
-  entry_t                  out_next;
-  logic       [STAGES-1:0] rd_load;
-  entry_t                  rd_entry;
-
-  // elaborated at N_MAX by the proof script
-  pz_iter_seq u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now          (now),
-      .blk_start    (blk_start),
-      .blk_start_seq(next_seq),
-      .blk_start_tag(tag),
-      .blk_start_cfg(snapshot),
-      .blk_start_due(due),
-      .blk_done     (blk_done),
-      .blk_done_seq (open_seq),
-      .blk_done_comb('0),
-      .blk_abort    (blk_abort),
-      .blk_abort_seq(open_seq),
-      .e1_abort     (comb_abort[L_COMB-1]),
-      .e1_abort_seq (comb_abort_seq[L_COMB-1]),
-      .eng_valid    (eng_valid),
-      .eng_sol      (eng_sol),
-      .eng_eol      (eng_eol),
-      .eng_beat     (eng_beat),
-      .eng_ctx      (eng_ctx),
-      .tp_wr_sob    (tp_wr_sob),
-      .tp_wr_bw_m1  (tp_wr_bw_m1),
-      .tp_wr_rb_m1  (tp_wr_rb_m1),
-      .tp_wr_seq    (tp_wr_seq),
-      .tp_rd_start  (tp_rd_start),
-      .tp_rd_w0     (tp_rd_w0),
-      .tp_rd_bw_m1  (tp_rd_bw_m1),
-      .tp_rd_rb_m1  (tp_rd_rb_m1),
-      .desc_valid   (desc_valid),
-      .desc         (desc),
-      .desc_due     (desc_due),
-      .go           (go),
-      .next_blk     (next_blk),
-      .out_go       (out_go),
-      .out_next     (out_next),
-      .rd_load      (rd_load),
-      .rd_entry     (rd_entry)
+  // elaborated at N_MAX, STAGES and DEPTH by the proof script
+  fv_lat_store_probe u_probe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now           (now),
+      .blk_start     (blk_start),
+      .blk_start_seq (next_seq),
+      .blk_start_tag (tag),
+      .blk_start_cfg (snapshot),
+      .blk_start_due (due),
+      .blk_done      (blk_done),
+      .blk_done_seq  (open_seq),
+      .blk_abort     (blk_abort),
+      .blk_abort_seq (open_seq),
+      .e1_abort      (comb_abort[L_COMB-1]),
+      .e1_abort_seq  (comb_abort_seq[L_COMB-1]),
+      .go            (go),
+      .next_valid    (next_valid),
+      .next_time     (next_time),
+      .next_blk      (next_blk),
+      .out_go        (out_go),
+      .out_next_valid(out_next_valid),
+      .out_next_time (out_next_time),
+      .out_next      (out_next),
+      .open_valid    (open_valid),
+      .open_entry    (open_entry),
+      .store_write   (store_write),
+      .wr_ptr        (wr_ptr),
+      .rd_ptr        (rd_ptr),
+      .rd_load       (rd_load),
+      .rd_entry      (rd_entry),
+      .store         (store)
   );
 
   // ===========================================================================
-  // Blocks written
+  // Readers and holders
   // ===========================================================================
 
-  // Every block is recorded at its start by sequence number, with its age in
-  // cycles. Only a block whose input completed may reach a later holder, and
-  // it must be there, with its own fields, in the cycle before each offset.
-  logic     [  TRACK-1:0] rec_done;
-  logic     [  TRACK-1:0] rec_abort;
-  logic     [ LIFE_W-1:0] rec_age     [TRACK];
-  logic     [ TIME_W-1:0] rec_start   [TRACK];
-  logic     [ TIME_W-1:0] rec_due     [TRACK];
-  logic     [        3:0] rec_tag     [TRACK];
-  blk_cfg_t               rec_cfg     [TRACK];
-
-  logic     [TRACK_W-1:0] start_index;
-  logic     [TRACK_W-1:0] open_index;
-
-  assign start_index = TRACK_W'(next_seq);
-  assign open_index  = TRACK_W'(open_seq);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_done  <= '0;
-      rec_abort <= '0;
-    end else begin
-      if (blk_start) begin
-        rec_done[start_index]  <= 1'b0;
-        rec_abort[start_index] <= 1'b0;
-      end
-      if (blk_done) begin
-        rec_done[open_index] <= 1'b1;
-      end
-      if (blk_abort) begin
-        rec_abort[open_index] <= 1'b1;
-      end
-    end
-  end
-
-  for (genvar i = 0; i < TRACK; i++) begin : g_age
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        rec_age[i] <= '1;
-      end else if (blk_start && start_index == TRACK_W'(i)) begin
-        rec_age[i] <= '0;
-      end else if (rec_age[i] != '1) begin
-        rec_age[i] <= rec_age[i] + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (blk_start) begin
-      rec_start[start_index] <= now;
-      rec_due[start_index]   <= due;
-      rec_tag[start_index]   <= start_tag;
-      rec_cfg[start_index]   <= snapshot;
-    end
-  end
-
-  function automatic int stage_offset(int stage);
-    return in_lat(N_MAX) + (stage - 1) * STAGE_STEP;
+  function automatic logic [TIME_W-1:0] age_of(logic [TIME_W-1:0] start);
+    return now - start;
   endfunction
 
-  // ===========================================================================
-  // Holders against the record
-  // ===========================================================================
-
-  logic [STAGES-1:0] held_ok;
-  logic [STAGES-1:0] taken_ok;
-  logic              out_ok;
-  logic              out_taken_ok;
-
-  for (genvar k = 1; k < STAGES; k++) begin : g_stage
-    logic      [TRACK_W-1:0] index;
-    code_cfg_t               own;
-    logic      [  TRACK-1:0] due_here;
-
-    assign index = TRACK_W'(next_blk[k].seq);
-    assign own = k % 2 == 0 ? rec_cfg[index].row : rec_cfg[index].col;
-
-    assign held_ok[k] = !go[k]
-        || (rec_done[index] && next_blk[k].seq[SEQ_W-1:TRACK_W] == next_blk[k].seq[SEQ_W-1:TRACK_W]
-            && next_blk[k].start == rec_start[index] && next_blk[k].code == own
-            && rec_age[index] == LIFE_W'(stage_offset(
-        k + 1
-    ) - 1));
-
-    for (genvar i = 0; i < TRACK; i++) begin : g_track
-      assign due_here[i] = rec_done[i] && rec_age[i] == LIFE_W'(stage_offset(k + 1) - 1);
+  function automatic logic [LEVEL_W-1:0] level(logic [ADDR_W:0] head, logic [ADDR_W:0] tail);
+    logic [LEVEL_W:0] difference;
+    difference = (LEVEL_W + 1)'(head[ADDR_W-1:0]) - (LEVEL_W + 1)'(tail[ADDR_W-1:0]);
+    if (head[ADDR_W] != tail[ADDR_W]) begin
+      difference += (LEVEL_W + 1)'(DEPTH);
     end
+    return LEVEL_W'(difference);
+  endfunction
 
-    assign taken_ok[k] = due_here == '0 || (go[k] && due_here[index]);
+  function automatic int level_full(logic [ADDR_W:0] head, logic [ADDR_W:0] tail);
+    return int'(head[ADDR_W-1:0]) - int'(tail[ADDR_W-1:0])
+        + (head[ADDR_W] != tail[ADDR_W] ? DEPTH : 0);
+  endfunction
+
+  // entries that reader r has still to take, counted from its pointer
+  function automatic logic [LEVEL_W-1:0] offset(int index, logic [ADDR_W:0] tail);
+    return index >= int'(tail[ADDR_W-1:0]) ? LEVEL_W'(index - int'(tail[ADDR_W-1:0]))
+        : LEVEL_W'(index + DEPTH - int'(tail[ADDR_W-1:0]));
+  endfunction
+
+  // Reader r fills holder r, which is the stage holder of stage r + 2, or
+  // the output holder for the last reader.
+  logic [READERS-1:0]              held;
+  logic [READERS-1:0][ TIME_W-1:0] held_start;
+  logic [READERS-1:0][ TIME_W-1:0] held_time;
+  logic [READERS-1:0]              fire;
+  logic [READERS-1:0]              request;
+  logic [READERS-1:0][LEVEL_W-1:0] unread;
+  logic [READERS-1:0][ TIME_W-1:0] first_age;
+  logic [LEVEL_W-1:0]              used;
+
+  assign used = level(wr_ptr, rd_ptr[OUT_READER]);
+
+  for (genvar r = 0; r < READERS; r++) begin : g_holder
+    if (r == OUT_READER) begin : g_out
+      assign held[r]       = out_next_valid;
+      assign held_start[r] = out_next.desc.start;
+      assign held_time[r]  = out_next_time;
+      assign fire[r]       = out_go;
+    end else begin : g_stage
+      assign held[r]       = next_valid[r+1];
+      assign held_start[r] = next_blk[r+1].start;
+      assign held_time[r]  = next_time[r+1];
+      assign fire[r]       = go[r+1];
+    end
+    assign request[r]   = !held[r] && !rd_load[r] && rd_ptr[r] != wr_ptr;
+    assign unread[r]    = level(wr_ptr, rd_ptr[r]);
+    assign first_age[r] = age_of(store[rd_ptr[r][ADDR_W-1:0]].desc.start);
   end
 
-  assign held_ok[0]  = 1'b1;
-  assign taken_ok[0] = 1'b1;
-
-  logic [TRACK_W-1:0] out_index;
-  logic [  TRACK-1:0] out_due_here;
-
-  assign out_index = TRACK_W'(out_next.desc.seq);
-
-  assign out_ok = !out_go
-      || (rec_done[out_index] && out_next.desc.start == rec_start[out_index]
-          && out_next.desc.tag == TAG_W'(rec_tag[out_index])
-          && out_next.desc.cfg.row == rec_cfg[out_index].row
-          && out_next.desc.cfg.col == rec_cfg[out_index].col && out_next.due == rec_due[out_index]
-          && rec_age[out_index] == LIFE_W'(OUT_OFFSET - 1));
-
-  for (genvar i = 0; i < TRACK; i++) begin : g_out_track
-    assign out_due_here[i] = rec_done[i] && rec_age[i] == LIFE_W'(OUT_OFFSET - 1);
-  end
-
-  assign out_taken_ok = out_due_here == '0 || (out_go && out_due_here[out_index]);
-
-  // ===========================================================================
-  // Loads from the store
-  // ===========================================================================
-
-  // Reader r fills the holder of stage r + 2, and the last one the output
-  // holder. Each reader takes every complete block once, in order, with the
-  // fields written for it, before the cycle in which its holder fires.
-  logic [ STAGES-1:0]            load_ok;
-  logic [ STAGES-1:0][SEQ_W-1:0] last_seq;
-  logic [ STAGES-1:0]            any_load;
-  logic [TRACK_W-1:0]            load_index;
-
-  assign load_index = TRACK_W'(rd_entry.desc.seq);
+  // Each reader's wait for the port, and the cycles since its last load and
+  // since the last store write, which bound that wait.
+  logic [READERS-1:0][SINCE_W-1:0] wait_count;
+  logic [READERS-1:0][SINCE_W-1:0] since_load_q;
+  logic [READERS-1:0][SINCE_W-1:0] since_load;
+  logic [ LIFE_W-1:0]              last_write_age;
+  logic                            write_long;
+  logic [ LIFE_W-1:0]              write_gap;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_seq <= '0;
-      any_load <= '0;
+      wait_count     <= '0;
+      since_load_q   <= '1;
+      last_write_age <= '1;
     end else begin
-      for (int r = 0; r < STAGES; r++) begin
+      for (int r = 0; r < READERS; r++) begin
+        wait_count[r] <= request[r] ? wait_count[r] + 1'b1 : '0;
         if (rd_load[r]) begin
-          last_seq[r] <= rd_entry.desc.seq;
-          any_load[r] <= 1'b1;
+          since_load_q[r] <= SINCE_W'(1);
+        end else if (since_load_q[r] != '1) begin
+          since_load_q[r] <= since_load_q[r] + 1'b1;
+        end
+      end
+      if (store_write) begin
+        last_write_age <= LIFE_W'(STORED_AGE);
+      end else if (last_write_age != '1) begin
+        last_write_age <= last_write_age + 1'b1;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < READERS; r++) begin : g_since
+    assign since_load[r] = rd_load[r] ? '0 : since_load_q[r];
+  end
+
+  // cycles since the last store write
+  assign write_long = last_write_age == '1;
+  assign write_gap  = last_write_age - LIFE_W'(T_BLOCK);
+
+  // ===========================================================================
+  // Watched block
+  // ===========================================================================
+
+  // One block, picked freely at its start, is followed to the output holder.
+  // Since the pick is free, what holds for it holds for every block. A block
+  // is known by its start cycle, which no other block in flight shares, and
+  // the watch ends once the block is older than any holder's offset.
+  logic                 watch_armed;
+  logic                 watch_open;
+  logic                 watch_done;
+  logic                 watch_abort;
+  logic   [ LIFE_W-1:0] watch_age;
+  entry_t               watch_entry;
+  logic   [ ADDR_W-1:0] watch_index;
+  logic   [READERS-1:0] watch_loaded;
+  logic                 watch_live;
+  logic                 watch_stored;
+
+  assign watch_live   = watch_armed && watch_age != LIFE_END;
+  assign watch_stored = watch_live && watch_done && watch_age >= LIFE_W'(STORED_AGE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_armed  <= 1'b0;
+      watch_open   <= 1'b0;
+      watch_done   <= 1'b0;
+      watch_abort  <= 1'b0;
+      watch_age    <= '0;
+      watch_loaded <= '0;
+    end else begin
+      if (blk_start && watch_pick && !watch_armed) begin
+        watch_armed  <= 1'b1;
+        watch_open   <= 1'b1;
+        watch_done   <= 1'b0;
+        watch_abort  <= 1'b0;
+        watch_age    <= LIFE_W'(1);
+        watch_loaded <= '0;
+      end else begin
+        if (watch_open && blk_done) begin
+          watch_open <= 1'b0;
+          watch_done <= 1'b1;
+        end
+        if (watch_open && blk_abort) begin
+          watch_open  <= 1'b0;
+          watch_abort <= 1'b1;
+        end
+        if (watch_live) begin
+          watch_age <= watch_age + 1'b1;
+        end
+        for (int r = 0; r < READERS; r++) begin
+          if (rd_load[r] && rd_entry.desc.start == watch_entry.desc.start && watch_live) begin
+            watch_loaded[r] <= 1'b1;
+          end
         end
       end
     end
   end
 
-  for (genvar r = 0; r < STAGES; r++) begin : g_load
-    localparam int FIRE = r == STAGES - 1 ? OUT_OFFSET - 1 : stage_offset(r + 2) - 1;
-    logic [TRACK-1:0] skipped_ok;
+  always_ff @(posedge clk) begin
+    if (blk_start && watch_pick && !watch_armed) begin
+      watch_entry            <= '0;
+      watch_entry.desc.seq   <= next_seq;
+      watch_entry.desc.start <= now;
+      watch_entry.desc.cfg   <= snapshot;
+      watch_entry.desc.tag   <= tag;
+      watch_entry.due        <= due;
+    end
+    if (store_write && watch_live && open_entry.desc.start == watch_entry.desc.start) begin
+      watch_index <= wr_ptr[ADDR_W-1:0];
+    end
+  end
 
-    // every block numbered between the last load and this one was aborted
-    for (genvar i = 0; i < TRACK; i++) begin : g_skip
-      logic [SEQ_W-1:0] gap;
-      logic [SEQ_W-1:0] span;
-      assign gap = SEQ_W'(i) - (any_load[r] ? last_seq[r] + 1'b1 : '0);
-      assign span = rd_entry.desc.seq - (any_load[r] ? last_seq[r] + 1'b1 : '0);
-      assign skipped_ok[i] = TRACK_W'(gap) >= TRACK_W'(span) || rec_abort[i];
+  // ===========================================================================
+  // Holders and loads against the watched block
+  // ===========================================================================
+
+  // A complete block must be in each holder, with its own fields, when that
+  // holder fires at the block's offset, and no holder may fire it at any
+  // other time or at all if it was aborted. A reader loads it once, before
+  // the offset.
+  logic [READERS-1:0] fire_hit;
+  logic [READERS-1:0] fields_ok;
+  logic [READERS-1:0] fire_ok;
+  logic [READERS-1:0] only_ok;
+  logic [READERS-1:0] load_hit;
+  logic [READERS-1:0] load_ok;
+
+  for (genvar r = 0; r < READERS; r++) begin : g_reader
+    localparam int FIRE = fire_age(r);
+
+    if (r == OUT_READER) begin : g_out
+      assign fields_ok[r] = out_next == watch_entry;
+    end else begin : g_stage
+      code_cfg_t own;
+
+      assign own = r % 2 == 0 ? watch_entry.desc.cfg.col : watch_entry.desc.cfg.row;
+      assign fields_ok[r] = next_blk[r+1].seq == watch_entry.desc.seq && next_blk[r+1].code == own;
     end
 
-    assign load_ok[r] = !rd_load[r]
-        || (rec_done[load_index] && rd_entry.desc.start == rec_start[load_index]
-            && rd_entry.desc.tag == TAG_W'(rec_tag[load_index])
-            && rd_entry.desc.cfg.row == rec_cfg[load_index].row
-            && rd_entry.desc.cfg.col == rec_cfg[load_index].col
-            && rd_entry.due == rec_due[load_index]
-            && rec_age[load_index] < LIFE_W'(FIRE) && skipped_ok == '1);
+    assign fire_hit[r] = fire[r] && held_start[r] == watch_entry.desc.start && watch_live;
+    assign fire_ok[r] = !(watch_live && watch_done && watch_age == LIFE_W'(FIRE))
+        || (fire_hit[r] && fields_ok[r]);
+    assign only_ok[r] = !fire_hit[r] || (watch_done && watch_age == LIFE_W'(FIRE));
+
+    assign load_hit[r] = rd_load[r] && rd_entry.desc.start == watch_entry.desc.start && watch_live;
+    assign load_ok[r] = !load_hit[r]
+        || (watch_done && !watch_loaded[r] && watch_age < LIFE_W'(FIRE) && rd_entry == watch_entry);
+  end
+
+  // a second block leaves through the output holder after a first one
+  logic out_fired;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_fired <= 1'b0;
+    end else if (out_go) begin
+      out_fired <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Invariants
+  // ===========================================================================
+
+  // Open block. The open entry holds the block whose input is open, and the
+  // store is written with it in the cycle after its last beat, 32 cycles
+  // after its start.
+  logic inv_open;
+  logic inv_write;
+
+  assign inv_open = !open
+      || (open_valid && open_entry.desc.start == now - TIME_W'(open_age) - 1'b1
+          && open_entry.desc.seq == open_seq && open_age <= AGE_W'(T_BLOCK - 2)
+          && (write_long || write_gap > LIFE_W'(open_age)));
+
+  logic [TIME_W-1:0] open_entry_age;
+
+  assign open_entry_age = age_of(open_entry.desc.start);
+
+  assign inv_write = last_write_age >= LIFE_W'(STORED_AGE)
+      && (!store_write || (!open && open_entry_age == TIME_W'(T_BLOCK)
+                           && (write_long || write_gap >= LIFE_W'(T_BLOCK))));
+
+  // Store. Entries from the output reader's pointer up are complete blocks
+  // in start order, at least a block time apart, the newest being the last
+  // written. Each reader is at or past the one after it.
+  logic [DEPTH-1:0]             inv_entry;
+  logic [DEPTH-1:0][TIME_W-1:0] entry_age;
+  logic                         inv_newest;
+  logic                         inv_used;
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_entry
+    localparam int NEXT = (i + 1) % DEPTH;
+    logic [LEVEL_W-1:0] position;
+
+    assign position = offset(i, rd_ptr[OUT_READER]);
+    assign entry_age[i] = age_of(store[i].desc.start);
+
+    assign inv_entry[i] = position >= used
+        || (entry_age[i] > TIME_W'(T_BLOCK) && entry_age[i] <= TIME_W'(OUT_FIRE)
+            && (position + 1'b1 == used || entry_age[NEXT] + TIME_W'(T_BLOCK) <= entry_age[i])
+            && (!watch_live || store[i].desc.start != watch_entry.desc.start
+                || (watch_stored && watch_index == ADDR_W'(i))));
+  end
+
+  logic [ADDR_W-1:0] newest;
+
+  assign newest = wr_ptr[ADDR_W-1:0] == '0 ? ADDR_W'(DEPTH - 1) : wr_ptr[ADDR_W-1:0] - 1'b1;
+  assign inv_newest = used == '0 || (!write_long && entry_age[newest] == TIME_W'(last_write_age));
+
+  always_comb begin
+    inv_used = used < LEVEL_W'(DEPTH) && 32'(wr_ptr[ADDR_W-1:0]) < DEPTH;
+    for (int r = 0; r < READERS; r++) begin
+      inv_used &= 32'(rd_ptr[r][ADDR_W-1:0]) < DEPTH;
+      inv_used &= level_full(wr_ptr, rd_ptr[r]) >= 0 && level_full(wr_ptr, rd_ptr[r]) < DEPTH;
+    end
+  end
+
+  // Readers. A holder fires its block at the block's offset and holds it no
+  // longer. The first entry a reader has still to take is a block time
+  // younger than the one it holds or loads. A request waits at most one
+  // cycle for each other reader and one for the write, so counting the
+  // loads and the write seen while it waits bounds the wait. It starts at
+  // least REQUEST_LEAD cycles before its entry's offset.
+  localparam int REQUEST_LEAD = T_BLOCK - 1;
+
+  logic [READERS-1:0] inv_reader;
+
+  for (genvar r = 0; r < READERS; r++) begin : g_inv_reader
+    localparam int FIRE = fire_age(r);
+    localparam int LATER = r == OUT_READER ? r : r + 1;
+    logic [ TIME_W-1:0] held_age;
+    logic [ TIME_W-1:0] load_age;
+    logic [SINCE_W-1:0] served;
+    logic               holding;
+    logic               loading;
+    logic               waiting;
+    logic               resting;
+
+    assign held_age = age_of(held_start[r]);
+    assign load_age = age_of(rd_entry.desc.start);
+
+    always_comb begin
+      served = '0;
+      for (int j = 0; j < READERS; j++) begin
+        if (j != r && since_load[j] < wait_count[r]) begin
+          served = served + 1'b1;
+        end
+      end
+      if (!write_long && write_gap <= LIFE_W'(wait_count[r])) begin
+        served = served + 1'b1;
+      end
+    end
+
+    assign holding = !held[r]
+        || (held_time[r] == held_start[r] + TIME_W'(FIRE)
+            && held_age > TIME_W'(T_BLOCK) && held_age <= TIME_W'(FIRE)
+            && !rd_load[r] && !write_long
+            && (held_age == TIME_W'(last_write_age)
+                || held_age >= TIME_W'(last_write_age) + TIME_W'(T_BLOCK))
+            && (since_load[r] == '1
+                || held_age <= TIME_W'(FIRE - REQUEST_LEAD + WAIT_MAX + 1 + since_load[r]))
+            && (unread[r] == '0 || first_age[r] + TIME_W'(T_BLOCK) <= held_age)
+            && (!watch_live || held_start[r] != watch_entry.desc.start
+                || (watch_done && watch_loaded[r])));
+
+    assign loading = !rd_load[r]
+        || (load_age > TIME_W'(T_BLOCK)
+            && load_age <= TIME_W'(FIRE - REQUEST_LEAD + WAIT_MAX + 1) && !write_long
+            && (load_age == TIME_W'(last_write_age)
+                || load_age >= TIME_W'(last_write_age) + TIME_W'(T_BLOCK))
+            && (unread[r] == '0 || first_age[r] + TIME_W'(T_BLOCK) <= load_age)
+            && (!watch_live || rd_entry.desc.start != watch_entry.desc.start
+                || (watch_stored && !watch_loaded[r])));
+
+    assign waiting = !request[r]
+        || (wait_count[r] <= SINCE_W'(WAIT_MAX)
+            && first_age[r] <= TIME_W'(FIRE - REQUEST_LEAD + wait_count[r])
+            && served >= wait_count[r]);
+
+    assign resting = held[r] || rd_load[r]
+        || ((request[r] || wait_count[r] == '0)
+            && (since_load[r] == '1
+                || since_load[r] >= SINCE_W'(REQUEST_LEAD - WAIT_MAX) + wait_count[r]));
+
+    assign inv_reader[r] = unread[r] <= unread[LATER] && holding && loading && waiting && resting;
+  end
+
+  // Of the entries a reader has passed, the newest is the block it holds or
+  // loads, unless that has fired, and every older one has fired.
+  logic [READERS-1:0][DEPTH-1:0] inv_passed;
+
+  for (genvar r = 0; r < READERS; r++) begin : g_passed_reader
+    localparam int FIRE = fire_age(r);
+    logic [TIME_W-1:0] current;
+    logic              busy;
+
+    assign busy    = held[r] || rd_load[r];
+    assign current = held[r] ? held_start[r] : rd_entry.desc.start;
+
+    for (genvar i = 0; i < DEPTH; i++) begin : g_passed_entry
+      logic [LEVEL_W-1:0] position;
+      logic [LEVEL_W-1:0] passed;
+
+      assign position = offset(i, rd_ptr[OUT_READER]);
+      assign passed = used - unread[r];
+
+      assign inv_passed[r][i] = position >= passed || entry_age[i] > TIME_W'(FIRE)
+          || (position + 1'b1 == passed && busy && store[i].desc.start == current);
+    end
+  end
+
+  // A later reader has not passed the block that an earlier reader holds or
+  // loads: that block is its own current one, or an entry still to take.
+  logic [READERS-1:0][READERS-1:0] inv_cross;
+
+  for (genvar j = 0; j < READERS; j++) begin : g_cross_early
+    for (genvar r = 0; r < READERS; r++) begin : g_cross_late
+      if (j < r) begin : g_pair
+        logic [TIME_W-1:0] start;
+        logic              busy;
+        logic              current;
+        logic              ahead;
+
+        assign busy = held[j] || rd_load[j];
+        assign start = held[j] ? held_start[j] : rd_entry.desc.start;
+        assign current = (held[r] && held_start[r] == start)
+            || (rd_load[r] && rd_entry.desc.start == start);
+        always_comb begin
+          ahead = 1'b0;
+          for (int i = 0; i < DEPTH; i++) begin
+            if (offset(i, rd_ptr[r]) < unread[r] && store[i].desc.start == start) begin
+              ahead = 1'b1;
+            end
+          end
+        end
+
+        assign inv_cross[j][r] = !busy || current || ahead;
+      end else begin : g_none
+        assign inv_cross[j][r] = 1'b1;
+      end
+    end
+  end
+
+  // Watched block. It sits in the open entry while its input is open, in
+  // the store from the cycle after its write until every reader has taken
+  // it, and in each holder from its load until it fires.
+  logic               inv_watch;
+  logic               watch_clock;
+  logic               watch_input;
+  logic               watch_write;
+  logic               watch_kept;
+  logic [ TIME_W-1:0] watch_entry_age;
+  logic [READERS-1:0] inv_watch_reader;
+
+  assign watch_entry_age = age_of(watch_entry.desc.start);
+
+  assign watch_clock = watch_entry_age == TIME_W'(watch_age) && watch_age != '0
+      && (watch_open || watch_done || watch_abort)
+      && (watch_open == (watch_age <= LIFE_W'(T_BLOCK - 1)) || watch_abort);
+
+  assign watch_input = (!watch_open
+      || (open && !watch_abort && open_entry == watch_entry
+          && watch_age == LIFE_W'(open_age) + 1'b1))
+      && (!watch_done || (!watch_open && !watch_abort && watch_age >= LIFE_W'(T_BLOCK)))
+      && (!open || open_entry.desc.start != watch_entry.desc.start || watch_open);
+
+  assign watch_write = (!(watch_done && watch_age == LIFE_W'(T_BLOCK))
+      || (store_write && open_entry == watch_entry))
+      && (!store_write || open_entry.desc.start != watch_entry.desc.start || watch_done);
+
+  assign watch_kept = (watch_stored || watch_loaded == '0)
+      && (!watch_stored || 32'(watch_index) < DEPTH)
+      && (!watch_stored || watch_loaded[OUT_READER] || store[watch_index] == watch_entry)
+      && (!watch_loaded[OUT_READER] || watch_loaded == '1);
+
+  assign inv_watch = !watch_live || (watch_clock && watch_input && watch_write && watch_kept);
+
+  for (genvar r = 0; r < READERS; r++) begin : g_inv_watch
+    localparam int FIRE = fire_age(r);
+    logic [ ADDR_W-1:0] previous;
+    logic [LEVEL_W-1:0] ahead;
+
+    assign previous = rd_ptr[r][ADDR_W-1:0] == '0 ? ADDR_W'(DEPTH - 1)
+        : rd_ptr[r][ADDR_W-1:0] - 1'b1;
+
+    assign ahead = offset(watch_index, rd_ptr[r]);
+
+    assign inv_watch_reader[r] = !watch_stored
+        || (watch_loaded[r]
+            ? (watch_age > LIFE_W'(FIRE) || (held[r] && held_start[r] == watch_entry.desc.start
+                                         && fields_ok[r]))
+            : (watch_age < LIFE_W'(FIRE)
+               && ((rd_load[r] && rd_entry == watch_entry && previous == watch_index)
+                   || ahead < unread[r])));
   end
 
   // ===========================================================================
@@ -398,25 +674,47 @@ module fv_lat_store
     assume (ABORTS || !blk_abort);
   end
 
-  f_stage_block :
-  assert property (@(posedge clk) !rst_n || held_ok == '1);
+  f_fire :
+  assert property (@(posedge clk) !rst_n || fire_ok == '1);
 
-  f_stage_taken :
-  assert property (@(posedge clk) !rst_n || taken_ok == '1);
-
-  f_out_block :
-  assert property (@(posedge clk) !rst_n || out_ok);
-
-  f_out_taken :
-  assert property (@(posedge clk) !rst_n || out_taken_ok);
+  f_fire_only :
+  assert property (@(posedge clk) !rst_n || only_ok == '1);
 
   f_load :
   assert property (@(posedge clk) !rst_n || load_ok == '1);
 
-  c_loads :
-  cover property (@(posedge clk) rst_n && rd_load[STAGES-1] && any_load[STAGES-1]);
+  i_open :
+  assert property (@(posedge clk) !rst_n || inv_open);
+
+  i_write :
+  assert property (@(posedge clk) !rst_n || inv_write);
+
+  i_entry :
+  assert property (@(posedge clk) !rst_n || inv_entry == '1);
+
+  i_newest :
+  assert property (@(posedge clk) !rst_n || inv_newest);
+
+  i_used :
+  assert property (@(posedge clk) !rst_n || inv_used);
+
+  i_reader :
+  assert property (@(posedge clk) !rst_n || inv_reader == '1);
+
+  i_passed :
+  assert property (@(posedge clk) !rst_n || inv_passed == '1);
+
+  i_cross :
+  assert property (@(posedge clk) !rst_n || inv_cross == '1);
+
+  i_watch :
+  assert property (@(posedge clk) !rst_n || inv_watch);
+
+  i_watch_reader :
+  assert property (@(posedge clk) !rst_n || inv_watch_reader == '1);
 
   c_second_out :
-  cover property (@(posedge clk) rst_n && out_go && out_next.desc.seq == 8'd1);
+  cover property (@(posedge clk)
+      rst_n && out_fired && fire_hit[OUT_READER] && fields_ok[OUT_READER]);
 
 endmodule
