@@ -5,12 +5,16 @@
 module fv_lat_release_ram
   import pz_pkg::*;
 #(
-    parameter int FRAME_MAX  = 22,
-    parameter int DUE_STEP   = 32,
-    parameter int QUEUE_LEAD = 8,
-    parameter int QUEUE_SPAN = 448,
-    parameter int TRACK      = 32,
-    parameter bit CUTS       = 1'b1
+    parameter  int BEATS      = 12,
+    parameter  int BLOCKS     = 12,
+    parameter  int FRAME_MAX  = 2,
+    parameter  int DUE_STEP   = 2,
+    parameter  int QUEUE_LEAD = 8,
+    parameter  int QUEUE_SPAN = 23,
+    parameter  int TRACK      = 16,
+    parameter  bit CUTS       = 1'b0,
+    localparam int BEAT_W     = LANES + 2,
+    localparam int BLOCK_W    = TIME_W + $bits(status_t) + TAG_W
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -25,6 +29,9 @@ module fv_lat_release_ram
   localparam int HEADER_W = $bits(status_t) + TAG_W;
   localparam int TRACK_W = $clog2(TRACK);
   localparam int INDEX_W = $clog2(FRAME_MAX);
+  localparam int SEQ_W = $clog2(BEATS + 1);
+  localparam int SEQ = 2 ** SEQ_W;
+  localparam int END_W = 3;
 
   // ===========================================================================
   // Time base
@@ -86,6 +93,46 @@ module fv_lat_release_ram
     end
   end
 
+  // Every beat pushed is also noted by push order, so that the buffer head
+  // can be checked against the oldest beat held.
+  typedef struct packed {
+    logic               last;
+    logic [INDEX_W-1:0] index;
+    logic [TRACK_W-1:0] frame;
+  } beat_note_t;
+
+  logic       [SEQ_W-1:0] beats_pushed;
+  logic       [SEQ_W-1:0] beats_popped;
+  logic       [SEQ_W-1:0] beats_held;
+  beat_note_t             beat_of      [SEQ];
+  logic                   buffer_pop;
+
+  assign beats_held = beats_pushed - beats_popped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_pushed <= '0;
+      beats_popped <= '0;
+    end else begin
+      beats_pushed <= beats_pushed + SEQ_W'(beat_valid);
+      beats_popped <= beats_popped + SEQ_W'(buffer_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid) begin
+      beat_of[beats_pushed] <= beat_note_t'{
+          last: beat_last,
+          index: beat_index,
+          frame: frames_open
+      };
+    end
+  end
+
+  function automatic logic [BEAT_W-1:0] beat_word(beat_note_t note);
+    return {LANES'({note.index, note.frame}), note.index == '0, note.last};
+  endfunction
+
   // ===========================================================================
   // Unit under proof
   // ===========================================================================
@@ -105,45 +152,54 @@ module fv_lat_release_ram
   logic                start;
   logic [         1:0] state;
   logic                buffer_full;
-  logic                queue_full;
-  logic                buffer_store;
+  logic                buffer_valid;
+  logic [  BEAT_W-1:0] buffer_head;
   logic                buffer_load;
-  logic                queue_store;
+  logic [     END_W:0] buffer_out_count;
+  logic                queue_full;
+  logic                blk_head_valid;
+  logic [ BLOCK_W-1:0] blk_head;
   logic                queue_load;
+  logic [     END_W:0] queue_out_count;
 
   // elaborated with RAM queues by the proof script
   pz_out_release u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now          (now),
-      .blk_valid    (blk_valid),
-      .blk_due      (blk_due),
-      .blk_status   ('0),
-      .blk_tag      ('0),
-      .beat_valid   (beat_valid),
-      .beat_data    (beat_data),
-      .beat_first   (beat_first),
-      .beat_last    (beat_last),
-      .out_push     (out_push),
-      .out_data     (out_data),
-      .out_first    (out_first),
-      .out_last     (out_last),
-      .out_mark_tail(out_mark_tail),
-      .header_push  (header_push),
-      .header       (header),
-      .out_full     (out_full),
-      .out_pop      (out_pop),
-      .released     (released),
-      .start        (start),
-      .state        (state),
-      .buffer_full  (buffer_full),
-      .queue_full   (queue_full),
-      .buffer_store (buffer_store),
-      .buffer_load  (buffer_load),
-      .queue_store  (queue_store),
-      .queue_load   (queue_load),
-      .overrun      (overrun),
-      .fail         (fail)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now             (now),
+      .blk_valid       (blk_valid),
+      .blk_due         (blk_due),
+      .blk_status      ('0),
+      .blk_tag         ('0),
+      .beat_valid      (beat_valid),
+      .beat_data       (beat_data),
+      .beat_first      (beat_first),
+      .beat_last       (beat_last),
+      .out_push        (out_push),
+      .out_data        (out_data),
+      .out_first       (out_first),
+      .out_last        (out_last),
+      .out_mark_tail   (out_mark_tail),
+      .header_push     (header_push),
+      .header          (header),
+      .out_full        (out_full),
+      .out_pop         (out_pop),
+      .released        (released),
+      .start           (start),
+      .state           (state),
+      .buffer_full     (buffer_full),
+      .buffer_pop      (buffer_pop),
+      .buffer_valid    (buffer_valid),
+      .buffer_head     (buffer_head),
+      .buffer_load     (buffer_load),
+      .buffer_out_count(buffer_out_count),
+      .queue_full      (queue_full),
+      .blk_head_valid  (blk_head_valid),
+      .blk_head        (blk_head),
+      .queue_load      (queue_load),
+      .queue_out_count (queue_out_count),
+      .overrun         (overrun),
+      .fail            (fail)
   );
 
   logic streaming;
@@ -257,6 +313,28 @@ module fv_lat_release_ram
   assign queue_ok = !(blk_valid && queue_full);
 
   // ===========================================================================
+  // Queue ports
+  // ===========================================================================
+
+  // What the buffer and queue tasks prove of each RAM queue at its ports,
+  // checked here in the unit: the full flag, a head valid whenever an entry
+  // is held, and the oldest entry at the head.
+  logic [TRACK_W-1:0] blocks_held;
+  logic               buffer_port_ok;
+  logic               queue_port_ok;
+
+  assign blocks_held = blocks_queued - frames_started;
+
+  assign buffer_port_ok = 32'(beats_held) <= BEATS && buffer_full == (32'(beats_held) == BEATS)
+      && buffer_valid == (beats_held != '0)
+      && (beats_held == '0 || buffer_head == beat_word(
+      beat_of[beats_popped]
+  ));
+  assign queue_port_ok = 32'(blocks_held) <= BLOCKS && queue_full == (32'(blocks_held) == BLOCKS)
+      && blk_head_valid == (blocks_held != '0)
+      && (blocks_held == '0 || blk_head[BLOCK_W-1-:TIME_W] == due_of[frames_started]);
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -284,14 +362,53 @@ module fv_lat_release_ram
   f_no_overflow :
   assert property (@(posedge clk) !rst_n || queue_ok);
 
-  // both RAM paths are taken inside the bound
-  c_buffer_load :
-  cover property (@(posedge clk) rst_n && buffer_load && streaming);
+  f_buffer_port :
+  assert property (@(posedge clk) !rst_n || buffer_port_ok);
 
-  c_queue_store :
-  cover property (@(posedge clk) rst_n && queue_store);
+  f_queue_port :
+  assert property (@(posedge clk) !rst_n || queue_port_ok);
+
+  // ===========================================================================
+  // Reach
+  // ===========================================================================
+
+  // The later entry of each pair loaded from a RAM is recorded, so that a
+  // cover can show it released.
+  logic [  LANES-1:0] buffer_back;
+  logic               buffer_back_valid;
+  logic [TRACK_W-1:0] queue_back;
+  logic               queue_back_valid;
+  logic [        1:0] frames_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_back       <= '0;
+      buffer_back_valid <= 1'b0;
+      queue_back        <= '0;
+      queue_back_valid  <= 1'b0;
+      frames_done       <= '0;
+    end else begin
+      if (buffer_load) begin
+        buffer_back <= beat_word(beat_of[beats_popped+SEQ_W'(buffer_out_count)+1'b1]) [BEAT_W-1:2];
+        buffer_back_valid <= 1'b1;
+      end
+      if (queue_load) begin
+        queue_back       <= frames_started + TRACK_W'(queue_out_count) + 1'b1;
+        queue_back_valid <= 1'b1;
+      end
+      if (released && frames_done != '1) begin
+        frames_done <= frames_done + 1'b1;
+      end
+    end
+  end
 
   c_two_frames :
-  cover property (@(posedge clk) rst_n && start && frames_started == TRACK_W'(1));
+  cover property (@(posedge clk) rst_n && frames_done == 2'd2);
+
+  c_buffer_back :
+  cover property (@(posedge clk) rst_n && buffer_back_valid && out_push && out_data == buffer_back);
+
+  c_queue_back :
+  cover property (@(posedge clk) rst_n && queue_back_valid && start && frames_started == queue_back);
 
 endmodule

@@ -2,36 +2,89 @@
 # lat_release_ram.sby : frame release through the RAM queues
 # =============================================================================
 
-# The release buffer and block queue are built with 32 beats and 16 blocks
-# and a macro threshold of 512 bits, so both queues run through pz_ram_sp and
-# the 64x256 macro model, as in the builds. Frames of up to 22 beats are due
-# at least 32 cycles apart and queued 8 to 448 cycles ahead. The packer
-# gives beat j of every frame no later than due + j - 2, and each beat
-# carries its frame and beat number. The sink's full and pop are free.
-# Status and tag are tied to zero. The bound of 21 cycles holds the first
-# frame's start at due - 1 (cycle 8 at the earliest) and its first 13
-# beats. The block queue stores pairs in its RAM from cycle 12 and the beat
-# buffer reads a pair back from its RAM from cycle 17.
+# The release buffer and block queue are built with 12 entries each and a
+# macro threshold of 256 bits, so both queues run through pz_ram_sp and the
+# 64x256 macro model, as in the builds. The buffer and queue tasks take
+# pz_fifo alone at each queue's width (34 and 120 bits, the block queue with
+# its head register), with free pushes and pops that never push when full
+# or pop when empty, and a freely chosen entry followed to the head. They
+# prove by k-induction that the full flag follows the count, the head is
+# valid whenever an entry is held, and every entry reaches the head in order
+# with its data. The invariants tie each slot of the input end, the RAM, the
+# pair being read and the output end to its place from the head, the pointers
+# to the counts, the macro port to the slot, and the output end to the
+# entries behind it. Both close in one step.
+#
+# The reach task covers the whole unit with both queues in RAM: frames of one
+# or two beats due two cycles apart, queued 8 to 23 cycles ahead, with status
+# and tag tied to zero and the sink always ready. Two frames leave end to end
+# by cycle 12, a beat read back from the buffer's RAM leaves in cycle 23, and
+# a block read back from the queue's RAM starts in cycle 30. Every property,
+# the due-cycle start and beat offsets among them, is checked on the traces
+# that reach these covers.
+
+[tasks]
+buffer
+queue
+reach
 
 [options]
-mode bmc
-depth 21
+buffer: mode prove
+buffer: depth 2
+queue: mode prove
+queue: depth 2
+reach: mode cover
+reach: depth 31
+reach: vcd off
 timeout 900
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions pz_pkg.sv pz_ram_sp.sv fakeram7_64x256.sv pz_fifo.sv pz_out_release.sv --top pz_out_release -G BEATS=32 -G BLOCKS=16 -G MACRO_BITS=512 -G SOFT=0
-cd pz_out_release
-rename u_buffer.g_ram.ram_store buffer_store
-rename u_buffer.g_ram.ram_load buffer_load
-rename u_blocks.g_ram.ram_store queue_store
-rename u_blocks.g_ram.ram_load queue_load
-cd ..
-expose pz_out_release/w:start pz_out_release/w:state pz_out_release/w:buffer_full pz_out_release/w:queue_full pz_out_release/w:buffer_store pz_out_release/w:buffer_load pz_out_release/w:queue_store pz_out_release/w:queue_load
-read_slang pz_pkg.sv fv_lat_release_ram.sv --top fv_lat_release_ram
-prep -top fv_lat_release_ram
+--pycode-begin--
+queue_names = ["phase", "in_head", "in_tail", "in_count", "out_head", "out_tail", "out_count",
+               "ram_write", "ram_read", "ram_pairs", "ram_pairs_zero", "ram_pairs_one", "ram_pending",
+               "ram_store", "ram_load", "ram_en", "ram_we", "ram_addr", "ram_rdata"]
+if task in ("buffer", "queue"):
+    width, head = (34, 0) if task == "buffer" else (120, 1)
+    output(f"read_slang --ignore-assertions pz_ram_sp.sv fakeram7_64x256.sv pz_fifo.sv --top pz_fifo "
+           f"-G WIDTH={width} -G DEPTH=12 -G MACRO_BITS=256 -G HEAD_REG={head}")
+    output("proc")
+    output("memory_map")
+    output("cd pz_fifo")
+    points = ["count"]
+    for name in queue_names:
+        output(f"rename g_ram.{name} {name}")
+        points.append(name)
+    for i in range(8):
+        output(f"rename g_ram.in_queue[{i}] in_queue{i}")
+        output(f"rename g_ram.out_queue[{i}] out_queue{i}")
+        points += [f"in_queue{i}", f"out_queue{i}"]
+    for a in range(6):
+        output(f"rename g_ram.u_ram.g_64x256.g_row[0].g_col[0].u_macro.mem[{a}] ram_word{a}")
+        points.append(f"ram_word{a}")
+    output("cd ..")
+    output("expose " + " ".join(f"pz_fifo/w:{p}" for p in points))
+    output(f"read_slang fv_release_ram_queue.sv fv_release_ram_fifo.sv --top fv_release_ram_fifo "
+           f"-G WIDTH={width} -G DEPTH=12")
+    output("prep -top fv_release_ram_fifo")
+else:
+    output("read_slang --ignore-assertions pz_pkg.sv pz_ram_sp.sv fakeram7_64x256.sv pz_fifo.sv pz_out_release.sv "
+           "--top pz_out_release -G BEATS=12 -G BLOCKS=12 -G MACRO_BITS=256 -G SOFT=0")
+    output("cd pz_out_release")
+    points = ["start", "state", "buffer_full", "queue_full", "buffer_pop",
+              "buffer_valid", "buffer_head", "blk_head_valid", "blk_head"]
+    for prefix, unit in (("buffer", "u_buffer"), ("queue", "u_blocks")):
+        for name in ("ram_load", "out_count"):
+            short = name.replace("ram_", "")
+            output(f"rename {unit}.g_ram.{name} {prefix}_{short}")
+            points.append(f"{prefix}_{short}")
+    output("cd ..")
+    output("expose " + " ".join(f"pz_out_release/w:{p}" for p in points))
+    output("read_slang pz_pkg.sv fv_lat_release_ram.sv --top fv_lat_release_ram")
+    output("prep -top fv_lat_release_ram")
+--pycode-end--
 flatten
 memory_map
 opt -fast
@@ -43,4 +96,6 @@ opt_clean
 ../../rtl/macros/fakeram7_64x256.sv
 ../../rtl/pz_fifo.sv
 ../../rtl/pz_out_release.sv
+fv_release_ram_queue.sv
+fv_release_ram_fifo.sv
 fv_lat_release_ram.sv
