@@ -15,17 +15,22 @@
 # to the counts, the macro port to the slot, and the output end to the
 # entries behind it. Both close in one step.
 #
-# The reach task covers the whole unit with both queues in RAM: frames of one
-# or two beats due two cycles apart, queued 8 to 23 cycles ahead, with status
-# and tag tied to zero and the sink always ready. Two frames leave end to end
-# by cycle 12, a beat read back from the buffer's RAM leaves in cycle 23, and
-# a block read back from the queue's RAM starts in cycle 30. Every property,
-# the due-cycle start and beat offsets among them, is checked on the traces
-# that reach these covers.
+# The release and reach tasks take the whole unit with both queues in RAM,
+# frames of one or two beats due two cycles apart and queued 8 to 23 cycles
+# ahead, and status and tag tied to zero. The release task proves to a depth
+# of 18 cycles, with the sink's full and pop free, that every frame starts in
+# the cycle before its due cycle and that each beat leaves one cycle after the
+# one before, with its own frame and beat number, pushed unless cut. Within
+# the bound two frames leave end to end (cycle 12), and the block queue and
+# the beat buffer each read a pair back from RAM (cycles 15 and 17). The
+# reach task, with the sink always ready, covers a beat read back from the
+# buffer's RAM leaving (cycle 23) and a block read back from the queue's RAM
+# starting (cycle 30), and checks every property on those traces.
 
 [tasks]
 buffer
 queue
+release
 reach
 
 [options]
@@ -33,6 +38,8 @@ buffer: mode prove
 buffer: depth 2
 queue: mode prove
 queue: depth 2
+release: mode bmc
+release: depth 18
 reach: mode cover
 reach: depth 31
 reach: vcd off
@@ -82,7 +89,8 @@ else:
             points.append(f"{prefix}_{short}")
     output("cd ..")
     output("expose " + " ".join(f"pz_out_release/w:{p}" for p in points))
-    output("read_slang pz_pkg.sv fv_lat_release_ram.sv --top fv_lat_release_ram")
+    cuts = 1 if task == "release" else 0
+    output(f"read_slang pz_pkg.sv fv_lat_release_ram.sv --top fv_lat_release_ram -G CUTS={cuts}")
     output("prep -top fv_lat_release_ram")
 --pycode-end--
 flatten
