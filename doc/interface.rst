@@ -270,8 +270,8 @@ In the link build TOTAL, LATENCY and ACTIVE_TOTAL reset to L_LINK, which
 follows the top's N_MAX (Penzance-TPC specification, sections 6.2 and 16.5)
 as the table below gives. In the terminal build TOTAL resets to
 4,564 (0x000011D4) at every N_MAX, and LATENCY and ACTIVE_TOTAL reset to
-L_TERM of the reset configuration, 2,776 + L_OUT_T cycles (3,115 at
-N_MAX = 256), and follow a configuration applied at a block start from the
+L_TERM of the reset configuration at the top's N_MAX (3,115 cycles at
+N_MAX = 256 and 930 at N_MAX = 64), and follow a configuration applied at a block start from the
 sixth cycle after that start.
 
 The link build's reset values at each N_MAX are listed below.

@@ -578,20 +578,27 @@ Run              Part  Unit and size                    Engine           Mode   
 ===============  ====  ===============================  ===============  =====  =====  ================================
 lat_seq          1, 3  ``pz_iter_seq`` with             smtbmc,          prove  11     tag and fields the schedule does
                        ``pz_lat_ctrl``, N_MAX = 32      bitwuzla                       not read, store of 8 entries
-lat_store        2     ``pz_iter_seq``, N_MAX = 32,     abc bmc3         bmc    44     tag of 4 bits, codes and
-                       store of 16 entries in flops                                    shortenings, other fields zero
+lat_store        2     ``pz_iter_seq``, N_MAX = 32,     smtbmc,          prove  2      two stages, tag of 4 bits,
+                       two stages, store of 3 entries   bitwuzla                       codes and shortenings, other
+                       in flops                                                        fields zero
 lat_engine       4     ``pz_hi_engine``, N_MAX = 32,    smtbmc, yices    prove  27     reset after the first cycle
                        lines of 32-by-32 codes
 lat_pack         6     ``pz_out_reader`` and            abc bmc3         bmc    130    two blocks, data zero
                        ``pz_out_pack``, N_MAX = 32
-lat_release_ram  7, 8  ``pz_out_release``, 32 beats     abc bmc3         bmc    21     status and tag zero
-                       and 16 blocks in RAM
+lat_release_ram  7     ``pz_fifo``, tasks buffer and    smtbmc,          prove  2      pushes, pops and data free, no
+                       queue, 34 and 120 bits, 12       bitwuzla                       push when full, no pop when
+                       entries in RAM                                                  empty
+lat_release_ram  7, 8  ``pz_out_release``, task         smtbmc,          bmc    18     frames of 1 or 2 beats due 2
+                       release, 12 beats and 12         bitwuzla                       cycles apart, queued 8 to 23
+                       blocks in RAM                                                   ahead, status and tag zero
+lat_release_ram  7, 8  as above, task reach             smtbmc,          cover  31     as release, sink always ready
+                                                        bitwuzla
 lat_release      8     ``pz_out_release``, 8 beats and  smtbmc, yices    prove  8      packer contract at the buffer
                        2 blocks in flops
 lat_due          1     ``pz_lat_ctrl``, terminal build  smtbmc,          prove  10     none
                                                         bitwuzla
-lat_pass         T     ``pz_term_seq``, N_MAX = 32,     abc bmc3         bmc    108    I = 1, no abort or commit
-                       I = 1
+lat_pass         T     ``pz_term_seq``, N_MAX = 32,     smtbmc,          prove  3      no abort, tag, due and combining
+                       ITER_MAX = 8                     bitwuzla                       fields zero
 lat_comb         C     ``pz_comb``, N_MAX = 32,         smtbmc,          prove  10     none
                        2 buffers in flops               bitwuzla
 ===============  ====  ===============================  ===============  =====  =====  ================================
@@ -602,15 +609,10 @@ the formatter and E1 (or pass 0), which gives every formatter beat and
 abort on exactly L_COMB cycles later. Parts 3 and T take that delay for
 stage 1's holder, E1's abort and the engine side of every pass, and their
 harnesses give the sequencers the formatter's abort L_COMB cycles late.
-
-With L_COMB in the schedule, the runs that it touches were measured as
-``make formal`` runs them, on a shared machine of 8 cores at a load average
-of about 30. lat_seq took 25 s of wall time (11 s of CPU), lat_store 159 s
-(110 s), lat_due 5 s (4 s), lat_pass 228 s (143 s) and lat_comb 13 s (6 s).
-lat_seq needs a depth of 11, because stage 1's holder is now loaded from
-the start delayed by L_COMB (7 cycles at N_MAX = 32) and the induction must
-reach past that delay. Reset is held high after the first
-cycle in every run.
+lat_seq needs a depth of 11, because stage 1's holder is loaded from the
+start delayed by L_COMB (7 cycles at N_MAX = 32) and the induction must
+reach past that delay. Reset is held high after the first cycle in every
+run. The times of every run are printed by ``make formal``.
 
 The engine is proved at N_MAX = 32 (L_ENG = 25), where every line is one
 beat. Its R, W, shortening, pattern count, rule and half-iteration
@@ -619,15 +621,60 @@ the longest at 32-by-32 codes, their due cycles are at least 32 cycles
 apart and the blocks are queued 8 to 2,048 cycles ahead. The sink's full
 and pop are free in every cycle, so every stall and every cut is covered.
 
-The bounded runs cover the following.
+The inductive runs of the store, the RAM queues and the pass schedule hold
+invariants beside their properties. Each invariant is asserted, so it is
+proved with the property, and none is assumed.
 
-* lat_store. Block starts, ends and aborts are free, as the formatter
-  gives them. The first complete block is written in cycle 33 at the
-  earliest, and all eight readers take it by cycle 42, so the bound covers
-  the write and every read of the first blocks. A second block reaches a
-  reader only after that reader's holder has fired the first one, 66
-  cycles or more after the start and beyond the bound. Near depth 44 a
-  solver step takes 15 to 50 seconds, and the time grows with each step.
+* lat_store. One block, picked freely at its start, is followed through
+  the descriptor store of a sequencer built with two stages, whose two
+  readers fill E2's holder and the output holder. Block starts, ends and
+  aborts are free, as the formatter gives them. Each reader must load the
+  block once, before its holder fires, with the fields written for it, and
+  each holder must fire it exactly at its offset and never fire an aborted
+  block. The invariants tie the open entry to the open block, the store's
+  occupancy to the blocks in flight (in start order, at least 32 cycles
+  apart, the newest being the last written), each reader's position,
+  holder and wait for the port to the others, and the picked block to its
+  place. The run closes at depth 2, so it holds for any number of blocks.
+  The same harness closes at three stages with five entries and at four
+  stages with seven entries, in about 450 s and 1,090 s of CPU, which is
+  too long for ``make formal``, and it was not closed at eight stages.
+* lat_release_ram. The buffer and queue tasks take ``pz_fifo`` alone at
+  the widths of the beat buffer (34 bits) and of the block queue (120
+  bits, with its head register), 12 entries deep, so that pairs pass
+  through the RAM wrapper and the 64x256 macro model. Pushes, pops and data
+  are free, except that nothing is pushed into a full queue or popped from
+  an empty one. The full flag follows the count, the head is valid in
+  every cycle in which an entry is held, and a freely chosen entry reaches
+  the head in order with the data it was pushed with, for any number of
+  entries, so for pairs written to and read back from the RAM any number
+  of times. The invariants tie each slot of the input end, the RAM, the
+  pair being read and the output end to its place from the head, the RAM
+  pointers to the pair count, and the macro port to the slot it serves.
+  The release task runs the whole unit with both queues in RAM to 18
+  cycles, with frames of one or two beats due two cycles apart and queued
+  8 to 23 cycles ahead, and with the sink free. Within the bound two frames
+  leave end to end (cycle 12), and the block queue and the beat buffer
+  each read a pair back from RAM (cycles 15 and 17). The reach task, with
+  the sink always ready, covers a beat read back from the buffer's RAM
+  leaving in cycle 23 and a block read back from the queue's RAM starting
+  in cycle 30, and every property is checked on those traces. Part 8 at
+  the builds' frame lengths and due spacing is the lat_release run, whose
+  flop queues give the release the same ports.
+* lat_pass. The run is a k-induction of depth 3 at ITER_MAX = 8, as the
+  terminal build is built. It holds for any number of blocks, every I from
+  1 to 8, any shortening and commits that wait for the drain, with block
+  starts free at every open slot. The harness counts down, for each block
+  in flight, the cycles to its next pass and to its descriptor. The
+  invariants state that the slot bitmap holds exactly the passes still to
+  run of every block in flight, K slots apart, each slot owned by that
+  block's entry, that each entry holds its block's next pass, that passes
+  in the L_COMB delay and busy holders sit at the stage or count of their
+  age with at most one holder busy, that blocks in flight wait for
+  distinct cycles, are at most the last three started and started at least
+  T cycles apart, and that a slot opens only when its slots are free or no
+  block is in flight. Aborts are left out, and the tag, due cycle and
+  combining fields are zero, since the schedule does not read them.
 * lat_pack. Two blocks of any shortening arrive in the first or second
   cycle and 32 or 33 cycles later, each in either slot phase, which covers
   both frames end to end (the second frame's last beat is due by cycle
@@ -635,38 +682,29 @@ The bounded runs cover the following.
   LEAD = 31. The first bank read comes one cycle after the read start, so
   this is the lead of 31 that section 8.5 gives at N_MAX = 32, and
   L_OUT = 41 at that size meets L_OUT >= LEAD + 2 = 34.
-* lat_release_ram. The harness packs beat j of every frame no later than
-  due + j - 2 and numbers every beat, and it checks the number of every
-  beat released, with the sink free. Within the bound the first frame
-  starts at due - 1 (cycle 8 at the earliest) and its first 13 beats leave
-  one per cycle. The block queue stores pairs in its RAM from cycle 12, and
-  the beat buffer reads a pair back from its RAM from cycle 17, but no
-  block comes back out of the block queue's RAM, which needs nine blocks
-  queued and eight released. Near depth 21 a solver step takes 25 to 60
-  seconds.
-* lat_pass. The first block starts in cycle 2, the first open slot after
-  reset, and later blocks at any open slot, with I = 1 and no abort or
-  commit. The bound covers pass 0 and pass 1 of the first block (pass 1
-  enters the engine in cycle 107), but not its descriptor at S_1 + L_ENG
-  (cycle 132).
 
-Each bounded run was seen to fail on a fault planted in a copy of its
-unit: the store run on an inverted tag at the store's write (cycle 36), the
-RAM queue run on a due compare one cycle early (cycle 8) and the pass run
-on a pass trigger one cycle late (cycle 5).
+Each of these runs was seen to fail on faults planted in a copy of its
+unit. The store run fails on an inverted tag at the open entry, a stage
+holder loaded to fire one cycle late, a store read granted in the cycle of
+a write and pointers that wrap one entry early. The RAM queue tasks fail
+on a read pointer that skips a pair and on a pair whose later entry is
+replaced by the earlier one, and the release task on a due compare one
+cycle early (cycle 8). The pass run fails on a pass chosen one cycle
+early, a holder that fires one cycle late, the slots of passes 2 and later
+moved by one, and pass 0 carrying the next block's sequence number.
 
 The following parts are therefore checked in full in simulation only:
 
-* Part 2 for a block that follows another one through a reader, and for
-  more than one block in the store at once.
+* Part 2 with more than two readers on the store port, where a stage
+  holder can wait behind up to seven other readers.
 * Part 6 at codes larger than 32 by 32. The largest packing leads are
   measured for every code pair and shortening in section 8.5.
-* Part 7 for a queue whose entries pass through the RAM more than once,
-  and for the block queue's RAM.
-* The terminal pass schedule beyond the first two passes of one block, for
-  I above 1, with aborts and across a configuration change, and the fields
-  and due cycle of the terminal descriptor, which the lat_pass run does
-  not follow.
+* Part 8 on RAM queues at the builds' frame lengths and due spacing, which
+  follows from lat_release and the queues' ports, and beyond 18 cycles at
+  the narrowed timing.
+* The terminal pass schedule around an aborted block, and the fields and
+  due cycle of the terminal descriptor, which the lat_pass run does not
+  follow.
 
 Each property also runs as concurrent assertions in the top-level tests of
 both builds, in the checkers below, which are bound into the units. The
@@ -1529,10 +1567,24 @@ first output beat of every block is due at t0 + L_TOTAL, with
 L_TERM <= L_TOTAL <= L_TERM + P_MAX checked at COMMIT against the natural
 latency of the shadow configuration.
 
+A terminal top built at a smaller N_MAX takes every term of the formula
+from its own size: L_COMB = B_MAX + 6, L_ENG = B_MAX + 24, L_TP = T_MAX + 8
+and L_OUT_T from section 8.5. K stays 3 at T = 32 and 2 for every larger T,
+because L_ENG + 8 lies between 33 and 40. COMMIT accepts only codes up to
+N_MAX, and P_MAX stays 65,536. The terms at the two sizes that are built
+and tested are given below.
+
+=====  ======  =====  =====  =======  ====================
+N_MAX  L_COMB  L_ENG  L_TP   L_OUT_T  L_TERM
+=====  ======  =====  =====  =======  ====================
+64     8       26     136    86       258 + (2I - 1)*K*T
+256    14      32     2,056  339      2,443 + (2I - 1)*K*T
+=====  ======  =====  =====  =======  ====================
+
 The formula is the sum of the steps of a block through the terminal build,
 and each step is a part of the latency proof of section 6.4. The lat_due
 run proves that the due cycle is t0 + L_TERM, or t0 + L_TOTAL. The lat_pass
-run proves, to its bound, that pass p enters the engine at
+run proves, for any number of blocks without aborts, that pass p enters the engine at
 t0 + L_FMT + L_COMB + p*K*T and that the descriptor of the last pass leaves
 at t0 + L_FMT + L_COMB + (2I - 1)*K*T + L_ENG. From there the output transpose adds
 L_TP and the output stage L_OUT_T, as in the link build.
