@@ -156,7 +156,7 @@ module pz_comb_store
   always_comb begin
     push_entry.buffer = cur_buf;
     push_entry.addr   = word_addr(cur_buf, cur_pair, wr_beat[GROUP_W-1:0]);
-    push_entry.rot    = ROT_W'(cur_pair);
+    push_entry.rot    = cur_pair[ROT_W-1:0];
     for (int lane = 0; lane < LANES; lane++) begin
       push_entry.words[lane] = {wr_r[lane], even_line[wr_beat[GROUP_W-1:0]][lane]};
     end
@@ -251,6 +251,15 @@ module pz_comb_store
     end
   end
 
+  // 32-row group of the access, always 0 when lines have one beat
+  logic [GROUP_W-1:0] rd_group;
+
+  if (B_MAX > 1) begin : g_rd_group
+    assign rd_group = rd_row_q[PAIR_ROW_W-1:ROT_W];
+  end else begin : g_rd_group_one
+    assign rd_group = '0;
+  end
+
   // due slots of the two rows of this access, and the bank pair addresses
   logic [SLOT_W-1:0]             issue_slot_even;
   logic [SLOT_W-1:0]             issue_slot_odd;
@@ -262,9 +271,9 @@ module pz_comb_store
     issue_slot_even = slot_add(rd_due_q, (SLOT_W + 1)'(rd_beat_q));
     issue_slot_odd  = slot_add(issue_slot_even, (SLOT_W + 1)'(rd_br_m1_q) + 1'b1);
     for (int m = 0; m < PAIRS; m++) begin
-      k = ROT_W'(m) - ROT_W'(rd_row_q);
+      k = ROT_W'(m) - rd_row_q[ROT_W-1:0];
       pair = PAIR_W'(int'(rd_beat_q) * PAIRS + int'(k));
-      issue_addr[m] = word_addr(rd_buf_q, pair, GROUP_W'(rd_row_q >> ROT_W));
+      issue_addr[m] = word_addr(rd_buf_q, pair, rd_group);
     end
   end
 
@@ -347,7 +356,7 @@ module pz_comb_store
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      fetch_rot_q       <= ROT_W'(rd_row_q);
+      fetch_rot_q       <= rd_row_q[ROT_W-1:0];
       fetch_slot_even_q <= issue_slot_even;
       fetch_slot_odd_q  <= issue_slot_odd;
     end

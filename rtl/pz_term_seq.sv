@@ -84,7 +84,8 @@ module pz_term_seq
   localparam int PHASE_W = $clog2(t_max(N_MAX));
   localparam int PASS_W = $clog2(2 * ITER_MAX);
   localparam int ENTRY_W = $clog2(BLOCKS);
-  localparam int GRID_W = 2 * BEAT_W + 1;  // Br*Bc
+  localparam int B_MAX = b_max(N_MAX);
+  localparam int GRID_W = $clog2(B_MAX * B_MAX + 1);  // Br*Bc
   localparam int SPAN_W = GRID_W + 2 + PASS_W + LANE_W;  // (2I-1)*K*T
   localparam int INFO_W = 2 * POS_W;  // information bits of a block
   localparam int HOLD_W = $clog2(L_ENG);
@@ -148,7 +149,7 @@ module pz_term_seq
     shape.br_m1     = br_m1;
     shape.bc_m1     = bc_m1;
     shape.grid      = grid;
-    shape.t_m1      = (PHASE_W'(grid - 1'b1) << LANE_W) | PHASE_W'(LANES - 1);
+    shape.t_m1      = PHASE_W'(int'(grid) * LANES - 1);
     shape.k3        = grid == GRID_W'(1);
     shape.last_pass = PASS_W'({cfg.iterations, 1'b0} - 1'b1);
     shape.mask      = pass_mask(shape.k3, cfg.iterations);
