@@ -57,8 +57,13 @@ ci:
 # Lint
 # -----------------------------------------------------------------------------
 
+# Each build is also linted below its shipped size, where widths that follow
+# N_MAX are narrowest. The size targets stay off .PHONY, which would keep the
+# pattern rules from matching them.
+LINT_SIZES := lint-link-n32 lint-link-n64 lint-term-n32 lint-term-n64
+
 lint:
-	@$(MAKE) --no-print-directory -j$(NPROC) -Otarget lint-link lint-term
+	@$(MAKE) --no-print-directory -j$(NPROC) -Otarget lint-link $(LINT_SIZES) lint-term
 
 lint-link:
 	@echo "lint: link build, tops: $(or $(LINK_TOPS),none yet (package only))"
@@ -75,6 +80,16 @@ else
 	@echo "lint: FAIL, rtl/term.f does not exist yet, terminal build not linted"
 	@false
 endif
+
+lint-link-n%:
+	verilator --lint-only -Wall $(WAIVERS) -f rtl/sim_models.f -f rtl/link.f --top-module pz_link_top -GN_MAX=$*
+	slang -Wextra -Wpedantic -Werror $(SLANG_WAIVERS) -f rtl/sim_models.f -f rtl/link.f \
+	  --top pz_link_top -G N_MAX=$*
+
+lint-term-n%:
+	verilator --lint-only -Wall $(WAIVERS) -f rtl/sim_models.f -f rtl/term.f --top-module pz_term_top -GN_MAX=$*
+	slang -Wextra -Wpedantic -Werror $(SLANG_WAIVERS) -f rtl/sim_models.f -f rtl/term.f \
+	  --top pz_term_top -G N_MAX=$*
 
 # -----------------------------------------------------------------------------
 # Synthesis lint
