@@ -60,13 +60,16 @@ module pz_ram_sp #(
 
   assign row = ROW_W'({1'b0, addr_pad} >> TILE_ADDR_W);
 
+  // Each macro row gates its write enable with its own row select, as it does
+  // its chip enable. One enable shared by every macro of an array stayed one
+  // net from one flop in synthesis, and it missed the clock at 64 macros.
   if (USE_MACRO && TILE_DEPTH == 256 && TILE_WIDTH == 32) begin : g_256x32
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         fakeram7_256x32 u_macro (
             .clk    (clk),
             .ce_in  (en && row == ROW_W'(r)),
-            .we_in  (we),
+            .we_in  (we && row == ROW_W'(r)),
             .addr_in(addr_pad[TILE_ADDR_W-1:0]),
             .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
@@ -81,7 +84,7 @@ module pz_ram_sp #(
         fakeram7_64x256 u_macro (
             .clk    (clk),
             .ce_in  (en && row == ROW_W'(r)),
-            .we_in  (we),
+            .we_in  (we && row == ROW_W'(r)),
             .addr_in(addr_pad[TILE_ADDR_W-1:0]),
             .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
@@ -96,7 +99,7 @@ module pz_ram_sp #(
         fakeram7_2048x39 u_macro (
             .clk    (clk),
             .ce_in  (en && row == ROW_W'(r)),
-            .we_in  (we),
+            .we_in  (we && row == ROW_W'(r)),
             .addr_in(addr_pad[TILE_ADDR_W-1:0]),
             .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
@@ -113,7 +116,7 @@ module pz_ram_sp #(
         fakeram7_256x256 u_macro (
             .clk    (clk),
             .ce_in  (en && row == ROW_W'(r)),
-            .we_in  (we),
+            .we_in  (we && row == ROW_W'(r)),
             .addr_in(addr_pad[TILE_ADDR_W-1:0]),
             .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
@@ -124,7 +127,7 @@ module pz_ram_sp #(
         fakeram7_256x32 u_macro (
             .clk    (clk),
             .ce_in  (en && row == ROW_W'(r)),
-            .we_in  (we),
+            .we_in  (we && row == ROW_W'(r)),
             .addr_in(addr_pad[TILE_ADDR_W-1:0]),
             .wd_in  (wdata_pad[WIDE_COLS*TILE_WIDTH+:NARROW_W]),
             .rd_out (row_rdata[r][WIDE_COLS*TILE_WIDTH+:NARROW_W])
@@ -140,7 +143,7 @@ module pz_ram_sp #(
         fakeram7_64x21 u_macro (
             .clk    (clk),
             .ce_in  (en && row == ROW_W'(r)),
-            .we_in  (we),
+            .we_in  (we && row == ROW_W'(r)),
             .addr_in(addr_pad[TILE_ADDR_W-1:0]),
             .wd_in  (wdata_pad[c*TILE_WIDTH+:TILE_WIDTH]),
             .rd_out (row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH])
