@@ -38,6 +38,11 @@ module pz_lat_ctrl
   localparam int BUILD_LINK = 1;
   localparam int BUILD_TERM = 2;
 
+  // line beats of a constant code, for reset values
+  function automatic int reset_beats(code_cfg_t code_cfg);
+    return (code_n(code_cfg.code) - int'(code_cfg.short_len) + LANES - 1) >> LANE_W;
+  endfunction
+
   if (BUILD == BUILD_LINK) begin : g_link
 
     // =========================================================================
@@ -97,6 +102,18 @@ module pz_lat_ctrl
       return BLOCK_W'(length >> LANE_W);
     endfunction
 
+    // Every stage resets to the value that the reset configuration gives it,
+    // so that LATENCY and ACTIVE_TOTAL read their reset values from the first
+    // cycle after reset and not only once the pipeline has filled.
+    localparam int RESET_ROWS = reset_beats(CFG_RESET.row);
+    localparam int RESET_COLS = reset_beats(CFG_RESET.col);
+    localparam int RESET_PASSES = 2 * int'(CFG_RESET.iterations) - 1;
+    localparam int RESET_GRID = RESET_ROWS * RESET_COLS;
+    localparam int RESET_PASS_K = RESET_PASSES * (RESET_GRID == 1 ? 3 : 2);
+    localparam int RESET_SLOTS = RESET_PASS_K * RESET_GRID;
+    localparam int RESET_NATURAL = RESET_SLOTS * LANES + FIXED;
+    localparam int RESET_LATENCY = CFG_RESET.const_delay ? int'(CFG_RESET.total) : RESET_NATURAL;
+
     pz_cfg_t               lane_cfg    [LANES_LAT];
     logic    [TOTAL_W-1:0] lane_natural[LANES_LAT];
     logic                  lane_const  [LANES_LAT];
@@ -135,19 +152,19 @@ module pz_lat_ctrl
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          rows_q    <= '0;
-          cols_q    <= '0;
-          passes_q  <= '0;
-          grid_q    <= '0;
-          passes2_q <= '0;
-          grid3_q   <= '0;
-          pass_k_q  <= '0;
-          slots_q   <= '0;
-          natural_q <= '0;
-          latency_q <= '0;
+          rows_q    <= BLOCK_W'(RESET_ROWS);
+          cols_q    <= BLOCK_W'(RESET_COLS);
+          passes_q  <= ITER2_W'(RESET_PASSES);
+          grid_q    <= GRID_W'(RESET_GRID);
+          passes2_q <= ITER2_W'(RESET_PASSES);
+          grid3_q   <= GRID_W'(RESET_GRID);
+          pass_k_q  <= PASSK_W'(RESET_PASS_K);
+          slots_q   <= SLOT_W'(RESET_SLOTS);
+          natural_q <= TOTAL_W'(RESET_NATURAL);
+          latency_q <= TOTAL_W'(RESET_LATENCY);
           for (int stage = 0; stage < NATURAL_LAT; stage++) begin
-            const_q[stage] <= 1'b0;
-            total_q[stage] <= '0;
+            const_q[stage] <= CFG_RESET.const_delay;
+            total_q[stage] <= CFG_RESET.total;
           end
         end else begin
           rows_q <= beats(lane_cfg[lane].row);
