@@ -78,18 +78,43 @@ def read_known(path):
 # One run with a wall-clock limit
 # -----------------------------------------------------------------------------
 
+# CPU seconds (user and system) of the commands that this thread ran since
+# its task began, children included
+CPU = threading.local()
+
+
+def cpu_seconds():
+    return getattr(CPU, "seconds", 0.0)
+
+
 def run(command, log, cwd, timeout, env=None, mode="w"):
     """Returns the exit code, or None on timeout."""
     with open(log, mode) as out:
         process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
                                    env=env, start_new_session=True)
+        expired = threading.Event()
+
+        def kill():
+            expired.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        # wait4 gives this command's own usage, which the other jobs running
+        # at the same time would blur in the usage of the whole process.
+        timer = threading.Timer(timeout, kill)
+        timer.start()
         try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+            _, status, usage = os.wait4(process.pid, 0)
+        finally:
+            timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        CPU.seconds = cpu_seconds() + usage.ru_utime + usage.ru_stime
+        if expired.is_set():
             out.write(f"\nwall-clock limit of {timeout} s reached\n")
             return None
+        return process.returncode
 
 
 def judge(test, log, code):
@@ -145,11 +170,14 @@ def build_verilator(test, root, build, timeout, threads=None, runs=1):
             limit = max(timeout, BUILD_TIMEOUT)
             start = time.monotonic()
 
-            # Verilate
+            # Verilate. Functions are split at 2,000 statements, because the
+            # compiler's time grows faster than a function's size. The terminal
+            # top compiled in a sixth less CPU time so, and ran as fast.
             command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-O2",
-                       "-j", jobs, "--coverage-line", "--coverage-user", "--x-assign", "unique",
-                       "--x-initial", "unique", "rtl/lint_waivers.vlt", "-f", test["files"],
-                       "--top-module", test["top"], "--Mdir", str(obj), "-o", "sim"]
+                       "-j", jobs, "--output-split-cfuncs", "2000", "--coverage-line",
+                       "--coverage-user", "--x-assign", "unique", "--x-initial", "unique",
+                       "rtl/lint_waivers.vlt", "-f", test["files"], "--top-module", test["top"],
+                       "--Mdir", str(obj), "-o", "sim"]
             code = run(command, obj / "build.log", root, limit)
 
             # Compile
@@ -370,7 +398,7 @@ def run_all(chosen, root, build, timeout, jobs, with_pytest):
     def note(label, seconds, status="done"):
         with lock:
             times[label] = seconds
-            print(f"{status:8} {seconds:7.1f} s  {label}", flush=True)
+            print(f"{status:8} {seconds[0]:7.1f} s {seconds[1]:7.1f} cpu  {label}", flush=True)
 
     def record(name, simulator, status, reason, seconds=None):
         with lock:
@@ -379,9 +407,11 @@ def run_all(chosen, root, build, timeout, jobs, with_pytest):
             note(f"{simulator} {name}", seconds, status)
 
     def timed(function, *args):
+        """Returns the result and (wall, CPU) seconds of one task."""
+        CPU.seconds = 0.0
         start = time.monotonic()
         result = function(*args)
-        return result, time.monotonic() - start
+        return result, (time.monotonic() - start, cpu_seconds())
 
     def verilator_run(test):
         (status, reason), seconds = timed(run_verilator, test, root, build, timeout, None)
@@ -425,8 +455,10 @@ def run_all(chosen, root, build, timeout, jobs, with_pytest):
         queue.add((2, 0), pytest_task,
                   lambda error: pytest_results.update(pytest=f"pytest did not run: {error}"))
 
-    # Simulator runs
-    for order, test in enumerate(chosen):
+    # Simulator runs, the largest designs first, since the simulator compiles
+    # the design on every run and the short runs then fill the last minutes
+    sizes = {test["files"]: source_bytes(test["files"], root) for test in chosen}
+    for order, test in enumerate(sorted(chosen, key=lambda test: -sizes[test["files"]])):
         if test["only"]:
             continue
 
@@ -482,13 +514,21 @@ def main():
                          not args.names or "pytest" in args.names)
     results.update(ran)
 
-    # Times, longest first
-    lines = [f"{seconds:8.1f}  {name}" for name, seconds in
-             sorted(times.items(), key=lambda item: -item[1])]
-    lines.append(f"{time.monotonic() - start:8.1f}  wall clock of the whole run")
-    (Path(args.build) / "times.txt").write_text("\n".join(lines) + "\n")
-    print(f"Seconds of each build and run, longest first ({args.build}/times.txt):")
-    for line in lines[:-1][:10] + lines[-1:]:
+    # Times, most CPU first
+    header = f"{'wall':>8}  {'cpu':>8}  job"
+    jobs = [f"{wall:8.1f}  {cpu:8.1f}  {name}" for name, (wall, cpu) in
+            sorted(times.items(), key=lambda item: -item[1][1])]
+    sums = []
+    for kind in ("build", "verilator", "simulator", "pytest"):
+        chosen_times = [value for name, value in times.items() if name.split()[0] == kind]
+        sums.append(f"{sum(wall for wall, _ in chosen_times):8.1f}  "
+                    f"{sum(cpu for _, cpu in chosen_times):8.1f}  "
+                    f"sum of {len(chosen_times)} {kind} jobs")
+    sums.append(f"{time.monotonic() - start:8.1f}  {sum(cpu for _, cpu in times.values()):8.1f}  "
+                f"whole run on {args.jobs} threads, wall clock and CPU of its jobs")
+    (Path(args.build) / "times.txt").write_text("\n".join([header, *jobs, *sums]) + "\n")
+    print(f"Seconds of each build and run, most CPU first ({args.build}/times.txt):")
+    for line in [header, *jobs[:10], *sums]:
         print(line)
 
     passed = failed = unexpected = 0
