@@ -39,14 +39,19 @@ NPROC := $(shell nproc)
 CI_STEPS := lint vectors test elab formal mutants coverage
 CI_TIMES  = $(BUILD)/ci_times.txt
 
+# Each step's wall clock and the CPU seconds (user and system) of everything it
+# ran go to CI_TIMES. The shell's own timer reports on descriptor 2, so the
+# step's errors take descriptor 3 past it.
 ci:
 	@mkdir -p $(BUILD) && rm -f $(CI_TIMES)
+	@printf '%-10s %8s %8s\n' step 'wall (s)' 'cpu (s)' > $(CI_TIMES)
 	@for step in $(CI_STEPS); do \
-	  start=$$(date +%s); \
-	  $(MAKE) --no-print-directory $$step; status=$$?; \
-	  seconds=$$(( $$(date +%s) - start )); \
-	  printf '%-10s %6d s  exit %d\n' $$step $$seconds $$status >> $(CI_TIMES); \
-	  echo "ci: $$step took $$seconds s on $(NPROC) cores, exit $$status"; \
+	  TIMEFORMAT='%R %U %S'; \
+	  { time $(MAKE) --no-print-directory $$step 2>&3; } 3>&2 2> $(BUILD)/ci_step_time; status=$$?; \
+	  read wall user system < $(BUILD)/ci_step_time; \
+	  cpu=$$(awk "BEGIN { print $$user + $$system }"); \
+	  printf '%-10s %8.0f %8.0f  exit %d\n' $$step $$wall $$cpu $$status >> $(CI_TIMES); \
+	  echo "ci: $$step took $$wall s and $$cpu CPU s on $(NPROC) cores, exit $$status"; \
 	  if test $$status != 0; then cat $(CI_TIMES); exit $$status; fi; \
 	done
 	@echo "ci: seconds per step on $(NPROC) cores"

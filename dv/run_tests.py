@@ -171,8 +171,9 @@ def build_verilator(test, root, build, timeout, threads=None, runs=1):
             start = time.monotonic()
 
             # Verilate. Functions are split at 2,000 statements, because the
-            # compiler's time grows faster than a function's size. The terminal
-            # top compiled in a sixth less CPU time so, and ran as fast.
+            # compiler's time grows faster than the size of a function. Split
+            # like this, the terminal top compiled in a sixth less CPU time and
+            # ran as fast.
             command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-O2",
                        "-j", jobs, "--output-split-cfuncs", "2000", "--coverage-line",
                        "--coverage-user", "--x-assign", "unique", "--x-initial", "unique",
