@@ -1087,6 +1087,16 @@ module tb_regs #(
     start_block(1);
     drained = 1'b0;
     read_all();
+
+    // reset, then the latency registers as the first accesses
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    last_change = cycle - 1;
+    model_reset();
+    read(LATENCY, natural(active));
+    read(ACTIVE_TOTAL, effective(active));
   endtask
 
   // ===========================================================================
