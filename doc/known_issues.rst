@@ -15,9 +15,6 @@ a known data corruption or a hang.
 
    * - Item
      - Reason
-   * - Terminal build timing (make synth-term)
-     - The terminal build misses 2,083 ps by 352.9 ps at the transpose
-       memory's macro write enables (section 2), after two attempts.
    * - CI time on two cores
      - ``.ci/run`` took 3,448 s (57.5 minutes) on two cores against an aim
        of 60 minutes (README, section 4), which leaves 2.5 minutes for the
@@ -34,33 +31,39 @@ a known data corruption or a hang.
        takes part of it back (section 3).
    * - Exact latency proof
      - The property is proved in parts (Penzance-TPC specification,
-       section 6.4). The descriptor store passage, the release buffer and
-       block queue in RAM and the terminal pass schedule are proved only to
-       bounded depths (44, 21 and 108 cycles), which stop short of two
-       blocks end to end. Near those depths a solver step takes up to a
-       minute in the first two runs and 4 to 10 seconds in the third, and
-       the time grows with each step, while a second block
-       reaches the last store reader 481 cycles after its start and a
-       terminal block at I = 8 lasts over 1,500 cycles. The store run covers
-       the write and the eight reads of the first blocks, the RAM queue run
-       the first frame's start and first 13 beats, with one pair read back
-       from the beat buffer's RAM and none from the block queue's RAM, and
-       the terminal run the first two passes of one block at I = 1 without
-       aborts or commits. An unbounded search by property-directed
-       reachability did not converge within the time limit on the RAM
-       queue, the packer or the terminal sequencer, and k-induction would
-       need invariants over the store, the RAM queues and the slot bitmap,
-       which have not been written. The packing lead is proved for two
-       blocks end to end at 32-by-32 codes only. Beyond these bounds every
-       part is checked by assertions in the top-level tests of both builds.
-       No proof runs on a whole top.
+       section 6.4). The descriptor store passage is proved by k-induction
+       for any number of blocks, but on a sequencer of two stages, so a
+       store reader's wait behind up to seven others is checked only in the
+       top-level tests. The same harness closes at three stages (about
+       450 s of CPU) and four stages (about 1,090 s), too long for CI, and
+       did not close at eight stages within 14 minutes. The RAM queues of
+       the release are proved by k-induction for any number of entries, and
+       the whole release unit on RAM queues only to 18 cycles at narrowed
+       timing (frames of one or two beats due two cycles apart), which
+       covers two frames end to end and a pair read back from each RAM. The
+       release at the builds' frame lengths is proved on flop queues, and
+       holds on RAM queues because both give the release the same ports, an
+       argument that no single run proves. An induction of the whole release
+       unit on RAM queues gave no answer within 10 minutes. The terminal
+       pass schedule is proved by k-induction for every I from 1 to 8, but
+       without aborts, and no cover run shows two blocks at I = 2 reached
+       from reset; the schedule around an aborted block is checked by the
+       pass checker in the top-level tests. The store and pass harnesses
+       read internal registers of their units by name, so a rename stops
+       them with an error. The packing lead is proved for two blocks end to
+       end at 32-by-32 codes only. No proof runs on a whole top.
    * - Tops below the shipped sizes
-     - A link top at N_MAX = 64 runs in the tests (link64_b2b,
-       link64_const_delay, link64_backpressure). A link top at N_MAX = 32
-       passes lint and synthesis lint but runs in no test. A terminal top
-       below N_MAX = 256 has never been simulated, and slang reports a shift
-       and a cast in ``pz_term_seq`` at N_MAX = 32 and 64. No shipped build
-       is affected.
+     - Link tops at N_MAX = 64 and 32 and a terminal top at N_MAX = 64 run
+       in the tests (link64_*, link32_b2b, link32_const_delay, term64_*),
+       and make lint checks both tops at N_MAX = 32 and 64. At N_MAX = 32
+       the link top runs only back-to-back blocks and constant delay, and
+       sink backpressure runs at 64. At N_MAX = 64 the terminal top runs
+       back-to-back blocks at I = 1, 2 and 8, a change after drain,
+       constant delay, aborts and overruns, and leaves reset under traffic,
+       commit races, the start-of-block storm, start-cycle parity, a cut
+       frame during a drain and soft combining to N_MAX = 256. Aborts,
+       reset and soft combining of the link top run at N_MAX = 128 only. A
+       terminal top at N_MAX = 32 or 128 runs in no test.
    * - Soft-combining proof scope
      - The store's bank map and write side are proved by k-induction at
        N_MAX = 32, 128 and 256, with the banks cut out, one tracked symbol
@@ -103,11 +106,11 @@ a known data corruption or a hang.
        at the terminal size in the unit testbench (comb_term), which shares
        the unit with the link build.
    * - Terminal descriptor entries
-     - The terminal sequencer now holds each block's entry L_COMB cycles
-       longer. Four entries still suffice (at T = 32 an entry frees about
-       1.5 slots after its last pass starts and the next block needs it
-       three slots later), which an assertion checks in every terminal
-       test, but no proof covers it.
+     - The terminal sequencer holds each block's entry L_COMB cycles
+       longer than its last pass. The lat_pass induction proves that at
+       most the last three blocks started are in flight, so that a start
+       never takes a busy entry of the four, but without aborts. With
+       aborts an assertion checks it in every terminal test.
    * - Bound checkers
      - The combining checker and cover points are bound to ``pz_comb`` by
        module name. Verilator drops a bind to a module that does not exist
@@ -116,7 +119,9 @@ a known data corruption or a hang.
      - L_OUT at N_MAX = 32 and 64 (Penzance-TPC specification, section 8.5)
        rests on packing leads measured by simulating the output stage over
        every code pair and shortening of the size, as the shipped figures
-       do. The packing lead proof covers 32-by-32 codes only.
+       do. The packing lead proof covers 32-by-32 codes only. At N_MAX = 32
+       the top also runs the worst packing shape, (32,26) with s1 = 0 and
+       s2 = 25, at L_OUT = 41 in link32_b2b.
    * - Transpose proof scope
      - The slot counter and bank port registers of ``pz_tmem``, the RAM
        wrapper and the reorder buffer's data path at N_MAX = 128 and 256 are

@@ -253,8 +253,8 @@ term_comb_reset         reset with two buffers HELD, a COMB_HELD read in the fir
 
 The unit testbench of ``pz_comb`` runs at three sizes: N_MAX = 128 with
 eight buffers (comb), N_MAX = 256 with four (comb_term) and N_MAX = 64
-with eight (comb_64). At N_MAX = 64 a line has two beats, so the store's
-reads span two 32-row groups, which neither shipped size has in that form.
+with eight (comb_64). At N_MAX = 64 the store's row group is one bit
+wide, a width that neither shipped size uses.
 
 3 Line and branch coverage
 ==========================
