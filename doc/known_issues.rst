@@ -25,8 +25,9 @@ a known data corruption or a hang.
      - Every unit meets hold at both corners, but only lat_ctrl keeps the
        margin that the hold repair aims at (20 ps, 40 ps on out_release).
        At the fast corner the others end between 10.68 ps (tmem) and
-       19.55 ps (in_fmt), with comb (10.89 ps), out_tp (12.83 ps),
-       iter_seq (12.84 ps) and out_fifo (13.85 ps) next. The repair
+       19.55 ps (in_fmt), with comb (10.78 ps), out_tp (12.83 ps),
+       iter_seq (12.84 ps) and out_fifo (13.85 ps) next, and out_release
+       ends at 16.51 ps in its layout on the present RTL. The repair
        reaches its margin on global route parasitics, and detailed routing
        takes part of it back (section 3).
    * - Exact latency proof
@@ -181,25 +182,20 @@ before layout repair.
 Figure                                      make synth (link)  make synth-term
 ==========================================  =================  =================
 Clock target                                2,083 ps           2,083 ps
-Worst setup slack                           +76.5 ps           -352.9 ps
-Total negative slack                        0                  -22,585.8 ps
-Cells                                       986,705            257,471
+Worst setup slack                           +25.2 ps           +62.9 ps
+Total negative slack                        0                  0
+Cells                                       986,631            257,770
 Macros                                      838                137
 Hold                                        not timed          not timed
 ==========================================  =================  =================
 
-The link build meets the clock. The terminal build misses it by 352.9 ps at
-64 endpoints, the write enable pins of the transpose memory's 64 macros,
-which one inverter drives from the port register ``port_we`` of
-``pz_tmem``. The same net met the clock in release 1.0, before soft
-combining added its store, and why the pre-layout wire model now times it
-at 2,244 ps was not established. The synthesis layout estimate meets the
-clock with 11 ps to spare. Two attempts did not fix it. Copies of the
-register for each bank pair were merged back into one by synthesis, and a
-fan-out limit of 16 in the constraints left the net unbuffered (same slack,
-271,455 cells). The expected fix is a write enable gated by the row select
-of each macro in the RAM wrapper, which makes each pair's net a distinct
-function.
+Both builds meet the clock. The terminal build missed it by 352.9 ps in
+release 1.1, at the write enable pins of the transpose memory's 64 macros,
+which one inverter drove. The RAM wrapper now gates each macro row's write
+enable with its row select, so each macro takes a write enable net of its own, and the
+terminal build meets the clock with 62.9 ps to spare. The link build's
+margin fell from 76.5 ps to 25.2 ps, with its worst path in the
+sequencer's open descriptor entry.
 
 Synthesis spends spare slack on area, so the worst path moves between runs.
 Paths that surfaced in earlier runs and were fixed in the RTL are the
@@ -212,7 +208,7 @@ terminal latency controller's due cycle.
 ========
 
 ``make pnr`` lays out every unit at the sizes of the README, at both corners
-and at 2,083 ps. In the run of this release, unit by unit, every unit
+and at 2,083 ps. In the last runs, unit by unit, every unit
 routes with no DRC violation and no unrouted net, meets setup and hold at
 both corners and is proved equal to its RTL. The units of the output stage
 run with soft output, and the combining unit runs at (64,57) with its
@@ -229,5 +225,5 @@ out_fifo -4.60 ps, out_tp -3.78 ps, term_seq -0.72 ps, out_release
 the clock tree and after global route, and every unit meets. On the
 release buffer detailed routing then took 18 ps of the 20 ps margin, on
 wires into the macro data pins, and left 2.22 ps at BC. Its repair now aims
-at 40 ps, and it ends at 15.80 ps. The engine and the output stage are laid
+at 40 ps, and it ends at 16.51 ps in the layout on the present RTL. The engine and the output stage are laid
 out unit by unit, because each passes 40,000 cells at (64,57).
