@@ -5,8 +5,9 @@
 line contexts (``eng_ctx_t``) and the link build's timing constants.
 
 ``BlockConfig(row_code=1, col_code=1, row_short=0, col_short=0)`` describes a
-(64,57) product code. Codes are given by their index in the specification's
-code table (0 for (32,26) to 3 for (256,247)). ``patterns`` is 4, 8 or 16 and
+(64,57) product code. A code is named by m and its correcting power t, as the
+index 4*(t - 1) + m - 5: 0 for (32,26) to 3 for (256,247), and 4 for (32,21)
+to 7 for (256,239) (``code_index(m, t)``). ``patterns`` is 4, 8 or 16 and
 ``rule`` is ``RULE_COMPETITOR`` (0) or ``RULE_SIMPLIFIED`` (1), and
 ``comb_rule`` is ``COMB_SUM`` (0) or ``COMB_MEAN`` (1). ``n_max`` is the size
 of the link top that runs the block, which sets its natural latency.
@@ -117,7 +118,7 @@ class LinkBuild:
 
     @property
     def codes(self):
-        """Code indices up to N_MAX."""
+        """Single-error-correcting code indices up to N_MAX."""
         return tuple(code for code in range(4) if code_n(code) <= self.n_max)
 
 
@@ -152,16 +153,29 @@ HI_RESET = (
 HI_TUNED = HI_RESET
 
 
+CODES_T1 = (0, 1, 2, 3)
+CODES_T2 = (4, 5, 6, 7)
+CODES    = CODES_T1 + CODES_T2
+
+
+def code_index(m, t):
+    return 4 * (t - 1) + m - 5
+
+
 def code_n(code):
-    return 32 << code
+    return 32 << (code & 3)
 
 
 def code_m(code):
-    return 5 + code
+    return 5 + (code & 3)
+
+
+def code_t(code):
+    return 1 + (code >> 2)
 
 
 def code_k(code):
-    return code_n(code) - code_m(code) - 1
+    return code_n(code) - code_t(code) * code_m(code) - 1
 
 
 def beats(code, short):
@@ -188,8 +202,8 @@ class BlockConfig:
         if self.total is None:
             object.__setattr__(self, "total", self.natural)
         for code, short in ((self.row_code, self.row_short), (self.col_code, self.col_short)):
-            if code not in (0, 1, 2, 3):
-                raise ValueError(f"code {code} is not 0 to 3")
+            if code not in CODES:
+                raise ValueError(f"code {code} is not 0 to 7")
             if not 0 <= short <= code_k(code) - 1:
                 raise ValueError(f"shortening {short} outside 0 to k-1 for code {code}")
         if self.patterns not in PATTERN_FIELD:
@@ -283,8 +297,8 @@ class LineContext:
     seq:      int = 0
 
     def __post_init__(self):
-        if self.code not in (0, 1, 2, 3):
-            raise ValueError(f"code {self.code} is not 0 to 3")
+        if self.code not in CODES:
+            raise ValueError(f"code {self.code} is not 0 to 7")
         if not 0 <= self.short <= code_k(self.code) - 1:
             raise ValueError(f"shortening {self.short} outside 0 to k-1")
         if self.beats != beats(self.code, self.short):

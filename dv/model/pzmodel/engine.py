@@ -35,6 +35,7 @@ PATTERN_BITS = ((np.arange(PATTERNS)[:, None] >> np.arange(LRPS)) & 1).astype(bo
 PATTERN_ODD = PATTERN_BITS.sum(axis=1) & 1
 INT_NONE = 1 << 20
 CHUNK = 8192
+T2_CHUNK = 1024
 SOFT_MAX = 63
 
 # Source of F at a position
@@ -49,7 +50,9 @@ SOURCE_SHORT = 4
 class LineDetail:
     """Intermediate values of lines that share a context (arrays over L).
 
-    Fields of invalid candidates are zero here and do not matter.
+    Fields of invalid candidates are zero here and do not matter. On a t = 2
+    line ``cand_extra`` and ``cand_extra_pos`` hold the two correction slots
+    of each pattern, (L, 16, 2), and ``s3`` is set.
     """
 
     rp: np.ndarray              # (L, G) R'
@@ -66,6 +69,7 @@ class LineDetail:
     decision: np.ndarray        # (L,) pattern index of Cd, -1 when none is valid
     f: np.ndarray               # (L, G) reliability
     source: np.ndarray          # (L, G) SOURCE_* of F
+    s3: np.ndarray = None       # (L,) line S3, t = 2 only
 
 
 # -----------------------------------------------------------------------------
@@ -91,6 +95,8 @@ def chase(rp, code, offset, short, patterns, rule, beta, gamma, f_max):
     Float R' with ``f_max`` None gives the floating-point model.
     """
     tab = codes.tables(code)
+    if tab.t == 2:
+        return _chase_t2(rp, tab, offset, short, patterns, rule, beta, gamma, f_max)
     lines, width = rp.shape
     row = np.arange(lines)
     grid_short = max(short - offset, 0)
@@ -232,6 +238,127 @@ def chase(rp, code, offset, short, patterns, rule, beta, gamma, f_max):
     return cd, f, detail
 
 
+def _chase_t2(rp, tab, offset, short, patterns, rule, beta, gamma, f_max):
+    """``chase`` of double-error-correcting lines.
+
+    Candidates are held as masks over the grid window, (L, 16, G), so the
+    lines are taken T2_CHUNK at a time to bound the memory.
+    """
+    parts = [_chase_t2_part(rp[start:start + T2_CHUNK], tab, offset, short, patterns, rule,
+                            beta, gamma, f_max)
+             for start in range(0, len(rp), T2_CHUNK)]
+    if len(parts) == 1:
+        return parts[0]
+    details = [detail for _, _, detail in parts]
+    joined = LineDetail(**{name: np.concatenate([getattr(d, name) for d in details])
+                           for name in LineDetail.__dataclass_fields__})
+    return (np.concatenate([cd for cd, _, _ in parts]),
+            np.concatenate([f for _, f, _ in parts]), joined)
+
+
+def _chase_t2_part(rp, tab, offset, short, patterns, rule, beta, gamma, f_max):
+    lines, width = rp.shape
+    row = np.arange(lines)
+    grid_short = max(short - offset, 0)
+    is_float = np.issubdtype(rp.dtype, np.floating)
+    none = np.inf if is_float else INT_NONE
+
+    # Hard decision and reliability
+    if not is_float:
+        rp = rp.astype(np.int32)
+    y = rp < 0
+    y[:, :grid_short] = False
+    mag = np.abs(rp)
+    position = offset + np.arange(width)
+    s = np.bitwise_xor.reduce(np.where(y, tab.h[position], 0), axis=1)
+    s3 = np.bitwise_xor.reduce(np.where(y, tab.h3[position], 0), axis=1)
+    q = np.count_nonzero(y, axis=1) & 1
+
+    # Least reliable positions, ties to the lowest position
+    if is_float:
+        key = mag.copy()
+        key[:, :grid_short] = np.inf
+    else:
+        key = mag * width + np.arange(width, dtype=np.int32)
+        key[:, :grid_short] = INT_NONE
+    lrp = np.empty((lines, LRPS), dtype=np.int64)
+    for i in range(LRPS):
+        lrp[:, i] = np.argmin(key, axis=1)
+        key[row, lrp[:, i]] = none
+    lrp_mag = np.take_along_axis(mag, lrp, axis=1)
+
+    # Pattern syndromes
+    s_t = np.repeat(s[:, None], PATTERNS, axis=1)
+    s3_t = np.repeat(s3[:, None], PATTERNS, axis=1)
+    for i in range(LRPS):
+        flipped = PATTERN_BITS[None, :, i]
+        s_t ^= np.where(flipped, tab.h[offset + lrp[:, i]][:, None], 0)
+        s3_t ^= np.where(flipped, tab.h3[offset + lrp[:, i]][:, None], 0)
+    q_t = q[:, None] ^ PATTERN_ODD[None, :]
+
+    # Case table, then the shortening and pattern count
+    located, first, second = codes.locate_t2(s_t, s3_t, q_t, tab.code)
+    slots = np.stack([first, second], axis=2) - offset
+    used = np.stack([first, second], axis=2) >= 0
+    valid = (located & (np.arange(PATTERNS) < patterns)[None, :]
+             & ~(used & (slots < grid_short)).any(axis=2))
+    used &= valid[:, :, None]
+    slots = np.where(used, slots, 0)
+
+    # Candidates as flip masks against y
+    mask = np.zeros((lines, PATTERNS, width), dtype=bool)
+    lines_p = row[:, None]
+    patterns_p = np.arange(PATTERNS)[None, :]
+    for i in range(LRPS):
+        mask[lines_p, patterns_p, lrp[:, i:i + 1]] ^= PATTERN_BITS[None, :, i]
+    for slot in range(2):
+        mask[lines_p, patterns_p, slots[:, :, slot]] ^= used[:, :, slot]
+    mask &= valid[:, :, None]
+    metric = np.einsum("lpg,lg->lp", mask.astype(mag.dtype), mag)
+    on_lrp = np.zeros(used.shape, dtype=bool)
+    for i in range(LRPS):
+        on_lrp |= slots == lrp[:, None, None, i]
+    lrp_flip = np.stack([mask[row, :, lrp[:, i]] for i in range(LRPS)], axis=2)
+
+    # Decision
+    ranked = np.where(valid, metric, none)
+    decision = np.argmin(ranked, axis=1)
+    found = valid.any(axis=1)
+    md = metric[row, decision]
+    mask_d = mask[row, decision] & found[:, None]
+    cd = y ^ mask_d
+    differs = (mask != mask_d[:, None, :]) & valid[:, :, None]
+
+    def reliability(mc):
+        gap = mc - md[:, None]
+        return gap if f_max is None else np.minimum(gap, f_max)
+
+    if rule == RULE_COMPETITOR:
+        mc = np.where(differs, metric[:, :, None], none).min(axis=1)
+        measured = mc < none
+        f = np.where(measured, reliability(np.where(measured, mc, 0)), beta).astype(rp.dtype)
+        source = np.where(measured, SOURCE_GAP, SOURCE_BETA).astype(np.int8)
+    else:
+        rivals = differs.any(axis=2)
+        competitor = np.argmin(np.where(rivals, metric, none), axis=1)
+        measured = differs[row, competitor] & rivals.any(axis=1)[:, None]
+        gap = reliability(metric[row, competitor][:, None])
+        f = np.where(measured, gap, beta).astype(rp.dtype)
+        source = np.where(measured, SOURCE_GAP, SOURCE_BETA).astype(np.int8)
+        zero = (s == 0) & (s3 == 0) & (q == 0)
+        f[zero] = gamma
+        source[zero] = SOURCE_GAMMA
+    source[~found] = SOURCE_NONE
+    source[:, :grid_short] = SOURCE_SHORT
+
+    detail = LineDetail(rp=rp, y=y, s=s, q=q, lrp_pos=lrp, lrp_mag=lrp_mag, cand_valid=valid,
+                        cand_lrp_flip=lrp_flip, cand_extra=used & ~on_lrp,
+                        cand_extra_pos=np.where(used & ~on_lrp, slots, 0),
+                        cand_metric=np.where(valid, metric, 0),
+                        decision=np.where(found, decision, -1), f=f, source=source, s3=s3)
+    return cd, f, detail
+
+
 def soft_output(rp, cd, f, source):
     """Soft value of step 11: F*d where F is a measured gap, else sat63(R' + F*d)."""
     signed = np.where(cd, -f, f)
@@ -270,7 +397,8 @@ def _decode_group(r, w, ctx, detail):
             parts.append(info)
     if not detail:
         return out_w, out_d, out_soft, None
-    joined = LineDetail(**{name: np.concatenate([getattr(p, name) for p in parts])
+    joined = LineDetail(**{name: None if getattr(parts[0], name) is None
+                           else np.concatenate([getattr(p, name) for p in parts])
                            for name in LineDetail.__dataclass_fields__})
     return out_w, out_d, out_soft, joined
 
@@ -309,8 +437,9 @@ def decode_lines(r, w, ctx, detail=False, soft=False):
             out_d[index] = group_d[slot]
             out_soft[index] = group_soft[slot]
             if info is not None:
-                details[index] = LineDetail(**{name: getattr(info, name)[slot]
-                                               for name in LineDetail.__dataclass_fields__})
+                details[index] = LineDetail(**{
+                    name: None if getattr(info, name) is None else getattr(info, name)[slot]
+                    for name in LineDetail.__dataclass_fields__})
     return _pack(out_w, out_d, out_soft, details, soft, detail)
 
 
@@ -358,11 +487,13 @@ def decode_line_scalar(r, w, ctx, soft=False):
     mag = [abs(value) for value in rp]
 
     # Step 2, syndrome
-    s, q = 0, 0
+    s, q, s3 = 0, 0, 0
     for g in range(width):
         if y[g]:
             s ^= int(tab.h[ctx.offset + g])
             q ^= 1
+            if tab.t == 2:
+                s3 ^= int(tab.h3[ctx.offset + g])
 
     # Step 3, least reliable positions
     order = sorted((mag[g], g) for g in range(width) if not shortened[g])
@@ -372,9 +503,18 @@ def decode_line_scalar(r, w, ctx, soft=False):
     candidates = []
     for t in range(ctx.patterns):
         flips = {lrp[i] for i in range(LRPS) if t >> i & 1}
-        s_t, q_t = s, q ^ (len(flips) & 1)
+        s_t, q_t, s3_t = s, q ^ (len(flips) & 1), s3
         for g in flips:
             s_t ^= int(tab.h[ctx.offset + g])
+            if tab.t == 2:
+                s3_t ^= int(tab.h3[ctx.offset + g])
+        if tab.t == 2:
+            valid, positions = codes.correction_t2(s_t, s3_t, q_t, ctx.code, ctx.short)
+            if not valid:
+                continue
+            flips ^= {position - ctx.offset for position in positions}
+            candidates.append((sum(mag[g] for g in flips), t, frozenset(flips)))
+            continue
         valid, position = codes.correction(s_t, q_t, ctx.code, ctx.short)
         if not valid:
             continue
@@ -398,7 +538,7 @@ def decode_line_scalar(r, w, ctx, soft=False):
                 f.append(min(min(rivals) - md, F_MAX) if rivals else ctx.beta)
                 if rivals:
                     measured.add(g)
-        elif s == 0 and q == 0:
+        elif s == 0 and q == 0 and s3 == 0:
             f = [ctx.gamma] * width
         else:
             # Step 9
@@ -410,7 +550,7 @@ def decode_line_scalar(r, w, ctx, soft=False):
             else:
                 f = [ctx.beta] * width
         constant = SOURCE_GAMMA if ctx.rule != RULE_COMPETITOR and s == 0 and q == 0 \
-            else SOURCE_BETA
+            and s3 == 0 else SOURCE_BETA
         source = [SOURCE_GAP if g in measured else constant for g in range(width)]
 
     # Step 10, extrinsic output

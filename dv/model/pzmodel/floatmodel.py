@@ -8,7 +8,8 @@ runs the same Chase search (four LRPs, P patterns, single-error correction
 with the extended parity), and gives W = F*(1 - 2*Cd) - R' with F = Mc - Md
 or beta, unsaturated. R is the received value at unit symbol amplitude, so
 beta is in the same units. The default schedule was tuned for the lowest
-BER at 2.75 and 3.0 dB on the (64,57) product code. Pyndiah's normalization
+BER at 2.75 and 3.0 dB on the (64,57) product code, and ``SCHEDULE_T2``
+serves the double-error-correcting codes. Pyndiah's normalization
 of W by its mean magnitude is available (``normalize``). With his published
 alpha and beta it decoded worse than the raw channel under this weighting,
 so it is off. ``decode_blocks(y_grids, cfg, schedule)`` returns the final
@@ -32,6 +33,14 @@ class Schedule:
     beta: tuple = (0.85, 1.25, 1.5, 1.5, 1.5, 1.5, 1.5, 1.5)
     gamma: tuple = (2.5, 2.5, 2.5, 2.5, 2.5, 2.5, 2.5, 2.5)
     normalize: bool = False
+
+
+# Double-error-correcting codes give competitor gaps of six positions or more,
+# and the unsaturated W then outgrows R at alpha = 0.5: on (64,51)^2 the
+# default schedule stops falling below BER 5e-3. This one was the best of a
+# coarse sweep of alpha and beta at 2.25, 2.5 and 2.75 dB on that code.
+SCHEDULE_T2 = Schedule(alpha=(0.0, 0.2, 0.35, 0.35, 0.35, 0.35, 0.35, 0.35),
+                       beta=(1.0, 1.45, 1.75, 1.75, 1.75, 1.75, 1.75, 1.75))
 
 
 def half_iteration(r_lines, w_lines, code, short, offset, patterns, rule, alpha, beta, gamma):
