@@ -14,8 +14,8 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from pzmodel import code  # noqa: E402
-from pzmodel.config import CODES_T2, code_k, code_m, code_n  # noqa: E402
+from pzmodel import code, engine  # noqa: E402
+from pzmodel.config import CODES_T2, LineContext, beats, code_k, code_m, code_n  # noqa: E402
 
 galois.GF2.compile("python-calculate")
 
@@ -128,3 +128,31 @@ def test_hard_decoder_parity_cases(code_index):
             assert (ours == word).all() and (expected == word).all()
         else:
             assert ours is None
+
+
+@pytest.mark.parametrize("code_index", CODES_T2[:3])
+def test_engine_pattern_zero(code_index):
+    """Pattern 0 of the engine on a full-confidence line is the hard decoder."""
+    bch = reference(code_index)
+    n = code_n(code_index)
+    rng = np.random.default_rng(800 + code_index)
+    for short in shortenings(code_index)[::2]:
+        words = code.encode(rng.integers(0, 2, (12, code_k(code_index) - short)), code_index,
+                            short)
+        for word, count in zip(words, np.arange(len(words)) % 4):
+            word[rng.choice(np.arange(short, n), count, replace=False)] ^= 1
+        expected = galois_decode(bch, words, short)
+        ctx = LineContext(code=code_index, short=short, beats=beats(code_index, short),
+                          patterns=4)
+        window = words[:, ctx.offset:].astype(np.int64)
+        _, _, detail = engine.decode_lines(15 * (1 - 2 * window), np.zeros_like(window), ctx,
+                                           detail=True)
+        for line, theirs in enumerate(expected):
+            assert detail.cand_valid[line, 0] == (theirs is not None)
+            if theirs is None:
+                continue
+            flips = list(detail.cand_extra_pos[line, 0][detail.cand_extra[line, 0]])
+            flips += list(detail.lrp_pos[line][detail.cand_lrp_flip[line, 0]])
+            corrected = window[line].copy()
+            corrected[flips] ^= 1
+            assert (corrected == theirs[ctx.offset:]).all()
