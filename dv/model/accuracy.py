@@ -3,7 +3,8 @@
 # accuracy.py : fixed-point model against the floating-point decoder
 # =============================================================================
 """Bit error rate of the fixed-point model and of the floating-point
-Chase-Pyndiah decoder on the (64,57) product code over QPSK and AWGN.
+Chase-Pyndiah decoder on the (64,57) and (64,51) product codes over QPSK and
+AWGN.
 
 The target is the Eb/N0 at BER 1e-3 of the fixed-point model (16 patterns,
 competitor rule, four iterations) within 0.25 dB of the floating-point
@@ -16,9 +17,14 @@ their soft value, for both rules at one Eb/N0. The bit error rate after one
 transmission and after two combined, under the sum and the mean rule, is
 printed for information too, at the Eb/N0 of each transmission.
 
+The double-error-correcting (64,51) product code is measured the same way
+against the same 0.25 dB, with its own floating-point schedule and its
+4, 8 and 16 pattern curves under both rules for information. ``--only``
+runs one of the two codes.
+
     python3 dv/model/accuracy.py [--blocks 2000] [--info-blocks 1000]
                                  [--soft-blocks 1000] [--comb-blocks 1000]
-                                 [--jobs 2]
+                                 [--jobs 2] [--only t1|t2]
 """
 
 import argparse
@@ -34,7 +40,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from pzmodel import channel, code, comb, decoder, floatmodel, grid  # noqa: E402
 from pzmodel.config import (COMB_MEAN, COMB_SUM, HI_TUNED, RULE_COMPETITOR,  # noqa: E402
-                            RULE_SIMPLIFIED, BlockConfig)
+                            RULE_SIMPLIFIED, BlockConfig, code_index)
 
 # -----------------------------------------------------------------------------
 # Run settings
@@ -51,6 +57,10 @@ SOFT_DB    = 3.0
 SOFT_BIN   = 8
 SOFT_MAX   = 63
 COMB_DB    = (-0.25, 0.0, 0.25, 0.5, 2.5, 2.75, 3.0, 3.25, 3.5)
+
+CFG_T2       = BlockConfig(row_code=code_index(6, 2), col_code=code_index(6, 2), hi=HI_TUNED)
+POINTS_T2_DB = (2.0, 2.25, 2.5, 2.75, 3.0)
+INFO_T2_DB   = (2.0, 2.25, 2.5, 2.75, 3.0, 3.25, 3.5)
 
 COMB_CURVES = (
     ("one transmission", None),
@@ -82,18 +92,28 @@ PAPER_GAPS = {
     "fixed, 4 patterns, simplified": "paper 0.3 dB at 1e-5",
 }
 
+INFO_T2_CURVES = (
+    ("fixed, 8 patterns, competitor", "fixed", 8, RULE_COMPETITOR),
+    ("fixed, 4 patterns, competitor", "fixed", 4, RULE_COMPETITOR),
+    ("fixed, 16 patterns, simplified", "fixed", 16, RULE_SIMPLIFIED),
+    ("fixed, 8 patterns, simplified", "fixed", 8, RULE_SIMPLIFIED),
+    ("fixed, 4 patterns, simplified", "fixed", 4, RULE_SIMPLIFIED),
+)
+
 
 # -----------------------------------------------------------------------------
 # One chunk of blocks
 # -----------------------------------------------------------------------------
 
 def count_errors(job):
-    kind, patterns, rule, ebn0, chunk, blocks = job
-    rng = channel.generator(f"accuracy/64x64/{ebn0:.2f}dB/{chunk}")
-    info, _, y = channel.random_blocks(CFG, blocks, ebn0, rng)
-    cfg = CFG.with_(patterns=patterns, rule=rule)
+    kind, patterns, rule, ebn0, chunk, blocks, *t2 = job
+    base, name, schedule = ((CFG_T2, "64x64-t2", floatmodel.SCHEDULE_T2) if t2
+                            else (CFG, "64x64", floatmodel.Schedule()))
+    rng = channel.generator(f"accuracy/{name}/{ebn0:.2f}dB/{chunk}")
+    info, _, y = channel.random_blocks(base, blocks, ebn0, rng)
+    cfg = base.with_(patterns=patterns, rule=rule)
     if kind == "float":
-        decisions = floatmodel.decode_blocks(y, cfg, patterns=patterns, rule=rule)
+        decisions = floatmodel.decode_blocks(y, cfg, schedule, patterns=patterns, rule=rule)
     elif kind == "soft":
         decisions, soft = decoder.decode_blocks(channel.quantize(y), cfg, soft=True)
     else:
@@ -156,12 +176,13 @@ def show_combined(curves):
         print(f"  {name:32s} {shown:>12s} {gain:>11s}")
 
 
-def run_curves(pool, curves, blocks, points):
+def run_curves(pool, curves, blocks, points, t2=False):
     jobs, owners = [], []
     for name, kind, patterns, rule in curves:
         for ebn0 in points:
             for chunk, start in enumerate(range(0, blocks, CHUNK)):
-                jobs.append((kind, patterns, rule, ebn0, chunk, min(CHUNK, blocks - start)))
+                jobs.append((kind, patterns, rule, ebn0, chunk, min(CHUNK, blocks - start))
+                            + ((True,) if t2 else ()))
                 owners.append((name, ebn0))
     totals = {}
     for owner, (errors, bits) in zip(owners, pool.map(count_errors, jobs, chunksize=1)):
@@ -231,6 +252,58 @@ def show(curves, points):
         print(f"{name:34s}  {row}")
 
 
+def show_gap(target):
+    """Crossings of the two target curves and the verdict, 0 on a pass."""
+    float_db = crossing(target[TARGET_CURVES[0][0]])
+    fixed_db = crossing(target[TARGET_CURVES[1][0]])
+    print(f"Eb/N0 at BER {TARGET_BER:g}")
+    for name, value in ((TARGET_CURVES[0][0], float_db), (TARGET_CURVES[1][0], fixed_db)):
+        print(f"  {name:34s} {'not reached' if value is None else f'{value:.3f} dB'}")
+    if float_db is None or fixed_db is None:
+        print("accuracy: FAIL, a crossing could not be computed from the points")
+        return 1
+    gap = fixed_db - float_db
+    verdict = "PASS" if gap <= MAX_GAP_DB else "FAIL"
+    print(f"accuracy: {verdict}, fixed-point is {gap:+.3f} dB from floating-point "
+          f"(limit {MAX_GAP_DB} dB)")
+    return 0 if gap <= MAX_GAP_DB else 1
+
+
+def measure_t2(pool, args):
+    """Target and information curves of (64,51)^2, 0 when the gap passes."""
+    schedule = floatmodel.SCHEDULE_T2
+    print("(64,51) product code, QPSK over AWGN, 4 iterations, same fixed-point parameters")
+    print("floating-point alpha: " + " ".join(f"{a:g}" for a in schedule.alpha)
+          + ", beta: " + " ".join(f"{b:g}" for b in schedule.beta))
+    print()
+    target = run_curves(pool, TARGET_CURVES, args.blocks, POINTS_T2_DB, t2=True)
+    print(f"Target curves, (64,51)^2, {args.blocks} blocks per point")
+    show(target, POINTS_T2_DB)
+    print()
+    info = {}
+    if not args.no_info:
+        info = run_curves(pool, INFO_T2_CURVES, args.info_blocks, INFO_T2_DB, t2=True)
+        print(f"Information curves, (64,51)^2, {args.info_blocks} blocks per point")
+        show(info, INFO_T2_DB)
+        print()
+    status = show_gap(target)
+    if info:
+        print()
+        print("Information: Eb/N0 at BER 1e-3, (64,51)^2, and the gap to the 16-pattern curve "
+              "of the same rule (the simplified 16-pattern curve against the competitor rule)")
+        reference = {"competitor": crossing(target[TARGET_CURVES[1][0]]),
+                     "simplified": crossing(info["fixed, 16 patterns, simplified"])}
+        for name, points in info.items():
+            value = crossing(points)
+            rule = name.rsplit(", ", 1)[1]
+            base = reference["competitor" if "16 patterns" in name else rule]
+            gap = "" if value is None or base is None else f"{value - base:+.3f} dB"
+            shown = "not reached" if value is None else f"{value:.3f} dB"
+            print(f"  {name:32s} {shown:>12s} {gap:>11s}")
+        print("  The reference paper reports pattern and rule gaps for (64,57)^2 only.")
+    return status
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--blocks", type=int, default=2000)
@@ -239,12 +312,18 @@ def main():
     parser.add_argument("--comb-blocks", type=int, default=1000)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--no-info", action="store_true", help="skip the information curves")
+    parser.add_argument("--only", choices=("t1", "t2"), help="measure one code only")
     args = parser.parse_args()
     if args.blocks < 2000:
         print(f"accuracy: {args.blocks} blocks per point is below the 2,000 the target needs")
         return 1
 
     started = time.time()
+    if args.only == "t2":
+        with Pool(args.jobs) as pool:
+            status = measure_t2(pool, args)
+        print(f"\nran in {time.time() - started:.0f} s on {args.jobs} processes")
+        return status
     print(f"(64,57) product code, QPSK over AWGN, 4 iterations, quantizer scale "
           f"Q = {channel.QUANT_SCALE:g}")
     print("fixed-point (alpha/16, beta, gamma) per half-iteration: "
@@ -275,21 +354,7 @@ def main():
             show_combined(combined)
             print()
 
-    float_db = crossing(target[TARGET_CURVES[0][0]])
-    fixed_db = crossing(target[TARGET_CURVES[1][0]])
-    status = 0
-    print(f"Eb/N0 at BER {TARGET_BER:g}")
-    for name, value in ((TARGET_CURVES[0][0], float_db), (TARGET_CURVES[1][0], fixed_db)):
-        print(f"  {name:34s} {'not reached' if value is None else f'{value:.3f} dB'}")
-    if float_db is None or fixed_db is None:
-        print("accuracy: FAIL, a crossing could not be computed from the points")
-        status = 1
-    else:
-        gap = fixed_db - float_db
-        verdict = "PASS" if gap <= MAX_GAP_DB else "FAIL"
-        print(f"accuracy: {verdict}, fixed-point is {gap:+.3f} dB from floating-point "
-              f"(limit {MAX_GAP_DB} dB)")
-        status = 0 if gap <= MAX_GAP_DB else 1
+    status = show_gap(target)
 
     if info:
         print()
@@ -308,6 +373,10 @@ def main():
                 print(f"  BER {ber:.0e}  {name:32s} {shown:>12s} {gap:>11s}   {paper}")
         print("  The reference paper reports its pattern gaps at BER 1e-5, which these runs "
               "do not reach.")
+    if args.only is None:
+        print()
+        with Pool(args.jobs) as pool:
+            status |= measure_t2(pool, args)
     print(f"\nran in {time.time() - started:.0f} s on {args.jobs} processes")
     return status
 
