@@ -2633,3 +2633,148 @@ store that it fills from the write side, the taken buffer, the outcome,
 COMB_HELD and the event pulses. The beats of an aborted block that are
 still in flight when the abort comes are not checked, because the abort
 cancels the store read and E1 drops those beats with the block.
+
+17 Double-error-correcting components
+======================================
+
+17.1 Codes
+----------
+
+The double-error-correcting components are extended BCH codes of designed
+distance 6, eBCH(n, k) with n = 2^m and k = n - 2m - 1. The generator
+polynomial g(x) = m1(x)*m3(x) has degree 2m, where m1(x) is the field
+polynomial of section 2.1 and m3(x) is the minimal polynomial of a^3. A code
+is named by m and its correcting power t (1 or 2), and its index is
+4*(t - 1) + m - 5, so the t = 1 codes keep indices 0 to 3. The four new
+codes are listed below, with g(x) written with bit i for x^i.
+
+=====  ====  ==========  ==========
+Code   m     (n, k)      g(x)
+=====  ====  ==========  ==========
+4      5     (32, 21)    0x769
+5      6     (64, 51)    0x1927
+6      7     (128, 113)  0x547D
+7      8     (256, 239)  0x16F63
+=====  ====  ==========  ==========
+
+Positions keep the layout of section 2.1. Positions 0 to k-1 hold
+information, k to n-2 the 2m BCH parity bits and n-1 the overall parity.
+Position k+i holds the coefficient of x^(2m-1-i) in the remainder of the
+information polynomial times x^(2m) divided by g(x). The row and column
+codes are chosen independently, so a t = 1 code may be paired with a t = 2
+code, and each has its own shortening 0 <= s <= k-1. Shortening and the
+block grid follow sections 2.2 and 3.
+
+17.2 Syndromes
+--------------
+
+A t = 2 line has a second syndrome. The column of H3 for position j is
+
+* h3(j) = a^(3(n-2-j)) for 0 <= j <= n-2,
+* h3(n-1) = 0,
+
+and S3 is the XOR of h3(j) over every j with y_j = 1. A word of a t = 2
+code is a codeword when S = 0, S3 = 0 and Q = 0. In this section S is
+written S1.
+
+17.3 Half-iteration steps
+-------------------------
+
+Steps 1 to 3 and 7 to 11 of section 4 hold for a t = 2 line as written.
+Step 4 also forms ``S3_t = S3 xor (XOR of h3(LRPi), i in t)``. Step 5 is
+replaced by the case table below, in which
+``c = S3_t * S1_t^-3 + 1`` for S1_t not 0. The position of a nonzero field
+element X is n-2-log_a(X), which always lies in 0 to n-2.
+
+=============================  ======  ==================================
+S1_t, S3_t                     Q_t     Corrections (slot 0, slot 1)
+=============================  ======  ==================================
+S1_t = 0, S3_t = 0             0       none, the test word is a codeword
+S1_t = 0, S3_t = 0             1       n-1
+S1_t not 0, c = 0              1       position of X = S1_t
+S1_t not 0, c = 0              0       position of X = S1_t, then n-1
+S1_t not 0, c not 0, trace 0   0       positions of X1 = S1_t*z and
+                                       X2 = X1 + S1_t
+S1_t not 0, c not 0, trace 0   1       rejected
+S1_t not 0, c of trace 1       any     rejected
+S1_t = 0, S3_t not 0           any     rejected
+=============================  ======  ==================================
+
+In the two-error case, z is the root of z^2 + z = c whose bit 0 is clear.
+The two roots of the equation differ by 1, so exactly one of them qualifies,
+and the slot order is fixed by it. A pattern is rejected when either of
+its corrections is at a shortened position (below s), which includes every
+position below the grid.
+
+Step 6 applies to each correction in slot order. A correction at an LRP
+that the pattern flips removes that flip, a correction at an LRP that it
+does not flip adds one, and any other correction is an extra flipped
+position. The candidate therefore differs from y in at most six positions,
+and its metric, the sum of mag over them, is at most 378, which fits the
+9-bit metric of section 2.3.
+
+Steps 8 and 9 are unchanged in definition. The positions that can carry a
+measured gap are the four LRPs and the correction positions of the valid
+patterns, at most 4 + 2P = 36 a line, n-1 among them. Under the simplified
+rule, F_j = gamma on every position when the line has S1 = 0, S3 = 0 and
+Q = 0. Two patterns that yield the same candidate have equal flip sets, so
+they never compete with each other under either rule.
+
+17.4 Field tables
+-----------------
+
+The field arithmetic of the case table is done with the tables below, one
+set for each m, selected by the line's code. They are written by the table
+generator ``rtl/gen/gen_tpd_roms.py``, which checks every entry against the
+galois library before it writes them, and each generated file says so.
+
+======================  ============  ================================================
+Table                   Entries       Contents
+======================  ============  ================================================
+``pz_tpd_h3col_rom``    n             h3(j) of every position
+``pz_tpd_invcube_rom``  2^m           S1^-3, and 0 for S1 = 0
+``pz_tpd_root_rom``     2^m           z of bit 0 clear with z^2 + z = c, and a trace-1
+                                      flag for the c that have no root (root 0)
+``pz_tpd_locate_rom``   2^m           n-2-log_a(X), shared with the t = 1 codes
+``pz_bch2_pkg``         4 constants   g(x) of each m, 17 bits with the x^(2m) term
+======================  ============  ================================================
+
+The root table is built by enumeration: for every z with bit 0 clear,
+root[z^2 + z] = z, and the entries never written are the trace-1 flags. The
+generator checks z^2 + z = c and the trace of c on every entry, the
+inverse cube by S1^-3 * S1^3 = 1, h3 against a^(3(n-2-j)), the locate table
+against the field log, and g(x) and k against the galois BCH code of
+designed distance 5. The locate table serves X1 and X2 as it serves the
+t = 1 syndrome, so no further log table is needed.
+
+17.5 Component hard decoder
+---------------------------
+
+Pattern 0, which flips no LRP, is the component hard decoder. It equals BCH
+decoding of positions s to n-2 of the binary code followed by the parity
+rule: after e corrections in positions s to n-2, position n-1 is flipped
+when the received parity plus e is odd. The word is rejected when that makes
+more than two corrections, or when the BCH decoder fails, which includes a
+correction on a shortened position. The model is checked against the galois
+library's BCH decoder by this rule.
+
+17.6 Model accuracy
+-------------------
+
+The floating-point Chase-Pyndiah model, against which the fixed-point model
+is measured, runs the t = 2 codes with the schedule below. With the schedule
+it uses for the t = 1 codes (alpha = 0.5 from the third half-iteration) its
+unsaturated W outgrows R on these codes, and the error rate of (64,51)^2
+stays above 5e-3 at 2.5 and 2.75 dB. The fixed-point model keeps the reset values of
+alpha, beta and gamma.
+
+==============  ======  ======  ===========
+Half-iteration  1       2       3 to 8
+==============  ======  ======  ===========
+alpha           0       0.2     0.35
+beta            1.0     1.45    1.75
+==============  ======  ======  ===========
+
+``make accuracy`` measures (64,51)^2 under the conditions of the accuracy
+target (16 patterns, four iterations, QPSK over AWGN, 2,000 blocks a point)
+and checks the gap at BER 1e-3 against the same 0.25 dB.
