@@ -155,13 +155,13 @@ def test_lines_match_the_reference(rule):
     rng = np.random.default_rng(2000 + rule)
     seen = dict(rejected=0, shortened=0, unflipped=0, two=0, no_codeword=0, gamma=0)
     for trial in range(36):
-        code_index = (4, 5, 4, 5, 6, 4)[trial % 6]
+        code_index = (4, 5, 4, 5, 6, 7)[trial % 6]
         k = code_k(code_index)
         short = [0, k - 1, int(rng.integers(0, k)), 3][trial // 6 % 4]
         ctx = context(code_index, short, patterns=(4, 8, 16)[trial % 3], rule=rule,
                       alpha=int(rng.integers(0, 32)), beta=int(rng.integers(0, 64)),
                       gamma=int(rng.integers(0, 64)))
-        lines = 4 if code_index == 6 else 10
+        lines = {6: 4, 7: 2}.get(code_index, 10)
         r, w = noisy_lines(rng, ctx, lines, scale=float(rng.choice([3.0, 6.0, 15.0])),
                            error_rate=float(rng.choice([0.0, 0.03, 0.08])))
         out_w, out_d, out_soft = engine.decode_lines(r, w, ctx, soft=True)
@@ -221,6 +221,21 @@ def test_zero_syndrome_simplified_uses_gamma():
     r = np.full((1, 128), 15)
     out_w, out_d = engine.decode_lines(r, np.zeros_like(r), ctx)
     assert out_w[0].tolist() == [25] * 128 and not out_d.any()
+
+
+def test_long_line_stacks_split_and_join():
+    """More lines than the search takes at once give the same W, D and detail."""
+    rng = np.random.default_rng(22)
+    ctx = context(4, 5, patterns=16, rule=RULE_SIMPLIFIED, alpha=8, beta=18, gamma=30)
+    r, w = noisy_lines(rng, ctx, engine.T2_CHUNK * 2 + 50, scale=5.0, error_rate=0.05)
+    whole = engine.decode_lines(r, w, ctx, detail=True, soft=True)
+    for start in range(0, len(r), 700):
+        part = slice(start, start + 700)
+        piece = engine.decode_lines(r[part], w[part], ctx, detail=True, soft=True)
+        for expected, seen in zip(piece[:3], whole[:3]):
+            assert (seen[part] == expected).all()
+        assert (whole[3].cand_metric[part] == piece[3].cand_metric).all()
+        assert (whole[3].s3[part] == piece[3].s3).all()
 
 
 def test_integer_and_float_search_agree():
