@@ -70,7 +70,7 @@ def reference_line(r, w, ctx, seen):
     mag = [abs(v) for v in rp]
     lrp = [g for _, g in sorted((mag[g], g) for g in range(width) if not shortened[g])[:4]]
 
-    candidates = []
+    candidates, entries = [], set(lrp)
     for t in range(ctx.patterns):
         word = list(y)
         for i in range(4):
@@ -85,6 +85,7 @@ def reference_line(r, w, ctx, seen):
             continue
         for p in found:
             word[p - offset] ^= 1
+            entries.add(p - offset)
         differs = frozenset(g for g in range(width) if word[g] != y[g])
         flipped = {lrp[i] for i in range(4) if t >> i & 1}
         seen["unflipped"] += bool(flipped - differs)
@@ -115,6 +116,9 @@ def reference_line(r, w, ctx, seen):
                 measured = set(competitor ^ decision)
                 for g in measured:
                     f[g] = min(mc - md, F_MAX)
+
+    # Gaps are measured only at the line's reliability entries
+    assert measured <= entries and len(entries) <= 4 + 2 * ctx.patterns
 
     out_w, out_d, out_soft = [], [], []
     for g in range(width):
