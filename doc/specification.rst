@@ -2778,3 +2778,41 @@ beta            1.0     1.45    1.75
 ``make accuracy`` measures (64,51)^2 under the conditions of the accuracy
 target (16 patterns, four iterations, QPSK over AWGN, 2,000 blocks a point)
 and checks the gap at BER 1e-3 against the same 0.25 dB.
+
+17.7 Shared definitions and interfaces
+--------------------------------------
+
+Both builds hold the t = 2 codes of their sizes: the link build the six codes
+with n <= 128, the terminal build all eight, and the reduced tops the codes
+with n <= N_MAX. A commit that names a code larger than N_MAX is refused, of
+either t, as in section 9.2.
+
+**Configuration.** ``code_cfg_t`` holds ``t_m1`` (t - 1), ``code`` (the size,
+m - 5, as ``code_t`` of section 2.1) and ``short_len``. The code index of
+section 17.1 is the concatenation ``{t_m1, code}``, and it is the value of the
+3-bit code fields of the CODE and ENC_CODE registers (bits [2:0] for the row
+code and [18:16] for the column code, bit 2 and 18 being t - 1). ``code_k``
+takes ``t_m1`` as well as the size. The line context ``eng_ctx_t`` carries
+``t_m1`` beside ``code``.
+
+**Candidates.** ``cand_t`` holds two correction slots: slot 0 holds X, X1 or
+n-1 alone, slot 1 holds X2 or the n-1 that follows X. A correction that falls
+on an LRP is folded into ``lrp_flip`` (it removes or adds that flip) and
+leaves its slot's ``extra`` bit clear. A t = 1 line never sets slot 1.
+``rel_dec_t`` holds 2P correction entries, entry 2p + i for slot i of
+pattern p, beside the four LRP entries. ``rel_line_t.syn_zero`` is set when
+S1, S3 (for a t = 2 line) and the parity are zero.
+
+**Locator.** ``pz_tpd_locator`` decodes one pattern's syndromes. It takes the
+code (``code``, ``t_m1``), the shortening s, S1 and S3 (M_MAX bits each, the
+bits above m zero) and the parity Q, and gives LOC_LAT cycles later (pipeline
+registers only, no valid and no reset) ``ok`` (the pattern has a candidate)
+and, for each slot i, ``corr_on[i]`` and ``corr_pos[i]``, a code position.
+A t = 1 code ignores S3 and follows step 5 of section 4. A correction at a
+position below s rejects the pattern. pz_tp_dec holds one locator for each
+pattern. LOC_LAT is 6.
+
+**Timing.** The pattern decoder's depth TPD_LAT is 10 cycles for every code
+of either t (6 before), so L_ENG = B_MAX + 28 (B_MAX + 24 before): 29, 30, 32
+and 36 cycles at N_MAX = 32, 64, 128 and 256. Every figure derived from
+L_ENG is listed in section 17.8 and rechecked at every N_MAX.

@@ -13,6 +13,7 @@ package pz_eng_pkg;
   // Timing
   // ===========================================================================
 
+  localparam int LOC_LAT = 6;  // pz_tpd_locator, syndromes in to corrections out
   localparam int REL_LAT = 6;  // pz_rel, line request to decision at the sol beat
   localparam int REL_OUT_LAT = 2;  // pz_rel, beat in to response out
 
@@ -44,7 +45,7 @@ package pz_eng_pkg;
     rule_t                rule;
     logic [BETA_W-1:0]    beta;
     logic [GAMMA_W-1:0]   gamma;
-    logic                 syn_zero;  // line syndrome and parity zero
+    logic                 syn_zero;  // line syndromes (S1, and S3 at t = 2) and parity zero
     lrp_set_t             lrp;
     cand_t [PATTERNS-1:0] cand;
   } rel_line_t;
@@ -62,7 +63,7 @@ package pz_eng_pkg;
     logic [SEQ_W-1:0]          seq;
     logic [F_W-1:0]            f_default;
     rel_entry_t [LRPS-1:0]     lrp;
-    rel_entry_t [PATTERNS-1:0] extra;      // correction position of each pattern
+    rel_entry_t [CORR_SLOTS*PATTERNS-1:0] extra;  // entry 2p + i: slot i of pattern p
   } rel_dec_t;
 
   /* verilator lint_on UNUSEDPARAM */

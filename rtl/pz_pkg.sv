@@ -40,7 +40,9 @@ package pz_pkg;
   // Component codes
   // ===========================================================================
 
-  // eBCH(n, n-m-1), n = 32 << code, m = 5 + code
+  // Code size: n = 32 << code, m = 5 + code. A component code is named by its
+  // size and its correcting power t = t_m1 + 1 (code_cfg_t); its index
+  // {t_m1, code} = 4*(t - 1) + m - 5 is the register value. eBCH(n, n-t*m-1).
   typedef enum logic [1:0] {
     CODE_32  = 2'd0,
     CODE_64  = 2'd1,
@@ -70,9 +72,12 @@ package pz_pkg;
     return M_MIN + int'(code);
   endfunction
 
-  function automatic int code_k(code_t code);
-    return code_n(code) - code_m(code) - 1;
+  // every caller names t, so that no t = 2 code is sized as a t = 1 code
+  function automatic int code_k(code_t code, logic t_m1);
+    return code_n(code) - (t_m1 ? 2 : 1) * code_m(code) - 1;
   endfunction
+
+  localparam int CODE_IDX_W = 3;  // {t_m1, code}, register code fields
 
   // ===========================================================================
   // Decoder options
@@ -134,12 +139,12 @@ package pz_pkg;
   // ===========================================================================
 
   localparam int FMT_LAT        = 2;    // s_axis beat to engine E1 input
-  localparam int ENG_PIPE       = 24;   // engine stages after the line's last beat
+  localparam int ENG_PIPE       = 28;   // engine stages after the line's last beat
   localparam int TP_EXTRA       = 8;    // transpose delay beyond T_MAX
   localparam int LINK_P_MAX     = 1024;
   localparam int TERM_P_MAX     = 65536;
   localparam int LRP_LAT        = 4;    // selector, eol beat to result
-  localparam int TPD_LAT        = 6;    // pattern decoder, line in to candidates
+  localparam int TPD_LAT        = 10;   // pattern decoder, line in to candidates, t = 1 and 2
 
   // store read lead of pz_comb, formatter beat to first engine input beat
   function automatic int comb_lat(int n_max);
@@ -215,7 +220,8 @@ package pz_pkg;
   } hi_param_t;
 
   typedef struct packed {
-    code_t               code;
+    logic                t_m1;        // correcting power t - 1
+    code_t               code;        // size, m - 5
     logic [SHORT_W-1:0]  short_len;
   } code_cfg_t;
 
@@ -271,7 +277,8 @@ package pz_pkg;
 
   // line context, valid on every beat of a line
   typedef struct packed {
-    code_t               code;        // line code
+    logic                t_m1;        // line code's correcting power t - 1
+    code_t               code;        // line code's size
     logic [SHORT_W-1:0]  short_len;   // line shortening
     logic [BEAT_W-1:0]   beats_m1;    // B - 1
     logic                void_line;   // line lies in the other code's shortening
@@ -310,13 +317,18 @@ package pz_pkg;
     logic [LRPS-1:0][MAG_W-1:0]      mag;
   } lrp_set_t;
 
-  // one decoded test pattern, as a set of flips against the hard decision y
+  localparam int CORR_SLOTS = 2;  // corrections of a pattern, t = 2
+
+  // One decoded test pattern, as a set of flips against the hard decision y.
+  // Slot 0 holds X (or X1, or n-1 alone), slot 1 holds X2 or the n-1 that
+  // follows X. A correction on an LRP is folded into lrp_flip and leaves its
+  // slot's extra bit clear. A t = 1 line never sets extra[1].
   typedef struct packed {
-    logic                 valid;       // a codeword
-    logic [LRPS-1:0]      lrp_flip;    // flips on the LRPs after folding
-    logic                 extra;       // one flip outside the LRPs
-    logic [POS_W-1:0]     extra_pos;   // grid position of that flip
-    logic [MET_W-1:0]     metric;
+    logic                                 valid;      // a codeword
+    logic [LRPS-1:0]                      lrp_flip;   // flips on the LRPs after folding
+    logic [CORR_SLOTS-1:0]                extra;      // slot i flips a position outside the LRPs
+    logic [CORR_SLOTS-1:0][POS_W-1:0]     extra_pos;  // grid position of slot i's flip
+    logic [MET_W-1:0]                     metric;
   } cand_t;
 
   // ===========================================================================
@@ -377,7 +389,7 @@ package pz_pkg;
   // Register reset configuration
   // ===========================================================================
 
-  localparam code_cfg_t CODE_RESET = '{code: CODE_32, short_len: '0};
+  localparam code_cfg_t CODE_RESET = '{t_m1: 1'b0, code: CODE_32, short_len: '0};
 
   function automatic pz_cfg_t cfg_reset(logic [TOTAL_W-1:0] total);
     return '{
