@@ -3,8 +3,13 @@ rtl/pz_lat_ctrl.sv
 rtl/pz_regs_cfg.sv
 rtl/pz_regs.sv
 rtl/pz_in_fmt.sv
+rtl/pz_eng_pkg.sv
 rtl/pz_tpd_hcol_rom.sv
 rtl/pz_tpd_locate_rom.sv
+rtl/pz_tpd_h3col_rom.sv
+rtl/pz_tpd_invcube_rom.sv
+rtl/pz_tpd_root_rom.sv
+rtl/pz_tpd_locator.sv
 rtl/pz_lrp_sel.sv
 rtl/pz_tp_dec.sv
 rtl/pz_seq_next.sv
@@ -17,7 +22,6 @@ rtl/pz_tmem_wstage.sv
 rtl/pz_tmem_rdgen.sv
 rtl/pz_tmem_reorder.sv
 rtl/pz_tmem.sv
-rtl/pz_eng_pkg.sv
 rtl/pz_eng_delay.sv
 rtl/pz_eng_align.sv
 rtl/pz_rel.sv

@@ -4,17 +4,22 @@
 
 module pz_tp_dec
   import pz_pkg::*;
+  import pz_eng_pkg::*;
 #(
-    parameter int N_MAX = LINK_N_MAX
+    parameter int N_MAX   = LINK_N_MAX,
+    // cycles from in_valid to the in_mag_line of the same line
+    parameter int MAG_LAG = 0
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic                               in_valid,
+    input  logic                               in_t_m1,
     input  code_t                              in_code,
     input  logic     [ SHORT_W-1:0]            in_short,
     input  logic     [  BEAT_W-1:0]            in_beats_m1,
     input  pat_t                               in_patterns,
     input  logic     [   M_MAX-1:0]            in_syn,
+    input  logic     [   M_MAX-1:0]            in_syn3,
     input  logic                               in_par,
     input  lrp_set_t                           in_lrp,
     input  logic     [   N_MAX-1:0][MAG_W-1:0] in_mag_line,
@@ -23,7 +28,7 @@ module pz_tp_dec
 );
 
   // ===========================================================================
-  // Widths
+  // Widths and timing
   // ===========================================================================
 
   localparam int B_MAX = b_max(N_MAX);
@@ -31,10 +36,24 @@ module pz_tp_dec
   localparam int FIELD_W = $clog2(N_MAX);  // largest m of the build
   localparam int HIGH_W = POS_W - LANE_W;  // beat part of a position
   localparam int LRP_SUM_W = MAG_W + 2;
+  localparam int FOLD_CYCLE = 1 + LOC_LAT;  // locator results after in_valid
+  localparam int MAG_DELAY = FOLD_CYCLE - MAG_LAG;
 
   typedef logic [N_MAX-1:0][MAG_W-1:0] mag_line_t;
   typedef logic [LRPS-1:0][POS_W-1:0] lrp_pos_t;
   typedef logic [LRPS-1:0][MAG_W-1:0] lrp_mag_t;
+  typedef logic [LRPS-1:0][M_MAX-1:0] lrp_column_t;
+  typedef logic [CORR_SLOTS-1:0][POS_W-1:0] slot_pos_t;
+
+  // line fields that travel beside the locators
+  typedef struct packed {
+    logic                t_m1;
+    logic [HIGH_W-1:0]   offset;
+    logic [PATTERNS-1:0] allowed;
+    logic [LRPS-1:0]     lrp_valid;
+    lrp_pos_t            lrp_pos;
+    lrp_mag_t            lrp_mag;
+  } side_t;
 
   // ===========================================================================
   // Stage 1: code positions and H columns of the LRPs
@@ -42,11 +61,12 @@ module pz_tp_dec
 
   // Grid position g sits at code position n - 32*B + g. The offset is a
   // multiple of 32, so only the beat part of the position is added.
-  logic     [  HIGH_W-1:0]            grid_offset;
-  lrp_pos_t                           lrp_code_pos;
-  logic     [    LRPS-1:0][M_MAX-1:0] lrp_column;
-  logic     [   M_MAX-1:0]            field_mask;
-  logic     [PATTERNS-1:0]            pattern_limit;
+  logic        [  HIGH_W-1:0] grid_offset;
+  lrp_pos_t                   lrp_code_pos;
+  lrp_column_t                lrp_column;
+  lrp_column_t                lrp_column3;
+  logic        [   M_MAX-1:0] field_mask;
+  logic        [PATTERNS-1:0] pattern_allowed;
 
   assign grid_offset = HIGH_W'((1 << in_code) - int'(in_beats_m1) - 1);
   assign field_mask  = M_MAX'((32 << in_code) - 1);
@@ -63,261 +83,263 @@ module pz_tp_dec
         .position(lrp_code_pos[i][FIELD_W-1:0]),
         .column  (lrp_column[i])
     );
-  end
 
-  always_comb begin
-    for (int t = 0; t < PATTERNS; t++) begin
-      pattern_limit[t] = t < 4 << in_patterns;
-    end
-  end
-
-  logic                                s1_valid;
-  code_t                               s1_code;
-  logic      [ SHORT_W-1:0]            s1_short;
-  logic      [  HIGH_W-1:0]            s1_offset;
-  logic      [   M_MAX-1:0]            s1_syn;
-  logic                                s1_par;
-  logic      [    LRPS-1:0][M_MAX-1:0] s1_column;
-  logic      [PATTERNS-1:0]            s1_limit;
-  logic      [    LRPS-1:0]            s1_lrp_valid;
-  lrp_pos_t                            s1_lrp_pos;
-  lrp_mag_t                            s1_lrp_mag;
-  mag_line_t                           s1_mag_line;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-    end else begin
-      s1_valid <= in_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s1_code      <= in_code;
-    s1_short     <= in_short;
-    s1_offset    <= grid_offset;
-    s1_syn       <= in_syn & field_mask;
-    s1_par       <= in_par;
-    s1_column    <= lrp_column;
-    s1_limit     <= pattern_limit;
-    s1_lrp_valid <= in_lrp.valid;
-    s1_lrp_pos   <= lrp_code_pos;
-    s1_lrp_mag   <= in_lrp.mag;
-    s1_mag_line  <= in_mag_line;
-  end
-
-  // ===========================================================================
-  // Stage 2: pattern syndromes
-  // ===========================================================================
-
-  logic [PATTERNS-1:0][M_MAX-1:0] pattern_syn;
-  logic [PATTERNS-1:0]            pattern_par;
-  logic [PATTERNS-1:0]            pattern_allowed;
-
-  always_comb begin
-    for (int t = 0; t < PATTERNS; t++) begin
-      pattern_syn[t] = s1_syn;
-      for (int i = 0; i < LRPS; i++) begin
-        if (t[i]) begin
-          pattern_syn[t] = pattern_syn[t] ^ s1_column[i];
-        end
-      end
-      pattern_par[t] = s1_par ^ (^t[LRPS-1:0]);
-      pattern_allowed[t] = s1_limit[t] && ((t[LRPS-1:0] & ~s1_lrp_valid) == '0);
-    end
-  end
-
-  logic                                s2_valid;
-  code_t                               s2_code;
-  logic      [PATTERNS-1:0][M_MAX-1:0] s2_syn;
-  logic      [PATTERNS-1:0]            s2_plain;
-  logic      [PATTERNS-1:0]            s2_fix;
-  logic      [ SHORT_W-1:0]            s2_short;
-  logic      [  HIGH_W-1:0]            s2_offset;
-  logic      [    LRPS-1:0]            s2_lrp_valid;
-  lrp_pos_t                            s2_lrp_pos;
-  lrp_mag_t                            s2_lrp_mag;
-  mag_line_t                           s2_mag_line;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid <= 1'b0;
-    end else begin
-      s2_valid <= s1_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < PATTERNS; t++) begin
-      s2_plain[t] <= pattern_allowed[t] && pattern_syn[t] == '0 && !pattern_par[t];
-      s2_fix[t]   <= pattern_allowed[t] && pattern_par[t];
-    end
-    s2_code      <= s1_code;
-    s2_syn       <= pattern_syn;
-    s2_short     <= s1_short;
-    s2_offset    <= s1_offset;
-    s2_lrp_valid <= s1_lrp_valid;
-    s2_lrp_pos   <= s1_lrp_pos;
-    s2_lrp_mag   <= s1_lrp_mag;
-    s2_mag_line  <= s1_mag_line;
-  end
-
-  // ===========================================================================
-  // Stage 3: located positions
-  // ===========================================================================
-
-  // The m = 8 table is a 256-entry decode that takes most of the cycle, so
-  // nothing else shares this stage.
-  logic [PATTERNS-1:0][POS_W-1:0] located;
-
-  // A zero syndrome locates position n-1, which an odd parity then corrects.
-  for (genvar t = 0; t < PATTERNS; t++) begin : g_locate
-    pz_tpd_locate_rom #(
+    pz_tpd_h3col_rom #(
         .N_MAX(N_MAX)
-    ) u_locate_rom (
-        .code    (s2_code),
-        .syndrome(s2_syn[t][FIELD_W-1:0]),
-        .position(located[t])
+    ) u_h3col_rom (
+        .code    (in_code),
+        .position(lrp_code_pos[i][FIELD_W-1:0]),
+        .column  (lrp_column3[i])
     );
   end
 
-  logic                                s3_valid;
-  logic      [PATTERNS-1:0]            s3_plain;
-  logic      [PATTERNS-1:0]            s3_fix;
-  logic      [PATTERNS-1:0][POS_W-1:0] s3_located;
-  logic      [ SHORT_W-1:0]            s3_short;
-  logic      [  HIGH_W-1:0]            s3_offset;
-  logic      [    LRPS-1:0]            s3_lrp_valid;
-  lrp_pos_t                            s3_lrp_pos;
-  lrp_mag_t                            s3_lrp_mag;
-  mag_line_t                           s3_mag_line;
+  // A pattern beyond the pattern count, or one that flips an invalid LRP,
+  // is rejected.
+  always_comb begin
+    for (int t = 0; t < PATTERNS; t++) begin
+      pattern_allowed[t] = t < (4 << in_patterns) && (t[LRPS-1:0] & ~in_lrp.valid) == '0;
+    end
+  end
+
+  logic                      st1_valid;
+  code_t                     st1_code;
+  logic        [SHORT_W-1:0] st1_short;
+  logic        [  M_MAX-1:0] st1_syn;
+  logic        [  M_MAX-1:0] st1_syn3;
+  logic                      st1_par;
+  lrp_column_t               st1_column;
+  lrp_column_t               st1_column3;
+  side_t                     st1_side;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_valid <= 1'b0;
+      st1_valid <= 1'b0;
     end else begin
-      s3_valid <= s2_valid;
+      st1_valid <= in_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    s3_plain     <= s2_plain;
-    s3_fix       <= s2_fix;
-    s3_located   <= located;
-    s3_short     <= s2_short;
-    s3_offset    <= s2_offset;
-    s3_lrp_valid <= s2_lrp_valid;
-    s3_lrp_pos   <= s2_lrp_pos;
-    s3_lrp_mag   <= s2_lrp_mag;
-    s3_mag_line  <= s2_mag_line;
+    st1_code <= in_code;
+    st1_short <= in_short;
+    st1_syn <= in_syn & field_mask;
+    st1_syn3 <= in_syn3 & field_mask;
+    st1_par <= in_par;
+    st1_column <= lrp_column;
+    st1_column3 <= lrp_column3;
+    st1_side <= '{
+        t_m1: in_t_m1,
+        offset: grid_offset,
+        allowed: pattern_allowed,
+        lrp_valid: in_lrp.valid,
+        lrp_pos: lrp_code_pos,
+        lrp_mag: in_lrp.mag
+    };
   end
 
   // ===========================================================================
-  // Stage 4: correction checks, flip folding and lane select
+  // Stages 2 to 7: pattern syndromes and one locator per pattern
   // ===========================================================================
 
-  logic [PATTERNS-1:0]                       fix_kept;
-  logic [PATTERNS-1:0][ LRPS-1:0]            fix_hit;
-  logic [PATTERNS-1:0][POS_W-1:0]            fix_grid_pos;
-  logic [PATTERNS-1:0][B_MAX-1:0][MAG_W-1:0] lane_mag;
+  logic [PATTERNS-1:0][M_MAX-1:0] pattern_syn;
+  logic [PATTERNS-1:0][M_MAX-1:0] pattern_syn3;
+  logic [PATTERNS-1:0]            pattern_par;
 
   always_comb begin
     for (int t = 0; t < PATTERNS; t++) begin
-      fix_kept[t] = s3_located[t] >= s3_short;
+      pattern_syn[t]  = st1_syn;
+      pattern_syn3[t] = st1_syn3;
       for (int i = 0; i < LRPS; i++) begin
-        fix_hit[t][i] = s3_lrp_valid[i] && s3_located[t] == s3_lrp_pos[i];
+        if (t[i]) begin
+          pattern_syn[t]  = pattern_syn[t] ^ st1_column[i];
+          pattern_syn3[t] = pattern_syn3[t] ^ st1_column3[i];
+        end
       end
-      fix_grid_pos[t] = {s3_located[t][POS_W-1:LANE_W] - s3_offset, s3_located[t][LANE_W-1:0]};
-      for (int b = 0; b < B_MAX; b++) begin
-        lane_mag[t][b] = s3_mag_line[b*LANES+int'(s3_located[t][LANE_W-1:0])];
-      end
+      pattern_par[t] = st1_par ^ (^t[LRPS-1:0]);
     end
   end
 
-  logic                                          s4_valid;
-  logic     [PATTERNS-1:0]                       s4_keep;
-  logic     [PATTERNS-1:0][ LRPS-1:0]            s4_flip;
-  logic     [PATTERNS-1:0]                       s4_extra;
-  logic     [PATTERNS-1:0][POS_W-1:0]            s4_extra_pos;
-  logic     [PATTERNS-1:0][B_MAX-1:0][MAG_W-1:0] s4_lane_mag;
-  lrp_mag_t                                      s4_lrp_mag;
+  logic      [PATTERNS-1:0]                 located_ok;
+  logic      [PATTERNS-1:0][CORR_SLOTS-1:0] located_on;
+  slot_pos_t [PATTERNS-1:0]                 located_pos;
+
+  for (genvar t = 0; t < PATTERNS; t++) begin : g_locator
+    pz_tpd_locator #(
+        .N_MAX(N_MAX)
+    ) u_locator (
+        .clk      (clk),
+        .code     (st1_code),
+        .t_m1     (st1_side.t_m1),
+        .short_len(st1_short),
+        .syn1     (pattern_syn[t]),
+        .syn3     (pattern_syn3[t]),
+        .par      (pattern_par[t]),
+        .ok       (located_ok[t]),
+        .corr_on  (located_on[t]),
+        .corr_pos (located_pos[t])
+    );
+  end
+
+  logic  [LOC_LAT-1:0] side_valid;
+  side_t               side       [LOC_LAT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s4_valid <= 1'b0;
+      side_valid <= '0;
     end else begin
-      s4_valid <= s3_valid;
+      side_valid <= {side_valid[LOC_LAT-2:0], st1_valid};
     end
   end
+
+  always_ff @(posedge clk) begin
+    side[0] <= st1_side;
+    for (int k = 1; k < LOC_LAT; k++) begin
+      side[k] <= side[k-1];
+    end
+  end
+
+  logic  fold_valid;
+  side_t fold;
+
+  assign fold_valid = side_valid[LOC_LAT-1];
+  assign fold       = side[LOC_LAT-1];
+
+  // ===========================================================================
+  // Magnitudes of the line, delayed to the fold stage
+  // ===========================================================================
+
+  mag_line_t fold_mag_line;
+
+  if (MAG_DELAY == 0) begin : g_mag_direct
+    assign fold_mag_line = in_mag_line;
+  end else begin : g_mag_delay
+    mag_line_t mag_pipe[MAG_DELAY];
+
+    always_ff @(posedge clk) begin
+      mag_pipe[0] <= in_mag_line;
+      for (int d = 1; d < MAG_DELAY; d++) begin
+        mag_pipe[d] <= mag_pipe[d-1];
+      end
+    end
+
+    assign fold_mag_line = mag_pipe[MAG_DELAY-1];
+  end
+
+  // ===========================================================================
+  // Stage 8: flip folding, grid position and lane of each correction
+  // ===========================================================================
+
+  logic      [PATTERNS-1:0][CORR_SLOTS-1:0][ LRPS-1:0]            slot_hit;
+  logic      [PATTERNS-1:0][      LRPS-1:0]                       folded_flip;
+  logic      [PATTERNS-1:0][CORR_SLOTS-1:0]                       slot_extra;
+  slot_pos_t [PATTERNS-1:0]                                       slot_grid_pos;
+  logic      [PATTERNS-1:0][CORR_SLOTS-1:0][B_MAX-1:0][MAG_W-1:0] lane_mag;
 
   // A correction on an LRP toggles that LRP's flip, which removes it from a
   // pattern that flips it and adds it to one that does not.
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int t = 0; t < PATTERNS; t++) begin
-      s4_keep[t]  <= s3_plain[t] || (s3_fix[t] && fix_kept[t]);
-      s4_flip[t]  <= LRPS'(t) ^ (s3_fix[t] ? fix_hit[t] : '0);
-      s4_extra[t] <= s3_fix[t] && fix_hit[t] == '0;
+      folded_flip[t] = LRPS'(t);
+      for (int i = 0; i < CORR_SLOTS; i++) begin
+        for (int k = 0; k < LRPS; k++) begin
+          slot_hit[t][i][k] = located_on[t][i] && fold.lrp_valid[k] &&
+              located_pos[t][i] == fold.lrp_pos[k];
+        end
+        folded_flip[t] = folded_flip[t] ^ slot_hit[t][i];
+        slot_extra[t][i] = located_on[t][i] && slot_hit[t][i] == '0;
+        slot_grid_pos[t][i] = {
+          located_pos[t][i][POS_W-1:LANE_W] - fold.offset, located_pos[t][i][LANE_W-1:0]
+        };
+        for (int b = 0; b < B_MAX; b++) begin
+          lane_mag[t][i][b] = fold_mag_line[b*LANES+int'(located_pos[t][i][LANE_W-1:0])];
+        end
+      end
     end
-    s4_extra_pos <= fix_grid_pos;
-    s4_lane_mag  <= lane_mag;
-    s4_lrp_mag   <= s3_lrp_mag;
+  end
+
+  logic                                                           st8_valid;
+  logic      [PATTERNS-1:0]                                       st8_keep;
+  logic      [PATTERNS-1:0][      LRPS-1:0]                       st8_flip;
+  logic      [PATTERNS-1:0][CORR_SLOTS-1:0]                       st8_extra;
+  slot_pos_t [PATTERNS-1:0]                                       st8_extra_pos;
+  logic      [PATTERNS-1:0][CORR_SLOTS-1:0][B_MAX-1:0][MAG_W-1:0] st8_lane_mag;
+  lrp_mag_t                                                       st8_lrp_mag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st8_valid <= 1'b0;
+    end else begin
+      st8_valid <= fold_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    st8_keep      <= fold.allowed & located_ok;
+    st8_flip      <= folded_flip;
+    st8_extra     <= slot_extra;
+    st8_extra_pos <= slot_grid_pos;
+    st8_lane_mag  <= lane_mag;
+    st8_lrp_mag   <= fold.lrp_mag;
   end
 
   // ===========================================================================
-  // Stage 5: beat select and LRP sum
+  // Stage 9: beat of each correction and sum of the flipped LRPs
   // ===========================================================================
 
-  logic [PATTERNS-1:0][LRP_SUM_W-1:0] lrp_sum;
+  logic [PATTERNS-1:0][ LRP_SUM_W-1:0]            lrp_sum;
+  logic [PATTERNS-1:0][CORR_SLOTS-1:0][MAG_W-1:0] extra_mag;
 
   always_comb begin
     for (int t = 0; t < PATTERNS; t++) begin
       lrp_sum[t] = '0;
       for (int i = 0; i < LRPS; i++) begin
-        lrp_sum[t] = lrp_sum[t] + (s4_flip[t][i] ? LRP_SUM_W'(s4_lrp_mag[i]) : '0);
+        lrp_sum[t] = lrp_sum[t] + (st8_flip[t][i] ? LRP_SUM_W'(st8_lrp_mag[i]) : '0);
       end
     end
   end
 
-  logic                               s5_valid;
-  logic [PATTERNS-1:0]                s5_keep;
-  logic [PATTERNS-1:0][     LRPS-1:0] s5_flip;
-  logic [PATTERNS-1:0]                s5_extra;
-  logic [PATTERNS-1:0][    POS_W-1:0] s5_extra_pos;
-  logic [PATTERNS-1:0][    MAG_W-1:0] s5_extra_mag;
-  logic [PATTERNS-1:0][LRP_SUM_W-1:0] s5_lrp_sum;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s5_valid <= 1'b0;
-    end else begin
-      s5_valid <= s4_valid;
+  // A build of one beat per line has no beat to select.
+  for (genvar t = 0; t < PATTERNS; t++) begin : g_beat_select
+    for (genvar i = 0; i < CORR_SLOTS; i++) begin : g_slot
+      if (B_MAX > 1) begin : g_select
+        assign extra_mag[t][i] = st8_lane_mag[t][i][st8_extra_pos[t][i][LANE_W+:BEAT_SEL_W]];
+      end else begin : g_single
+        assign extra_mag[t][i] = st8_lane_mag[t][i][0];
+      end
     end
   end
 
-  // A build of one beat per line has no beat to select.
-  logic [PATTERNS-1:0][MAG_W-1:0] extra_mag;
+  logic                                                st9_valid;
+  logic      [PATTERNS-1:0]                            st9_keep;
+  logic      [PATTERNS-1:0][      LRPS-1:0]            st9_flip;
+  logic      [PATTERNS-1:0][CORR_SLOTS-1:0]            st9_extra;
+  slot_pos_t [PATTERNS-1:0]                            st9_extra_pos;
+  logic      [PATTERNS-1:0][CORR_SLOTS-1:0][MAG_W-1:0] st9_extra_mag;
+  logic      [PATTERNS-1:0][ LRP_SUM_W-1:0]            st9_lrp_sum;
 
-  for (genvar t = 0; t < PATTERNS; t++) begin : g_beat_select
-    if (B_MAX > 1) begin : g_select
-      assign extra_mag[t] = s4_lane_mag[t][s4_extra_pos[t][LANE_W+:BEAT_SEL_W]];
-    end else begin : g_single
-      assign extra_mag[t] = s4_lane_mag[t][0];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st9_valid <= 1'b0;
+    end else begin
+      st9_valid <= st8_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < PATTERNS; t++) begin
-      s5_extra_mag[t] <= s4_extra[t] ? extra_mag[t] : '0;
+      for (int i = 0; i < CORR_SLOTS; i++) begin
+        st9_extra_mag[t][i] <= st8_extra[t][i] ? extra_mag[t][i] : '0;
+      end
     end
-    s5_lrp_sum   <= lrp_sum;
-    s5_keep      <= s4_keep;
-    s5_flip      <= s4_flip;
-    s5_extra     <= s4_extra;
-    s5_extra_pos <= s4_extra_pos;
+    st9_lrp_sum   <= lrp_sum;
+    st9_keep      <= st8_keep;
+    st9_flip      <= st8_flip;
+    st9_extra     <= st8_extra;
+    st9_extra_pos <= st8_extra_pos;
   end
 
   // ===========================================================================
-  // Stage 6: metric and candidates
+  // Stage 10: metric and candidates
   // ===========================================================================
 
   logic out_valid_q;
@@ -326,7 +348,7 @@ module pz_tp_dec
     if (!rst_n) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= s5_valid;
+      out_valid_q <= st9_valid;
     end
   end
 
@@ -334,11 +356,14 @@ module pz_tp_dec
   // metric leaves the unit.
   always_ff @(posedge clk) begin
     for (int t = 0; t < PATTERNS; t++) begin
-      out_cand[t].valid     <= s5_keep[t];
-      out_cand[t].lrp_flip  <= s5_keep[t] ? s5_flip[t] : '0;
-      out_cand[t].extra     <= s5_keep[t] && s5_extra[t];
-      out_cand[t].extra_pos <= s5_keep[t] && s5_extra[t] ? s5_extra_pos[t] : '0;
-      out_cand[t].metric    <= s5_keep[t] ? MET_W'(s5_lrp_sum[t]) + MET_W'(s5_extra_mag[t]) : '0;
+      out_cand[t].valid <= st9_keep[t];
+      out_cand[t].lrp_flip <= st9_keep[t] ? st9_flip[t] : '0;
+      out_cand[t].metric   <= st9_keep[t] ? MET_W'(st9_lrp_sum[t]) + MET_W'(st9_extra_mag[t][0]) +
+          MET_W'(st9_extra_mag[t][1]) : '0;
+      for (int i = 0; i < CORR_SLOTS; i++) begin
+        out_cand[t].extra[i]     <= st9_keep[t] && st9_extra[t][i];
+        out_cand[t].extra_pos[i] <= st9_keep[t] && st9_extra[t][i] ? st9_extra_pos[t][i] : '0;
+      end
     end
   end
 
@@ -355,6 +380,13 @@ module pz_tp_dec
   /* verilator lint_off SYNCASYNCNET */
 
   localparam int SETTLE_W = $clog2(TPD_LAT + 1);
+  localparam int MET_BOUND = (LRPS + CORR_SLOTS) * RP_MAX;
+
+  initial begin
+    if (FOLD_CYCLE + 3 != TPD_LAT) $error("pz_tp_dec: stages do not add up to TPD_LAT");
+    if (MAG_LAG < 0 || MAG_LAG > FOLD_CYCLE)
+      $error("pz_tp_dec: MAG_LAG outside 0 to %0d", FOLD_CYCLE);
+  end
 
   logic [SETTLE_W-1:0] settle;
   logic                settled;
@@ -389,7 +421,6 @@ module pz_tp_dec
   a_grid_shortened :
   assert property (in_valid |-> int'(grid_offset) * LANES <= int'(in_short));
 
-
   a_fixed_depth :
   assert property (settled |-> out_valid == $past(in_valid, TPD_LAT));
 
@@ -402,8 +433,20 @@ module pz_tp_dec
   end
 
   for (genvar t = 0; t < PATTERNS; t++) begin : g_cand
-    a_one_hit :
-    assert property (s3_valid |-> $onehot0(fix_hit[t]));
+    // Each correction folds into at most one LRP, and two corrections never
+    // fold into the same one.
+    a_slots_hit_apart :
+    assert property (fold_valid |-> $onehot0(
+        slot_hit[t][0]
+    ) && $onehot0(
+        slot_hit[t][1]
+    ) && (slot_hit[t][0] & slot_hit[t][1]) == '0);
+
+    a_t1_one_slot_located :
+    assert property (fold_valid && !fold.t_m1 |-> !located_on[t][1]);
+
+    a_t1_one_slot :
+    assert property (out_valid && !$past(in_t_m1, TPD_LAT) |-> !out_cand[t].extra[1]);
 
     a_pattern_limit :
     assert property (out_valid && out_cand[t].valid |-> t < 4 << $past(in_patterns, TPD_LAT));
@@ -413,13 +456,30 @@ module pz_tp_dec
         in_lrp.valid, TPD_LAT
     )) == '0);
 
-    for (genvar i = 0; i < LRPS; i++) begin : g_extra
-      a_extra_off_lrp :
-      assert property (out_valid && out_cand[t].extra && $past(
-          in_lrp.valid[i], TPD_LAT
-      ) |-> out_cand[t].extra_pos != $past(
-          in_lrp.pos[i], TPD_LAT
-      ));
+    a_metric_bound :
+    assert property (out_valid |-> int'(out_cand[t].metric) <= MET_BOUND);
+
+    a_extras_apart :
+    assert property (out_valid && out_cand[t].extra == '1 |->
+        out_cand[t].extra_pos[0] != out_cand[t].extra_pos[1]);
+
+    for (genvar i = 0; i < CORR_SLOTS; i++) begin : g_slot
+      a_extra_unshortened :
+      assert property (out_valid && out_cand[t].extra[i] |->
+        int'(out_cand[t].extra_pos[i]) + LANES * int'($past(
+          grid_offset, TPD_LAT
+      )) >= int'($past(
+          in_short, TPD_LAT
+      )));
+
+      for (genvar k = 0; k < LRPS; k++) begin : g_extra
+        a_extra_off_lrp :
+        assert property (out_valid && out_cand[t].extra[i] && $past(
+            in_lrp.valid[k], TPD_LAT
+        ) |-> out_cand[t].extra_pos[i] != $past(
+            in_lrp.pos[k], TPD_LAT
+        ));
+      end
     end
   end
 
