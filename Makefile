@@ -132,6 +132,7 @@ VECTOR_INPUTS := $(wildcard dv/tests/gen_*.py dv/tests/cases/*.json dv/model/pzm
 
 VECTOR_SETS                  := link term hi_engine_32.vec hi_engine_256.vec hi_engine.vec \
                                 link_n64 link_n32 term_n64 enc enc_256
+VECTOR_SETS                  += tp_dec
 VECTOR_GEN_link              := gen_link.py
 VECTOR_GEN_link_n64          := gen_link.py --n-max 64
 VECTOR_GEN_link_n32          := gen_link.py --n-max 32
@@ -142,6 +143,7 @@ VECTOR_GEN_hi_engine_256.vec := gen_engine.py --n-max 256
 VECTOR_GEN_hi_engine_32.vec  := gen_engine.py --n-max 32
 VECTOR_GEN_enc               := gen_enc.py
 VECTOR_GEN_enc_256           := gen_enc.py --n-max 256
+VECTOR_GEN_tp_dec            := gen_tp_dec.py
 
 vectors:
 	@$(MAKE) --no-print-directory -s -j$(NPROC) -Otarget $(VECTOR_SETS:%=$(VECTORS)/.%.done)

@@ -6,6 +6,7 @@ module tp_dec_bench
   import pz_pkg::*;
 #(
     parameter int N_MAX        = LINK_N_MAX,
+    parameter int MAG_LAG      = 0,
     parameter int RANDOM_LINES = 3000
 ) (
     input  logic clk,
@@ -27,20 +28,26 @@ module tp_dec_bench
   } syn_mode_t;
 
   typedef struct {
-    bit               reset;
-    bit               valid;
-    code_t            code;
-    int               short_len;
-    int               beats;
-    pat_t             patterns;
-    logic [M_MAX-1:0] syn;
-    logic             par;
-    lrp_set_t         lrp;
-    mag_line_t        mag_line;
+    bit                   reset;
+    bit                   valid;
+    bit                   from_model;  // expected candidates read with the line
+    logic                 t_m1;
+    code_t                code;
+    int                   short_len;
+    int                   beats;
+    pat_t                 patterns;
+    logic [M_MAX-1:0]     syn;
+    logic [M_MAX-1:0]     syn3;
+    logic                 par;
+    lrp_set_t             lrp;
+    mag_line_t            mag_line;
+    int                   cases;       // case bits of the model's file
+    cand_t [PATTERNS-1:0] cand;
   } line_t;
 
   typedef struct {
     longint               due;
+    bit                   from_model;
     cand_t [PATTERNS-1:0] cand;
   } expect_t;
 
@@ -53,11 +60,13 @@ module tp_dec_bench
 
   logic                     rst_n;
   logic                     in_valid;
+  logic                     in_t_m1;
   code_t                    in_code;
   logic      [ SHORT_W-1:0] in_short;
   logic      [  BEAT_W-1:0] in_beats_m1;
   pat_t                     in_patterns;
   logic      [   M_MAX-1:0] in_syn;
+  logic      [   M_MAX-1:0] in_syn3;
   logic                     in_par;
   lrp_set_t                 in_lrp;
   mag_line_t                in_mag_line;
@@ -65,16 +74,19 @@ module tp_dec_bench
   cand_t     [PATTERNS-1:0] out_cand;
 
   pz_tp_dec #(
-      .N_MAX(N_MAX)
+      .N_MAX  (N_MAX),
+      .MAG_LAG(MAG_LAG)
   ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (in_valid),
+      .in_t_m1    (in_t_m1),
       .in_code    (in_code),
       .in_short   (in_short),
       .in_beats_m1(in_beats_m1),
       .in_patterns(in_patterns),
       .in_syn     (in_syn),
+      .in_syn3    (in_syn3),
       .in_par     (in_par),
       .in_lrp     (in_lrp),
       .in_mag_line(in_mag_line),
@@ -186,8 +198,8 @@ module tp_dec_bench
           if (count && t[hit]) count_fix_on_flipped++;
           if (count && !t[hit]) count_fix_on_unflipped++;
         end else begin
-          cand[t].extra     = 1'b1;
-          cand[t].extra_pos = POS_W'(corrected - offset);
+          cand[t].extra[0]     = 1'b1;
+          cand[t].extra_pos[0] = POS_W'(corrected - offset);
           if (count) count_fix_extra++;
         end
         if (count && corrected == n - 1) count_fix_last++;
@@ -198,7 +210,7 @@ module tp_dec_bench
       for (int i = 0; i < LRPS; i++) begin
         if (cand[t].lrp_flip[i]) cand[t].metric += MET_W'(line.lrp.mag[i]);
       end
-      if (cand[t].extra) cand[t].metric += MET_W'(line.mag_line[cand[t].extra_pos]);
+      if (cand[t].extra[0]) cand[t].metric += MET_W'(line.mag_line[cand[t].extra_pos[0]]);
       kept++;
     end
     if (count) begin
@@ -229,7 +241,7 @@ module tp_dec_bench
     int    syn;
     int    parity;
     int    extra_flips;
-    line.reset     = 0;
+    line           = idle_line();
     line.valid     = 1;
     line.code      = code_t'(code);
     line.short_len = short_len;
@@ -286,8 +298,9 @@ module tp_dec_bench
       syn    = $urandom_range((1 << m) - 1);
       parity = $urandom_range(1);
     end
-    line.syn = M_MAX'(syn | ((m < M_MAX) ? ($urandom_range(255) << m) & 255 : 0));
-    line.par = parity[0];
+    line.syn  = M_MAX'(syn | ((m < M_MAX) ? ($urandom_range(255) << m) & 255 : 0));
+    line.syn3 = M_MAX'($urandom_range(255));
+    line.par  = parity[0];
     return line;
   endfunction
 
@@ -307,7 +320,7 @@ module tp_dec_bench
 
   function automatic line_t idle_line();
     line_t line;
-    line = '{default: 0, code: CODE_32, patterns: PAT_4};
+    line = '{default: 0, code: CODE_32, patterns: PAT_4, cand: '0, lrp: '0, mag_line: '0};
     return line;
   endfunction
 
@@ -321,6 +334,70 @@ module tp_dec_bench
   task automatic push_idle(int cycles);
     repeat (cycles) stimulus.push_back(idle_line());
   endtask
+
+  // ===========================================================================
+  // Lines decoded by the model
+  // ===========================================================================
+
+  // Bits of the case mask that each line code must reach, t = 1 codes
+  // without the cases of the double-error table
+  localparam int CASE_COUNT = 13;
+  localparam int CASES_T2 = (1 << CASE_COUNT) - 1;
+  localparam int CASES_T1 = CASES_T2 & ~'hF0;
+
+  line_t model_lines  [$];
+  int    model_cases  [8];
+  int    model_checked;
+
+  function automatic void read_model_lines(string path);
+    int                    file;
+    logic  [N_MAX*MAG_W:0] value;
+    logic  [N_MAX*MAG_W:0] fields[12];
+    line_t                 line;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      errors++;
+      $error("N_MAX=%0d: cannot open %s", N_MAX, path);
+      return;
+    end
+    while ($fscanf(
+        file, "%h", value
+    ) == 1) begin
+      fields[0] = value;
+      for (int f = 1; f < 12; f++) void'($fscanf(file, "%h", fields[f]));
+      line            = idle_line();
+      line.valid      = 1;
+      line.from_model = 1;
+      line.t_m1       = fields[0][0];
+      line.code       = code_t'(fields[1][1:0]);
+      line.short_len  = int'(fields[2]);
+      line.beats      = int'(fields[3]) + 1;
+      line.patterns   = pat_t'(fields[4][1:0]);
+      line.syn        = M_MAX'(fields[5]);
+      line.syn3       = M_MAX'(fields[6]);
+      line.par        = fields[7][0];
+      line.lrp.valid  = '1;
+      line.lrp.pos    = (LRPS * POS_W)'(fields[8]);
+      line.lrp.mag    = (LRPS * MAG_W)'(fields[9]);
+      line.mag_line   = mag_line_t'(fields[10]);
+      line.cases      = int'(fields[11]);
+      for (int t = 0; t < PATTERNS; t++) begin
+        for (int f = 0; f < 6; f++) void'($fscanf(file, "%h", fields[f]));
+        line.cand[t].valid        = fields[0][0];
+        line.cand[t].lrp_flip     = LRPS'(fields[1]);
+        line.cand[t].extra        = CORR_SLOTS'(fields[2]);
+        line.cand[t].extra_pos[1] = POS_W'(fields[3]);
+        line.cand[t].extra_pos[0] = POS_W'(fields[4]);
+        line.cand[t].metric       = MET_W'(fields[5]);
+      end
+      model_lines.push_back(line);
+    end
+    $fclose(file);
+    if (model_lines.size() == 0) begin
+      errors++;
+      $error("N_MAX=%0d: %s holds no line", N_MAX, path);
+    end
+  endfunction
 
   // ===========================================================================
   // Scenario
@@ -366,6 +443,13 @@ module tp_dec_bench
       $error("N_MAX=%0d: no line without a codeword was found", N_MAX);
     end
 
+    // Lines of the model, back to back and with gaps, reset once among them
+    foreach (model_lines[i]) begin
+      stimulus.push_back(model_lines[i]);
+      if (i >= model_lines.size() / 2 && $urandom_range(5) == 0) push_idle($urandom_range(3, 1));
+      if (i == model_lines.size() * 3 / 4) push_reset();
+    end
+
     // reset in mid-traffic, with a line in the first cycle after it
     repeat (4) stimulus.push_back(random_line(CODES - 1, 0, PAT_16, LRPS, SYN_NEAR));
     push_reset();
@@ -392,6 +476,18 @@ module tp_dec_bench
 
   longint edge_count;
 
+  function automatic string show(cand_t cand);
+    return $sformatf(
+        "valid %b flip %b extra %b pos %0d %0d metric %0d",
+        cand.valid,
+        cand.lrp_flip,
+        cand.extra,
+        cand.extra_pos[0],
+        cand.extra_pos[1],
+        cand.metric
+    );
+  endfunction
+
   task automatic check_outputs();
     bit      due;
     expect_t result;
@@ -403,12 +499,13 @@ module tp_dec_bench
     if (!due) return;
     result = expected.pop_front();
     if (!out_valid) return;
+    if (result.from_model) model_checked++;
     for (int t = 0; t < PATTERNS; t++) begin
       checks++;
       if (out_cand[t] !== result.cand[t]) begin
         errors++;
-        $error("N_MAX=%0d edge %0d: pattern %0d got %p, expected %p", N_MAX, edge_count, t,
-               out_cand[t], result.cand[t]);
+        $error("N_MAX=%0d edge %0d: pattern %0d got %s, expected %s", N_MAX, edge_count, t, show(
+               out_cand[t]), show(result.cand[t]));
       end
     end
   endtask
@@ -441,6 +538,17 @@ module tp_dec_bench
         $error("N_MAX=%0d: code %0d was never sent", N_MAX, code);
       end
     end
+    for (int code = 0; code < 8; code++) begin
+      int wanted;
+      if (code_n(code_t'(code[1:0])) > N_MAX) continue;
+      wanted = code >= 4 ? CASES_T2 : CASES_T1;
+      if ((model_cases[code] & wanted) != wanted) begin
+        errors++;
+        $error("N_MAX=%0d: model lines of code %0d missed cases %h", N_MAX, code,
+               wanted & ~model_cases[code]);
+      end
+    end
+    $display("N_MAX=%0d: %0d lines of the model checked", N_MAX, model_checked);
     $display("N_MAX=%0d: plain %0d, fix on flipped %0d, on unflipped %0d, extra %0d, at n-1 %0d",
              N_MAX, count_plain, count_fix_on_flipped, count_fix_on_unflipped, count_fix_extra,
              count_fix_last);
@@ -453,17 +561,24 @@ module tp_dec_bench
   // Driver
   // ===========================================================================
 
+  // The magnitudes of a line follow it by MAG_LAG cycles.
+  mag_line_t mag_history[$];
+
   task automatic drive(line_t line);
+    mag_history.push_front(line.mag_line);
+    if (mag_history.size() > MAG_LAG + 1) void'(mag_history.pop_back());
     rst_n       <= !line.reset;
     in_valid    <= line.valid;
+    in_t_m1     <= line.t_m1;
     in_code     <= line.code;
     in_short    <= SHORT_W'(line.short_len);
     in_beats_m1 <= BEAT_W'(line.beats - 1);
     in_patterns <= line.patterns;
     in_syn      <= line.syn;
+    in_syn3     <= line.syn3;
     in_par      <= line.par;
     in_lrp      <= line.lrp;
-    in_mag_line <= line.mag_line;
+    in_mag_line <= mag_history[mag_history.size()-1];
   endtask
 
   // Model of a line sampled at edge `sample`. A reset loses every line in
@@ -475,13 +590,20 @@ module tp_dec_bench
       return;
     end
     if (!line.valid) return;
-    result.due  = sample + longint'(TPD_LAT);
-    result.cand = reference(line, 1);
+    result.due        = sample + longint'(TPD_LAT);
+    result.from_model = line.from_model;
+    if (line.from_model) begin
+      result.cand = line.cand;
+      model_cases[{line.t_m1, line.code}] |= line.cases;
+    end else begin
+      result.cand = reference(line, 1);
+    end
     expected.push_back(result);
   endtask
 
   initial begin
     line_t line;
+    string vector_folder;
     done                   = 1'b0;
     checks                 = 0;
     errors                 = 0;
@@ -497,7 +619,15 @@ module tp_dec_bench
     count_no_codeword      = 0;
     count_pattern          = '{default: 0};
     count_code             = '{default: 0};
+    model_cases            = '{default: 0};
+    model_checked          = 0;
     build_field();
+    if ($value$plusargs("vectors=%s", vector_folder)) begin
+      read_model_lines($sformatf("%s/lines_%0d.vec", vector_folder, N_MAX));
+    end else begin
+      errors++;
+      $error("N_MAX=%0d: +vectors=FOLDER is missing", N_MAX);
+    end
     line       = idle_line();
     line.reset = 1;
     drive(line);
