@@ -302,8 +302,8 @@ module pz_tpd_locator
 
 `ifndef SYNTHESIS
 
-  // The pipeline has no reset, so these check the last stage's logic, which
-  // holds whatever the registers before it contain.
+  // The pipeline has no reset, so each property checks the logic of one
+  // stage, which holds whatever its input registers contain.
 
   default clocking @(posedge clk);
   endclocking
@@ -311,22 +311,22 @@ module pz_tpd_locator
   a_single_slot_t1 :
   assert property (!st3_t_m1 |-> !use_second);
 
+  a_slot_order :
+  assert property (use_second |-> use_first);
+
+  a_double_two_slots :
+  assert property (st3_t_m1 && double_error |-> found && use_first && use_second);
+
+  a_located_in_code :
+  assert property (int'(position_one) < code_n(st4_code) && int'(position_two) < code_n(st4_code));
+
   a_rejected_clear :
   assert property (!ok_next |-> corr_on_next == '0 && corr_pos_next == '0);
-
-  a_slot_order :
-  assert property (corr_on_next[1] |-> corr_on_next[0]);
 
   for (genvar i = 0; i < CORR_SLOTS; i++) begin : g_slot
     a_unshortened :
     assert property (corr_on_next[i] |-> corr_pos_next[i] >= st5_short);
-
-    a_in_code :
-    assert property (corr_on_next[i] |-> int'(corr_pos_next[i]) < code_n(st5_code));
   end
-
-  a_double_two_slots :
-  assert property (st5_double && ok_next |-> corr_on_next == '1);
 
 `endif
 
