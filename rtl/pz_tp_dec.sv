@@ -36,7 +36,7 @@ module pz_tp_dec
   localparam int FIELD_W = $clog2(N_MAX);  // largest m of the build
   localparam int HIGH_W = POS_W - LANE_W;  // beat part of a position
   localparam int LRP_SUM_W = MAG_W + 2;
-  localparam int FOLD_CYCLE = 1 + LOC_LAT;  // locator results after in_valid
+  localparam int FOLD_CYCLE = 2 + LOC_LAT;  // locator results after in_valid
   localparam int MAG_DELAY = FOLD_CYCLE - MAG_LAG;
 
   typedef logic [N_MAX-1:0][MAG_W-1:0] mag_line_t;
@@ -56,41 +56,23 @@ module pz_tp_dec
   } side_t;
 
   // ===========================================================================
-  // Stage 1: code positions and H columns of the LRPs
+  // Stage 1: code positions of the LRPs
   // ===========================================================================
 
   // Grid position g sits at code position n - 32*B + g. The offset is a
   // multiple of 32, so only the beat part of the position is added.
-  logic        [  HIGH_W-1:0] grid_offset;
-  lrp_pos_t                   lrp_code_pos;
-  lrp_column_t                lrp_column;
-  lrp_column_t                lrp_column3;
-  logic        [   M_MAX-1:0] field_mask;
-  logic        [PATTERNS-1:0] pattern_allowed;
+  logic     [  HIGH_W-1:0] grid_offset;
+  lrp_pos_t                lrp_code_pos;
+  logic     [   M_MAX-1:0] field_mask;
+  logic     [PATTERNS-1:0] pattern_allowed;
 
   assign grid_offset = HIGH_W'((1 << in_code) - int'(in_beats_m1) - 1);
   assign field_mask  = M_MAX'((32 << in_code) - 1);
 
-  for (genvar i = 0; i < LRPS; i++) begin : g_lrp_column
+  for (genvar i = 0; i < LRPS; i++) begin : g_lrp_pos
     assign lrp_code_pos[i] = {
       in_lrp.pos[i][POS_W-1:LANE_W] + grid_offset, in_lrp.pos[i][LANE_W-1:0]
     };
-
-    pz_tpd_hcol_rom #(
-        .N_MAX(N_MAX)
-    ) u_hcol_rom (
-        .code    (in_code),
-        .position(lrp_code_pos[i][FIELD_W-1:0]),
-        .column  (lrp_column[i])
-    );
-
-    pz_tpd_h3col_rom #(
-        .N_MAX(N_MAX)
-    ) u_h3col_rom (
-        .code    (in_code),
-        .position(lrp_code_pos[i][FIELD_W-1:0]),
-        .column  (lrp_column3[i])
-    );
   end
 
   // A pattern beyond the pattern count, or one that flips an invalid LRP,
@@ -101,15 +83,13 @@ module pz_tp_dec
     end
   end
 
-  logic                      st1_valid;
-  code_t                     st1_code;
-  logic        [SHORT_W-1:0] st1_short;
-  logic        [  M_MAX-1:0] st1_syn;
-  logic        [  M_MAX-1:0] st1_syn3;
-  logic                      st1_par;
-  lrp_column_t               st1_column;
-  lrp_column_t               st1_column3;
-  side_t                     st1_side;
+  logic                st1_valid;
+  code_t               st1_code;
+  logic  [SHORT_W-1:0] st1_short;
+  logic  [  M_MAX-1:0] st1_syn;
+  logic  [  M_MAX-1:0] st1_syn3;
+  logic                st1_par;
+  side_t               st1_side;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,8 +105,6 @@ module pz_tp_dec
     st1_syn <= in_syn & field_mask;
     st1_syn3 <= in_syn3 & field_mask;
     st1_par <= in_par;
-    st1_column <= lrp_column;
-    st1_column3 <= lrp_column3;
     st1_side <= '{
         t_m1: in_t_m1,
         offset: grid_offset,
@@ -138,7 +116,61 @@ module pz_tp_dec
   end
 
   // ===========================================================================
-  // Stages 2 to 7: pattern syndromes and one locator per pattern
+  // Stage 2: H1 and H3 columns of the LRPs
+  // ===========================================================================
+
+  lrp_column_t lrp_column;
+  lrp_column_t lrp_column3;
+
+  for (genvar i = 0; i < LRPS; i++) begin : g_lrp_column
+    pz_tpd_hcol_rom #(
+        .N_MAX(N_MAX)
+    ) u_hcol_rom (
+        .code    (st1_code),
+        .position(st1_side.lrp_pos[i][FIELD_W-1:0]),
+        .column  (lrp_column[i])
+    );
+
+    pz_tpd_h3col_rom #(
+        .N_MAX(N_MAX)
+    ) u_h3col_rom (
+        .code    (st1_code),
+        .position(st1_side.lrp_pos[i][FIELD_W-1:0]),
+        .column  (lrp_column3[i])
+    );
+  end
+
+  logic                      st2_valid;
+  code_t                     st2_code;
+  logic        [SHORT_W-1:0] st2_short;
+  logic        [  M_MAX-1:0] st2_syn;
+  logic        [  M_MAX-1:0] st2_syn3;
+  logic                      st2_par;
+  lrp_column_t               st2_column;
+  lrp_column_t               st2_column3;
+  side_t                     st2_side;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st2_valid <= 1'b0;
+    end else begin
+      st2_valid <= st1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    st2_code    <= st1_code;
+    st2_short   <= st1_short;
+    st2_syn     <= st1_syn;
+    st2_syn3    <= st1_syn3;
+    st2_par     <= st1_par;
+    st2_column  <= lrp_column;
+    st2_column3 <= lrp_column3;
+    st2_side    <= st1_side;
+  end
+
+  // ===========================================================================
+  // Stages 3 to 8: pattern syndromes and one locator per pattern
   // ===========================================================================
 
   logic [PATTERNS-1:0][M_MAX-1:0] pattern_syn;
@@ -147,15 +179,15 @@ module pz_tp_dec
 
   always_comb begin
     for (int t = 0; t < PATTERNS; t++) begin
-      pattern_syn[t]  = st1_syn;
-      pattern_syn3[t] = st1_syn3;
+      pattern_syn[t]  = st2_syn;
+      pattern_syn3[t] = st2_syn3;
       for (int i = 0; i < LRPS; i++) begin
         if (t[i]) begin
-          pattern_syn[t]  = pattern_syn[t] ^ st1_column[i];
-          pattern_syn3[t] = pattern_syn3[t] ^ st1_column3[i];
+          pattern_syn[t]  = pattern_syn[t] ^ st2_column[i];
+          pattern_syn3[t] = pattern_syn3[t] ^ st2_column3[i];
         end
       end
-      pattern_par[t] = st1_par ^ (^t[LRPS-1:0]);
+      pattern_par[t] = st2_par ^ (^t[LRPS-1:0]);
     end
   end
 
@@ -168,9 +200,9 @@ module pz_tp_dec
         .N_MAX(N_MAX)
     ) u_locator (
         .clk      (clk),
-        .code     (st1_code),
-        .t_m1     (st1_side.t_m1),
-        .short_len(st1_short),
+        .code     (st2_code),
+        .t_m1     (st2_side.t_m1),
+        .short_len(st2_short),
         .syn1     (pattern_syn[t]),
         .syn3     (pattern_syn3[t]),
         .par      (pattern_par[t]),
@@ -187,12 +219,12 @@ module pz_tp_dec
     if (!rst_n) begin
       side_valid <= '0;
     end else begin
-      side_valid <= {side_valid[LOC_LAT-2:0], st1_valid};
+      side_valid <= {side_valid[LOC_LAT-2:0], st2_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    side[0] <= st1_side;
+    side[0] <= st2_side;
     for (int k = 1; k < LOC_LAT; k++) begin
       side[k] <= side[k-1];
     end
@@ -226,7 +258,7 @@ module pz_tp_dec
   end
 
   // ===========================================================================
-  // Stage 8: flip folding, grid position and lane of each correction
+  // Stage 9: flip folding, grid position and lane of each correction
   // ===========================================================================
 
   logic      [PATTERNS-1:0][CORR_SLOTS-1:0][ LRPS-1:0]            slot_hit;
@@ -257,33 +289,33 @@ module pz_tp_dec
     end
   end
 
-  logic                                                           st8_valid;
-  logic      [PATTERNS-1:0]                                       st8_keep;
-  logic      [PATTERNS-1:0][      LRPS-1:0]                       st8_flip;
-  logic      [PATTERNS-1:0][CORR_SLOTS-1:0]                       st8_extra;
-  slot_pos_t [PATTERNS-1:0]                                       st8_extra_pos;
-  logic      [PATTERNS-1:0][CORR_SLOTS-1:0][B_MAX-1:0][MAG_W-1:0] st8_lane_mag;
-  lrp_mag_t                                                       st8_lrp_mag;
+  logic                                                           st9_valid;
+  logic      [PATTERNS-1:0]                                       st9_keep;
+  logic      [PATTERNS-1:0][      LRPS-1:0]                       st9_flip;
+  logic      [PATTERNS-1:0][CORR_SLOTS-1:0]                       st9_extra;
+  slot_pos_t [PATTERNS-1:0]                                       st9_extra_pos;
+  logic      [PATTERNS-1:0][CORR_SLOTS-1:0][B_MAX-1:0][MAG_W-1:0] st9_lane_mag;
+  lrp_mag_t                                                       st9_lrp_mag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st8_valid <= 1'b0;
+      st9_valid <= 1'b0;
     end else begin
-      st8_valid <= fold_valid;
+      st9_valid <= fold_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    st8_keep      <= fold.allowed & located_ok;
-    st8_flip      <= folded_flip;
-    st8_extra     <= slot_extra;
-    st8_extra_pos <= slot_grid_pos;
-    st8_lane_mag  <= lane_mag;
-    st8_lrp_mag   <= fold.lrp_mag;
+    st9_keep      <= fold.allowed & located_ok;
+    st9_flip      <= folded_flip;
+    st9_extra     <= slot_extra;
+    st9_extra_pos <= slot_grid_pos;
+    st9_lane_mag  <= lane_mag;
+    st9_lrp_mag   <= fold.lrp_mag;
   end
 
   // ===========================================================================
-  // Stage 9: beat of each correction and sum of the flipped LRPs
+  // Stage 10: beat of each correction, metric and candidates
   // ===========================================================================
 
   logic [PATTERNS-1:0][ LRP_SUM_W-1:0]            lrp_sum;
@@ -293,7 +325,7 @@ module pz_tp_dec
     for (int t = 0; t < PATTERNS; t++) begin
       lrp_sum[t] = '0;
       for (int i = 0; i < LRPS; i++) begin
-        lrp_sum[t] = lrp_sum[t] + (st8_flip[t][i] ? LRP_SUM_W'(st8_lrp_mag[i]) : '0);
+        lrp_sum[t] = lrp_sum[t] + (st9_flip[t][i] ? LRP_SUM_W'(st9_lrp_mag[i]) : '0);
       end
     end
   end
@@ -302,45 +334,13 @@ module pz_tp_dec
   for (genvar t = 0; t < PATTERNS; t++) begin : g_beat_select
     for (genvar i = 0; i < CORR_SLOTS; i++) begin : g_slot
       if (B_MAX > 1) begin : g_select
-        assign extra_mag[t][i] = st8_lane_mag[t][i][st8_extra_pos[t][i][LANE_W+:BEAT_SEL_W]];
+        assign extra_mag[t][i] = st9_extra[t][i] ?
+            st9_lane_mag[t][i][st9_extra_pos[t][i][LANE_W+:BEAT_SEL_W]] : '0;
       end else begin : g_single
-        assign extra_mag[t][i] = st8_lane_mag[t][i][0];
+        assign extra_mag[t][i] = st9_extra[t][i] ? st9_lane_mag[t][i][0] : '0;
       end
     end
   end
-
-  logic                                                st9_valid;
-  logic      [PATTERNS-1:0]                            st9_keep;
-  logic      [PATTERNS-1:0][      LRPS-1:0]            st9_flip;
-  logic      [PATTERNS-1:0][CORR_SLOTS-1:0]            st9_extra;
-  slot_pos_t [PATTERNS-1:0]                            st9_extra_pos;
-  logic      [PATTERNS-1:0][CORR_SLOTS-1:0][MAG_W-1:0] st9_extra_mag;
-  logic      [PATTERNS-1:0][ LRP_SUM_W-1:0]            st9_lrp_sum;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      st9_valid <= 1'b0;
-    end else begin
-      st9_valid <= st8_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < PATTERNS; t++) begin
-      for (int i = 0; i < CORR_SLOTS; i++) begin
-        st9_extra_mag[t][i] <= st8_extra[t][i] ? extra_mag[t][i] : '0;
-      end
-    end
-    st9_lrp_sum   <= lrp_sum;
-    st9_keep      <= st8_keep;
-    st9_flip      <= st8_flip;
-    st9_extra     <= st8_extra;
-    st9_extra_pos <= st8_extra_pos;
-  end
-
-  // ===========================================================================
-  // Stage 10: metric and candidates
-  // ===========================================================================
 
   logic out_valid_q;
 
@@ -358,8 +358,8 @@ module pz_tp_dec
     for (int t = 0; t < PATTERNS; t++) begin
       out_cand[t].valid <= st9_keep[t];
       out_cand[t].lrp_flip <= st9_keep[t] ? st9_flip[t] : '0;
-      out_cand[t].metric   <= st9_keep[t] ? MET_W'(st9_lrp_sum[t]) + MET_W'(st9_extra_mag[t][0]) +
-          MET_W'(st9_extra_mag[t][1]) : '0;
+      out_cand[t].metric   <= st9_keep[t] ? MET_W'(lrp_sum[t]) + MET_W'(extra_mag[t][0]) +
+          MET_W'(extra_mag[t][1]) : '0;
       for (int i = 0; i < CORR_SLOTS; i++) begin
         out_cand[t].extra[i]     <= st9_keep[t] && st9_extra[t][i];
         out_cand[t].extra_pos[i] <= st9_keep[t] && st9_extra[t][i] ? st9_extra_pos[t][i] : '0;
@@ -383,7 +383,7 @@ module pz_tp_dec
   localparam int MET_BOUND = (LRPS + CORR_SLOTS) * RP_MAX;
 
   initial begin
-    if (FOLD_CYCLE + 3 != TPD_LAT) $error("pz_tp_dec: stages do not add up to TPD_LAT");
+    if (FOLD_CYCLE + 2 != TPD_LAT) $error("pz_tp_dec: stages do not add up to TPD_LAT");
     if (MAG_LAG < 0 || MAG_LAG > FOLD_CYCLE)
       $error("pz_tp_dec: MAG_LAG outside 0 to %0d", FOLD_CYCLE);
   end

@@ -50,7 +50,7 @@ module tb_tp_dec;
 
   tp_dec_bench #(
       .N_MAX  (TERM_N_MAX),
-      .MAG_LAG(7)
+      .MAG_LAG(8)
   ) u_term (
       .clk   (clk),
       .done  (term_done),
