@@ -56,23 +56,41 @@ module pz_tp_dec
   } side_t;
 
   // ===========================================================================
-  // Stage 1: code positions of the LRPs
+  // Stage 1: code positions and H columns of the LRPs
   // ===========================================================================
 
   // Grid position g sits at code position n - 32*B + g. The offset is a
   // multiple of 32, so only the beat part of the position is added.
-  logic     [  HIGH_W-1:0] grid_offset;
-  lrp_pos_t                lrp_code_pos;
-  logic     [   M_MAX-1:0] field_mask;
-  logic     [PATTERNS-1:0] pattern_allowed;
+  logic        [  HIGH_W-1:0] grid_offset;
+  lrp_pos_t                   lrp_code_pos;
+  lrp_column_t                lrp_column;
+  lrp_column_t                lrp_column3;
+  logic        [   M_MAX-1:0] field_mask;
+  logic        [PATTERNS-1:0] pattern_allowed;
 
   assign grid_offset = HIGH_W'((1 << in_code) - int'(in_beats_m1) - 1);
   assign field_mask  = M_MAX'((32 << in_code) - 1);
 
-  for (genvar i = 0; i < LRPS; i++) begin : g_lrp_pos
+  for (genvar i = 0; i < LRPS; i++) begin : g_lrp_column
     assign lrp_code_pos[i] = {
       in_lrp.pos[i][POS_W-1:LANE_W] + grid_offset, in_lrp.pos[i][LANE_W-1:0]
     };
+
+    pz_tpd_hcol_rom #(
+        .N_MAX(N_MAX)
+    ) u_hcol_rom (
+        .code    (in_code),
+        .position(lrp_code_pos[i][FIELD_W-1:0]),
+        .column  (lrp_column[i])
+    );
+
+    pz_tpd_h3col_rom #(
+        .N_MAX(N_MAX)
+    ) u_h3col_rom (
+        .code    (in_code),
+        .position(lrp_code_pos[i][FIELD_W-1:0]),
+        .column  (lrp_column3[i])
+    );
   end
 
   // A pattern beyond the pattern count, or one that flips an invalid LRP,
@@ -83,13 +101,15 @@ module pz_tp_dec
     end
   end
 
-  logic                st1_valid;
-  code_t               st1_code;
-  logic  [SHORT_W-1:0] st1_short;
-  logic  [  M_MAX-1:0] st1_syn;
-  logic  [  M_MAX-1:0] st1_syn3;
-  logic                st1_par;
-  side_t               st1_side;
+  logic                      st1_valid;
+  code_t                     st1_code;
+  logic        [SHORT_W-1:0] st1_short;
+  logic        [  M_MAX-1:0] st1_syn;
+  logic        [  M_MAX-1:0] st1_syn3;
+  logic                      st1_par;
+  lrp_column_t               st1_column;
+  lrp_column_t               st1_column3;
+  side_t                     st1_side;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -105,6 +125,8 @@ module pz_tp_dec
     st1_syn <= in_syn & field_mask;
     st1_syn3 <= in_syn3 & field_mask;
     st1_par <= in_par;
+    st1_column <= lrp_column;
+    st1_column3 <= lrp_column3;
     st1_side <= '{
         t_m1: in_t_m1,
         offset: grid_offset,
@@ -116,39 +138,36 @@ module pz_tp_dec
   end
 
   // ===========================================================================
-  // Stage 2: H1 and H3 columns of the LRPs
+  // Stage 2: pattern syndromes and parities
   // ===========================================================================
 
-  lrp_column_t lrp_column;
-  lrp_column_t lrp_column3;
+  // The syndromes are registered before the locators, whose first stage
+  // holds a table lookup that leaves no room for the XOR.
+  logic [PATTERNS-1:0][M_MAX-1:0] pattern_syn;
+  logic [PATTERNS-1:0][M_MAX-1:0] pattern_syn3;
+  logic [PATTERNS-1:0]            pattern_par;
 
-  for (genvar i = 0; i < LRPS; i++) begin : g_lrp_column
-    pz_tpd_hcol_rom #(
-        .N_MAX(N_MAX)
-    ) u_hcol_rom (
-        .code    (st1_code),
-        .position(st1_side.lrp_pos[i][FIELD_W-1:0]),
-        .column  (lrp_column[i])
-    );
-
-    pz_tpd_h3col_rom #(
-        .N_MAX(N_MAX)
-    ) u_h3col_rom (
-        .code    (st1_code),
-        .position(st1_side.lrp_pos[i][FIELD_W-1:0]),
-        .column  (lrp_column3[i])
-    );
+  always_comb begin
+    for (int t = 0; t < PATTERNS; t++) begin
+      pattern_syn[t]  = st1_syn;
+      pattern_syn3[t] = st1_syn3;
+      for (int i = 0; i < LRPS; i++) begin
+        if (t[i]) begin
+          pattern_syn[t]  = pattern_syn[t] ^ st1_column[i];
+          pattern_syn3[t] = pattern_syn3[t] ^ st1_column3[i];
+        end
+      end
+      pattern_par[t] = st1_par ^ (^t[LRPS-1:0]);
+    end
   end
 
-  logic                      st2_valid;
-  code_t                     st2_code;
-  logic        [SHORT_W-1:0] st2_short;
-  logic        [  M_MAX-1:0] st2_syn;
-  logic        [  M_MAX-1:0] st2_syn3;
-  logic                      st2_par;
-  lrp_column_t               st2_column;
-  lrp_column_t               st2_column3;
-  side_t                     st2_side;
+  logic                            st2_valid;
+  code_t                           st2_code;
+  logic  [ SHORT_W-1:0]            st2_short;
+  logic  [PATTERNS-1:0][M_MAX-1:0] st2_syn;
+  logic  [PATTERNS-1:0][M_MAX-1:0] st2_syn3;
+  logic  [PATTERNS-1:0]            st2_par;
+  side_t                           st2_side;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,37 +178,17 @@ module pz_tp_dec
   end
 
   always_ff @(posedge clk) begin
-    st2_code    <= st1_code;
-    st2_short   <= st1_short;
-    st2_syn     <= st1_syn;
-    st2_syn3    <= st1_syn3;
-    st2_par     <= st1_par;
-    st2_column  <= lrp_column;
-    st2_column3 <= lrp_column3;
-    st2_side    <= st1_side;
+    st2_code  <= st1_code;
+    st2_short <= st1_short;
+    st2_syn   <= pattern_syn;
+    st2_syn3  <= pattern_syn3;
+    st2_par   <= pattern_par;
+    st2_side  <= st1_side;
   end
 
   // ===========================================================================
-  // Stages 3 to 8: pattern syndromes and one locator per pattern
+  // Stages 3 to 8: one locator per pattern
   // ===========================================================================
-
-  logic [PATTERNS-1:0][M_MAX-1:0] pattern_syn;
-  logic [PATTERNS-1:0][M_MAX-1:0] pattern_syn3;
-  logic [PATTERNS-1:0]            pattern_par;
-
-  always_comb begin
-    for (int t = 0; t < PATTERNS; t++) begin
-      pattern_syn[t]  = st2_syn;
-      pattern_syn3[t] = st2_syn3;
-      for (int i = 0; i < LRPS; i++) begin
-        if (t[i]) begin
-          pattern_syn[t]  = pattern_syn[t] ^ st2_column[i];
-          pattern_syn3[t] = pattern_syn3[t] ^ st2_column3[i];
-        end
-      end
-      pattern_par[t] = st2_par ^ (^t[LRPS-1:0]);
-    end
-  end
 
   logic      [PATTERNS-1:0]                 located_ok;
   logic      [PATTERNS-1:0][CORR_SLOTS-1:0] located_on;
@@ -203,9 +202,9 @@ module pz_tp_dec
         .code     (st2_code),
         .t_m1     (st2_side.t_m1),
         .short_len(st2_short),
-        .syn1     (pattern_syn[t]),
-        .syn3     (pattern_syn3[t]),
-        .par      (pattern_par[t]),
+        .syn1     (st2_syn[t]),
+        .syn3     (st2_syn3[t]),
+        .par      (st2_par[t]),
         .ok       (located_ok[t]),
         .corr_on  (located_on[t]),
         .corr_pos (located_pos[t])

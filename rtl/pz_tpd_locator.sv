@@ -63,6 +63,8 @@ module pz_tpd_locator
   // Stage 1: syndromes masked to m bits, inverse cube of S1
   // ===========================================================================
 
+  // The table of each m reads only the low m bits, so its address skips the
+  // mask, which would lengthen the lookup.
   element_t field_mask;
   element_t syn1_masked;
   element_t syn3_masked;
@@ -76,7 +78,7 @@ module pz_tpd_locator
       .N_MAX(N_MAX)
   ) u_invcube_rom (
       .code    (code),
-      .syndrome(syn1_masked[FIELD_W-1:0]),
+      .syndrome(syn1[FIELD_W-1:0]),
       .inv_cube(inv_cube)
   );
 
