@@ -239,6 +239,8 @@ module pz_tp_dec
   // Magnitudes of the line, delayed to the fold stage
   // ===========================================================================
 
+  // Each cycle of delay holds a whole line of magnitudes, so a caller that
+  // can present the line later raises MAG_LAG and saves those registers.
   mag_line_t fold_mag_line;
 
   if (MAG_DELAY == 0) begin : g_mag_direct
