@@ -123,6 +123,26 @@ module tp_dec_bench
     return (j == n - 1) ? 0 : field_power[code][n-2-j];
   endfunction
 
+  // column of H3 at code position j
+  function automatic int column3(int code, int j);
+    int n;
+    n = 32 << code;
+    return (j == n - 1) ? 0 : field_power[code][3*(n-2-j)%(n-1)];
+  endfunction
+
+  function automatic int field_multiply(int code, int a, int b);
+    int order;
+    order = (32 << code) - 1;
+    if (a == 0 || b == 0) return 0;
+    return field_power[code][(field_log[code][a]+field_log[code][b])%order];
+  endfunction
+
+  function automatic int field_inverse(int code, int a);
+    int order;
+    order = (32 << code) - 1;
+    return field_power[code][(order-field_log[code][a])%order];
+  endfunction
+
   // ===========================================================================
   // Reference decoder
   // ===========================================================================
@@ -137,10 +157,132 @@ module tp_dec_bench
   int count_reject_parity;
   int count_reject_invalid;
   int count_no_codeword;
+  int count_double;
+  int count_reject_trace;
+  int count_reject_s3;
   int count_pattern[3];
   int count_code[4];
 
   function automatic cand_t [PATTERNS-1:0] reference(line_t line, bit count);
+    return line.t_m1 ? reference_t2(line, count) : reference_t1(line, count);
+  endfunction
+
+  // Case table of a double-error-correcting line, with the root of
+  // z^2 + z = c found by search over z of bit 0 clear.
+  function automatic cand_t [PATTERNS-1:0] reference_t2(line_t line, bit count);
+    cand_t [PATTERNS-1:0] cand;
+    int code;
+    int n;
+    int m;
+    int offset;
+    int limit;
+    int kept;
+    code   = int'(line.code);
+    n      = 32 << code;
+    m      = M_MIN + code;
+    offset = n - LANES * line.beats;
+    limit  = 4 << int'(line.patterns);
+    cand   = '0;
+    kept   = 0;
+    for (int t = 0; t < limit; t++) begin
+      int s1;
+      int s3;
+      bit q;
+      bit uses_invalid;
+      int located[$];
+      bit shortened;
+      s1           = int'(line.syn) & ((1 << m) - 1);
+      s3           = int'(line.syn3) & ((1 << m) - 1);
+      q            = line.par;
+      uses_invalid = 0;
+      for (int i = 0; i < LRPS; i++) begin
+        if (t[i]) begin
+          if (!line.lrp.valid[i]) uses_invalid = 1;
+          s1 ^= column(code, offset + int'(line.lrp.pos[i]));
+          s3 ^= column3(code, offset + int'(line.lrp.pos[i]));
+          q = !q;
+        end
+      end
+      if (uses_invalid) begin
+        if (count) count_reject_invalid++;
+        continue;
+      end
+
+      // Case table
+      if (s1 == 0 && s3 == 0) begin
+        if (q) located.push_back(n - 1);
+      end else if (s1 == 0) begin
+        if (count) count_reject_s3++;
+        continue;
+      end else begin
+        int c;
+        int root;
+        c = field_multiply(code, s3, field_inverse(
+                           code, field_multiply(code, s1, field_multiply(code, s1, s1)))) ^ 1;
+        if (c == 0) begin
+          located.push_back(n - 2 - field_log[code][s1]);
+          if (!q) located.push_back(n - 1);
+        end else begin
+          root = -1;
+          for (int z = 2; z < n; z += 2) begin
+            if ((field_multiply(code, z, z) ^ z) == c) root = z;
+          end
+          if (root < 0) begin
+            if (count) count_reject_trace++;
+            continue;
+          end
+          if (q) begin
+            if (count) count_reject_parity++;
+            continue;
+          end
+          located.push_back(n - 2 - field_log[code][field_multiply(code, s1, root)]);
+          located.push_back(n - 2 - field_log[code][field_multiply(code, s1, root)^s1]);
+        end
+      end
+      shortened = 0;
+      foreach (located[i]) shortened |= located[i] < line.short_len;
+      if (shortened) begin
+        if (count) count_reject_short++;
+        continue;
+      end
+
+      // Folding of each slot into the LRP flips
+      cand[t].valid    = 1'b1;
+      cand[t].lrp_flip = LRPS'(t);
+      foreach (located[i]) begin
+        int hit;
+        hit = -1;
+        for (int k = 0; k < LRPS; k++) begin
+          if (line.lrp.valid[k] && offset + int'(line.lrp.pos[k]) == located[i]) hit = k;
+        end
+        if (hit >= 0) begin
+          cand[t].lrp_flip[hit] = !cand[t].lrp_flip[hit];
+          if (count && t[hit]) count_fix_on_flipped++;
+          if (count && !t[hit]) count_fix_on_unflipped++;
+        end else begin
+          cand[t].extra[i]     = 1'b1;
+          cand[t].extra_pos[i] = POS_W'(located[i] - offset);
+          cand[t].metric += MET_W'(line.mag_line[located[i]-offset]);
+          if (count) count_fix_extra++;
+        end
+        if (count && located[i] == n - 1) count_fix_last++;
+      end
+      if (count && located.size() == 0) count_plain++;
+      if (count && located.size() == 2) count_double++;
+      for (int i = 0; i < LRPS; i++) begin
+        if (cand[t].lrp_flip[i]) cand[t].metric += MET_W'(line.lrp.mag[i]);
+      end
+      kept++;
+    end
+    if (count) begin
+      if (kept == 0) count_no_codeword++;
+      count_pattern[line.patterns]++;
+      count_code[code]++;
+    end
+    return cand;
+  endfunction
+
+  function automatic cand_t [PATTERNS-1:0] reference_t1(line_t line, bit count);
     cand_t [PATTERNS-1:0] cand;
     int code;
     int n;
@@ -225,13 +367,13 @@ module tp_dec_bench
   // Line generation
   // ===========================================================================
 
-  function automatic int code_k(int code);
-    return (32 << code) - (M_MIN + code) - 1;
+  function automatic int dimension(int code, bit t_m1 = 0);
+    return (32 << code) - (t_m1 ? 2 : 1) * (M_MIN + code) - 1;
   endfunction
 
   // lrp_count < 0 draws it, and last_lrp puts LRP0 on position n-1.
   function automatic line_t random_line(int code, int short_len, pat_t patterns, int lrp_count,
-                                        syn_mode_t syn_mode, bit last_lrp = 0);
+                                        syn_mode_t syn_mode, bit last_lrp = 0, bit t_m1 = 0);
     line_t line;
     int    n;
     int    m;
@@ -239,10 +381,12 @@ module tp_dec_bench
     int    first;
     int    unshortened;
     int    syn;
+    int    syn3;
     int    parity;
     int    extra_flips;
     line           = idle_line();
     line.valid     = 1;
+    line.t_m1      = t_m1;
     line.code      = code_t'(code);
     line.short_len = short_len;
     line.patterns  = patterns;
@@ -279,38 +423,45 @@ module tp_dec_bench
     // land on LRPs, on other positions and on shortened ones.
     if (syn_mode == SYN_NEAR) begin
       syn    = 0;
+      syn3   = 0;
       parity = 0;
       for (int i = 0; i < lrp_count; i++) begin
         if ($urandom_range(1) != 0) begin
           syn ^= column(code, offset + int'(line.lrp.pos[i]));
+          syn3 ^= column3(code, offset + int'(line.lrp.pos[i]));
           parity ^= 1;
         end
       end
-      extra_flips = $urandom_range(2);
+      extra_flips = $urandom_range(t_m1 ? 3 : 2);
       for (int e = 0; e < extra_flips; e++) begin
         int j;
         j = ($urandom_range(5) == 0) ? n - 1 : $urandom_range(n - 1);
         syn ^= column(code, j);
+        syn3 ^= column3(code, j);
         parity ^= 1;
       end
       if ($urandom_range(5) == 0) parity ^= 1;
     end else begin
       syn    = $urandom_range((1 << m) - 1);
+      syn3   = $urandom_range((1 << m) - 1);
       parity = $urandom_range(1);
     end
+
+    // A t = 1 line carries a random S3, which its decoding ignores.
+    if (!t_m1) syn3 = $urandom_range(255);
     line.syn  = M_MAX'(syn | ((m < M_MAX) ? ($urandom_range(255) << m) & 255 : 0));
-    line.syn3 = M_MAX'($urandom_range(255));
+    line.syn3 = M_MAX'(syn3 | ((m < M_MAX) ? ($urandom_range(255) << m) & 255 : 0));
     line.par  = parity[0];
     return line;
   endfunction
 
-  function automatic int random_short(int code);
+  function automatic int random_short(int code, bit t_m1 = 0);
     case ($urandom_range(
         3
     ))
       0: return 0;
-      1: return code_k(code) - 1;
-      default: return $urandom_range(code_k(code) - 1);
+      1: return dimension(code, t_m1) - 1;
+      default: return $urandom_range(dimension(code, t_m1) - 1);
     endcase
   endfunction
 
@@ -407,18 +558,22 @@ module tp_dec_bench
     line_t line;
     int    found;
 
-    // every code, pattern count and LRP count
-    for (int code = 0; code < CODES; code++) begin
-      for (int patterns = 0; patterns < 3; patterns++) begin
-        for (int lrps = 0; lrps <= LRPS; lrps++) begin
-          repeat (6) begin
-            stimulus.push_back(random_line(
-                               code, random_short(code), pat_t'(patterns), lrps, SYN_NEAR));
+    // every code of either t, pattern count and LRP count
+    for (int t_m1 = 0; t_m1 < 2; t_m1++) begin
+      for (int code = 0; code < CODES; code++) begin
+        for (int patterns = 0; patterns < 3; patterns++) begin
+          for (int lrps = 0; lrps <= LRPS; lrps++) begin
+            repeat (6) begin
+              stimulus.push_back(
+                  random_line(
+                  code, random_short(code, t_m1), pat_t'(patterns), lrps, SYN_NEAR, 0, t_m1));
+            end
           end
+          stimulus.push_back(random_line(code, 0, pat_t'(patterns), LRPS, SYN_NEAR, 1, t_m1));
+          stimulus.push_back(
+              random_line(
+              code, random_short(code, t_m1), pat_t'(patterns), LRPS, SYN_RANDOM, 1, t_m1));
         end
-        stimulus.push_back(random_line(code, 0, pat_t'(patterns), LRPS, SYN_NEAR, 1));
-        stimulus.push_back(random_line(
-                           code, random_short(code), pat_t'(patterns), LRPS, SYN_RANDOM, 1));
       end
     end
 
@@ -429,7 +584,7 @@ module tp_dec_bench
       bit any;
       cand_t [PATTERNS-1:0] cand;
       code = $urandom_range(CODES - 1);
-      line = random_line(code, code_k(code) - 1 - $urandom_range(3), PAT_16, LRPS, SYN_RANDOM);
+      line = random_line(code, dimension(code) - 1 - $urandom_range(3), PAT_16, LRPS, SYN_RANDOM);
       cand = reference(line, 0);
       any  = 0;
       for (int t = 0; t < PATTERNS; t++) any |= cand[t].valid;
@@ -461,10 +616,22 @@ module tp_dec_bench
     // random lines, mostly back to back
     for (int count = 0; count < RANDOM_LINES; count++) begin
       int code;
+      bit t_m1;
       code = $urandom_range(CODES - 1);
-      stimulus.push_back(
-          random_line(
-          code, random_short(code), random_patterns(), -1, syn_mode_t'($urandom_range(3) != 0)));
+      t_m1 = $urandom_range(1);
+      stimulus.push_back(random_line(
+                         code,
+                         random_short(
+                             code, t_m1
+                         ),
+                         random_patterns(),
+                         -1,
+                         syn_mode_t'($urandom_range(
+                             3
+                         ) != 0),
+                         0,
+                         t_m1
+                         ));
       if ($urandom_range(7) == 0) push_idle($urandom_range(3, 1));
       if (count == RANDOM_LINES / 2) push_reset();
     end
@@ -522,6 +689,9 @@ module tp_dec_bench
         count_reject_parity,
         count_reject_invalid,
         count_no_codeword,
+        count_double,
+        count_reject_trace,
+        count_reject_s3,
         count_pattern[0],
         count_pattern[1],
         count_pattern[2]
@@ -555,6 +725,8 @@ module tp_dec_bench
     $display("N_MAX=%0d: rejected shortened %0d, parity %0d, invalid LRP %0d, no codeword %0d",
              N_MAX, count_reject_short, count_reject_parity, count_reject_invalid,
              count_no_codeword);
+    $display("N_MAX=%0d: two corrections %0d, rejected trace 1 %0d, S3 alone %0d", N_MAX,
+             count_double, count_reject_trace, count_reject_s3);
   endtask
 
   // ===========================================================================
@@ -617,6 +789,9 @@ module tp_dec_bench
     count_reject_parity    = 0;
     count_reject_invalid   = 0;
     count_no_codeword      = 0;
+    count_double           = 0;
+    count_reject_trace     = 0;
+    count_reject_s3        = 0;
     count_pattern          = '{default: 0};
     count_code             = '{default: 0};
     model_cases            = '{default: 0};
