@@ -34,7 +34,8 @@ module pz_rel
 
   localparam int GROUP = 4;
   localparam int GROUPS = PATTERNS / GROUP;
-  localparam int ENTRIES = LRPS + PATTERNS;
+  localparam int CORRS = CORR_SLOTS * PATTERNS;
+  localparam int ENTRIES = LRPS + CORRS;
 
   // A masked-out candidate ranks after every other. Trees that need no index
   // give every candidate index zero, so their comparators shrink to the metric.
@@ -52,17 +53,18 @@ module pz_rel
     logic               syn_zero;
   } line_ctx_t;
 
-  // what the last three stages need of a line
+  // what the last three stages need of a line, correction entry 2p + i
+  // being slot i of pattern p
   typedef struct packed {
     line_ctx_t                        ctx;
     logic [LRPS-1:0]                  lrp_valid;
     logic [LRPS-1:0][POS_W-1:0]       lrp_pos;
-    logic [PATTERNS-1:0]              extra;       // valid and with an extra flip
-    logic [PATTERNS-1:0][POS_W-1:0]   extra_pos;
-    rank_t                            best;        // Cd
+    logic [CORRS-1:0]                 extra;      // valid and with an extra flip
+    logic [CORRS-1:0][POS_W-1:0]      extra_pos;
+    rank_t                            best;       // Cd
     logic [LRPS-1:0]                  best_flip;
-    logic                             best_extra;
-    logic [ENTRIES-1:0][PATTERNS-1:0] differ;      // candidate differs from Cd at entry
+    logic [CORRS-1:0]                 best_hit;   // Cd flips the entry's position
+    logic [ENTRIES-1:0][PATTERNS-1:0] differ;     // candidate differs from Cd at entry
   } carry_t;
 
   function automatic rank_t least_of_four(input rank_t [GROUP-1:0] ranks);
@@ -81,16 +83,22 @@ module pz_rel
   endfunction
 
   // ===========================================================================
-  // D1: Cd group winners, pairwise extra positions
+  // D1: Cd group winners, candidates flipping each correction entry
   // ===========================================================================
 
-  cand_t     [PATTERNS-1:0] in_cand;
-  line_ctx_t                in_ctx;
+  cand_t     [PATTERNS-1:0]            in_cand;
+  line_ctx_t                           in_ctx;
+  logic      [   CORRS-1:0]            in_extra;
+  logic      [   CORRS-1:0][POS_W-1:0] in_extra_pos;
 
   // Fields of a rejected pattern are forced to zero so that they never match.
   always_comb begin
     for (int t = 0; t < PATTERNS; t++) begin
       in_cand[t] = line_req.cand[t].valid ? line_req.cand[t] : '0;
+      for (int i = 0; i < CORR_SLOTS; i++) begin
+        in_extra[CORR_SLOTS*t+i]     = in_cand[t].extra[i];
+        in_extra_pos[CORR_SLOTS*t+i] = in_cand[t].extra_pos[i];
+      end
     end
     in_ctx.seq      = line_req.seq;
     in_ctx.rule     = line_req.rule;
@@ -105,7 +113,7 @@ module pz_rel
   logic      [    LRPS-1:0][   POS_W-1:0] d1_lrp_pos;
   cand_t     [PATTERNS-1:0]               d1_cand;
   rank_t     [  GROUPS-1:0]               d1_group;
-  logic      [PATTERNS-1:0][PATTERNS-1:0] d1_same;
+  logic      [   CORRS-1:0][PATTERNS-1:0] d1_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,6 +133,31 @@ module pz_rel
     end
   end
 
+  // The two slots of one candidate never name the same position, and no slot
+  // names an LRP, so a candidate flips a correction entry's position exactly
+  // when one of its own slots matches it.
+  logic [CORRS-1:0][CORRS-1:0] slot_same;
+  logic [CORRS-1:0][PATTERNS-1:0] hit;
+
+  always_comb begin
+    for (int a = 0; a < CORRS; a++) begin
+      for (int b = 0; b < CORRS; b++) begin
+        // one comparator serves both orders
+        int low;
+        int high;
+        low = a < b ? a : b;
+        high = a < b ? b : a;
+        slot_same[a][b] = in_extra[low] && in_extra[high] &&
+            in_extra_pos[low] == in_extra_pos[high];
+      end
+    end
+    for (int e = 0; e < CORRS; e++) begin
+      for (int c = 0; c < PATTERNS; c++) begin
+        hit[e][c] = slot_same[e][CORR_SLOTS*c] | slot_same[e][CORR_SLOTS*c+1];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     d1_ctx       <= in_ctx;
     d1_lrp_valid <= line_req.lrp.valid;
@@ -133,12 +166,7 @@ module pz_rel
     for (int g = 0; g < GROUPS; g++) begin
       d1_group[g] <= least_of_four(best_ranks[g]);
     end
-    for (int a = 0; a < PATTERNS; a++) begin
-      for (int b = 0; b < PATTERNS; b++) begin
-        d1_same[a][b] <= in_cand[a].extra && in_cand[b].extra &&
-            in_cand[a].extra_pos == in_cand[b].extra_pos;
-      end
-    end
+    d1_hit <= hit;
   end
 
   // ===========================================================================
@@ -151,7 +179,7 @@ module pz_rel
   logic      [    LRPS-1:0][   POS_W-1:0] d2_lrp_pos;
   cand_t     [PATTERNS-1:0]               d2_cand;
   rank_t                                  d2_best;
-  logic      [PATTERNS-1:0][PATTERNS-1:0] d2_same;
+  logic      [   CORRS-1:0][PATTERNS-1:0] d2_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,54 +195,57 @@ module pz_rel
     d2_lrp_pos   <= d1_lrp_pos;
     d2_cand      <= d1_cand;
     d2_best      <= least_of_four(d1_group);
-    d2_same      <= d1_same;
+    d2_hit       <= d1_hit;
   end
 
   // ===========================================================================
   // D3: where each candidate differs from Cd
   // ===========================================================================
 
-  logic   [    LRPS-1:0] best_flip;
-  logic                  best_extra;
-  logic   [PATTERNS-1:0] best_same;
-  carry_t                d3_next;
+  logic   [ LRPS-1:0] best_flip;
+  logic   [CORRS-1:0] best_hit;
+  carry_t             d3_next;
 
   always_comb begin
-    best_flip          = d2_cand[d2_best.index].lrp_flip;
-    best_extra         = d2_cand[d2_best.index].extra;
-    best_same          = d2_same[d2_best.index];
-
-    d3_next.ctx        = d2_ctx;
-    d3_next.lrp_valid  = d2_lrp_valid;
-    d3_next.lrp_pos    = d2_lrp_pos;
-    d3_next.best       = d2_best;
-    d3_next.best_flip  = best_flip;
-    d3_next.best_extra = best_extra;
-    for (int t = 0; t < PATTERNS; t++) begin
-      d3_next.extra[t]     = d2_cand[t].valid && d2_cand[t].extra;
-      d3_next.extra_pos[t] = d2_cand[t].extra_pos;
+    best_flip = d2_cand[d2_best.index].lrp_flip;
+    for (int e = 0; e < CORRS; e++) begin
+      best_hit[e] = d2_hit[e][d2_best.index];
     end
 
-    // LRP i, then the extra position of each pattern t
+    d3_next.ctx       = d2_ctx;
+    d3_next.lrp_valid = d2_lrp_valid;
+    d3_next.lrp_pos   = d2_lrp_pos;
+    d3_next.best      = d2_best;
+    d3_next.best_flip = best_flip;
+    d3_next.best_hit  = best_hit;
+    for (int t = 0; t < PATTERNS; t++) begin
+      for (int i = 0; i < CORR_SLOTS; i++) begin
+        d3_next.extra[CORR_SLOTS*t+i]     = d2_cand[t].valid && d2_cand[t].extra[i];
+        d3_next.extra_pos[CORR_SLOTS*t+i] = d2_cand[t].extra_pos[i];
+      end
+    end
+
+    // LRP i, then correction entry e
     for (int c = 0; c < PATTERNS; c++) begin
       for (int i = 0; i < LRPS; i++) begin
         d3_next.differ[i][c] = d2_cand[c].valid && (d2_cand[c].lrp_flip[i] ^ best_flip[i]);
       end
-      for (int t = 0; t < PATTERNS; t++) begin
-        d3_next.differ[LRPS+t][c] = d2_cand[c].valid && (d2_same[c][t] ^ best_same[t]);
+      for (int e = 0; e < CORRS; e++) begin
+        d3_next.differ[LRPS+e][c] = d2_cand[c].valid && (d2_hit[e][c] ^ best_hit[e]);
       end
     end
   end
 
-  // Cc candidates: flip set differs from that of Cd
+  // Cc candidates: flip set differs from that of Cd. Every flip of a candidate
+  // lies on an entry, so a difference anywhere shows on one.
   logic [PATTERNS-1:0] other_set;
 
   always_comb begin
     for (int c = 0; c < PATTERNS; c++) begin
-      other_set[c] = d2_cand[c].valid &&
-          (d2_cand[c].lrp_flip != best_flip ||
-           d2_cand[c].extra != best_extra ||
-           d2_cand[c].extra && !best_same[c]);
+      other_set[c] = 1'b0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        other_set[c] = other_set[c] | d3_next.differ[e][c];
+      end
     end
   end
 
@@ -335,7 +366,7 @@ module pz_rel
       end else begin
         present    = d5_carry.extra[e-LRPS];
         entry.pos  = d5_carry.extra_pos[e-LRPS];
-        entry.flip = codeword && d5_carry.best_extra && d5_carry.best.index == PAT_W'(e - LRPS);
+        entry.flip = codeword && d5_carry.best_hit[e-LRPS];
       end
 
       // With the simplified rule only Cc counts, and it is one of the
@@ -423,8 +454,9 @@ module pz_rel
           lane_flip[lane] = lane_flip[lane] | dec_now.lrp[i].flip;
         end
       end
-      // Entries on one position always carry the same f, so OR merges them.
-      for (int t = 0; t < PATTERNS; t++) begin
+      // Entries on one position always carry the same f and flip, so OR
+      // merges them.
+      for (int t = 0; t < CORRS; t++) begin
         if (dec_now.extra[t].pos == pos) begin
           f_hit           = f_hit | dec_now.extra[t].on;
           f_or            = f_or | (dec_now.extra[t].on ? dec_now.extra[t].f : '0);
@@ -536,11 +568,59 @@ module pz_rel
   // as a synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
 
-  function automatic logic entries_agree(input rel_entry_t [ENTRIES-1:0] all);
+  // Copies of one position, from several patterns or from an LRP and a
+  // correction, must give the lane lookup one F and one flip.
+  function automatic logic entries_agree(input rel_entry_t [ENTRIES-1:0] all,
+                                         input logic [ENTRIES-1:0] present);
     for (int a = 0; a < ENTRIES; a++) begin
       for (int b = a + 1; b < ENTRIES; b++) begin
-        if (all[a].on && all[b].on && all[a].pos == all[b].pos && all[a].f != all[b].f) begin
+        if (present[a] && present[b] && all[a].pos == all[b].pos &&
+            (all[a].on != all[b].on || all[a].flip != all[b].flip ||
+             all[a].on && all[a].f != all[b].f)) begin
           return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic differs_anywhere(input logic [ENTRIES-1:0][PATTERNS-1:0] differ,
+                                            input logic [PAT_W-1:0] index);
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (differ[e][index]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // an absent entry must stay out of the lane lookup
+  function automatic logic absent_quiet(input rel_entry_t [ENTRIES-1:0] all,
+                                        input logic [ENTRIES-1:0] present);
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!present[e] && (all[e].on || all[e].flip)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Slots of a valid candidate name distinct positions off the valid LRPs,
+  // because the pattern decoder folds a correction on an LRP into lrp_flip.
+  function automatic logic slots_apart(input logic [LRPS-1:0] lrp_valid,
+                                       input logic [LRPS-1:0][POS_W-1:0] lrp_pos,
+                                       input cand_t [PATTERNS-1:0] cand);
+    for (int t = 0; t < PATTERNS; t++) begin
+      for (int i = 0; i < CORR_SLOTS; i++) begin
+        if (cand[t].valid && cand[t].extra[i]) begin
+          for (int j = 0; j < LRPS; j++) begin
+            if (lrp_valid[j] && lrp_pos[j] == cand[t].extra_pos[i]) begin
+              return 1'b0;
+            end
+          end
+          if (i > 0 && cand[t].extra[0] && cand[t].extra_pos[0] == cand[t].extra_pos[i]) begin
+            return 1'b0;
+          end
         end
       end
     end
@@ -567,23 +647,28 @@ module pz_rel
     logic gamma;
   } line_kind_t;
 
-  line_kind_t             d6_kind;
-  line_kind_t             kind_held;
-  line_kind_t             kind_now;
-  line_kind_t             o2_kind;
-  logic                   d6_gap;
-  logic       [LANES-1:0] out_gap;
-  logic       [LANES-1:0] out_fixed;
+  line_kind_t               d6_kind;
+  line_kind_t               kind_held;
+  line_kind_t               kind_now;
+  line_kind_t               o2_kind;
+  logic                     d6_gap;
+  logic       [  LANES-1:0] out_gap;
+  logic       [  LANES-1:0] out_fixed;
 
   // read by the soft value's cover checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  line_kind_t             out_kind;
+  line_kind_t               out_kind;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic       [ENTRIES-1:0] d6_present;
+  logic                     d3_best_differs;
+
+  assign d3_best_differs = differs_anywhere(d3_carry.differ, d3_carry.best.index);
   assign kind_now = beat_req.sol ? d6_kind : kind_held;
-  assign d6_gap   = any_entry_on({d6_dec.extra, d6_dec.lrp});
+  assign d6_gap = any_entry_on({d6_dec.extra, d6_dec.lrp});
 
   always_ff @(posedge clk) begin
+    d6_present       <= {d5_carry.extra, d5_carry.lrp_valid};
     d6_kind.codeword <= !d5_carry.best.none;
     d6_kind.gamma    <= d5_carry.ctx.rule == RULE_SIMPLIFIED && d5_carry.ctx.syn_zero;
     if (beat_valid && beat_req.sol) begin
@@ -604,8 +689,19 @@ module pz_rel
   a_dec_meets_sol :
   assert property (d6_valid |-> beat_valid && beat_req.sol && beat_req.ctx.seq == d6_dec.seq);
 
+  a_slots_apart :
+  assert property (line_valid |-> slots_apart(line_req.lrp.valid, line_req.lrp.pos, line_req.cand));
+
   a_entries_agree :
-  assert property (d6_valid |-> entries_agree({d6_dec.extra, d6_dec.lrp}));
+  assert property (d6_valid |-> entries_agree({d6_dec.extra, d6_dec.lrp}, d6_present));
+
+  a_absent_quiet :
+  assert property (d6_valid |-> absent_quiet({d6_dec.extra, d6_dec.lrp}, d6_present));
+
+  // Cd never differs from itself
+  a_best_not_other :
+  assert property (d3_valid && !d3_carry.best.none |-> !d3_other[d3_carry.best.index] &&
+                   !d3_best_differs);
 
   // the held decision belongs to the line of the beat
   a_dec_held_line :
