@@ -243,8 +243,8 @@ module pz_rel
   always_comb begin
     for (int c = 0; c < PATTERNS; c++) begin
       other_set[c] = 1'b0;
-      for (int e = 0; e < ENTRIES; e++) begin
-        other_set[c] = other_set[c] | d3_next.differ[e][c];
+      for (int j = 0; j < ENTRIES; j++) begin
+        other_set[c] = other_set[c] | d3_next.differ[j][c];
       end
     end
   end
