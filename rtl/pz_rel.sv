@@ -751,6 +751,65 @@ module pz_rel
       out_rsp.seq
   ));
 
+  // ---------------------------------------------------------------------------
+  // Correction entries of double-error-correcting lines
+  // ---------------------------------------------------------------------------
+
+  // Two present correction entries of different patterns on one position, in
+  // the same slot or in different slots.
+  function automatic logic shared_position(input rel_entry_t [CORRS-1:0] extra,
+                                           input logic [CORRS-1:0] present, input logic other_slot);
+    for (int a = 0; a < CORRS; a++) begin
+      for (int b = a + 1; b < CORRS; b++) begin
+        if (present[a] && present[b] && a / CORR_SLOTS != b / CORR_SLOTS &&
+            extra[a].pos == extra[b].pos && (a % CORR_SLOTS != b % CORR_SLOTS) == other_slot) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  logic [PAT_W-1:0] d6_best_index;
+  logic             d6_simplified;
+  logic             d6_cd_two;
+  logic [CORRS-1:0] d6_slot_on;
+  logic [CORRS-1:0] d6_foreign_flip;
+
+  always_ff @(posedge clk) begin
+    d6_best_index <= d5_carry.best.index;
+    d6_simplified <= d5_carry.ctx.rule == RULE_SIMPLIFIED;
+    d6_cd_two <= !d5_carry.best.none && d5_carry.extra[CORR_SLOTS*d5_carry.best.index] &&
+        d5_carry.extra[CORR_SLOTS*d5_carry.best.index+1];
+  end
+
+  always_comb begin
+    for (int e = 0; e < CORRS; e++) begin
+      d6_slot_on[e]      = d6_dec.extra[e].on && e % CORR_SLOTS == 1;
+      d6_foreign_flip[e] = d6_dec.extra[e].flip && PAT_W'(e / CORR_SLOTS) != d6_best_index;
+    end
+  end
+
+  // Cd flips two positions outside the LRPs
+  c_cd_two_corrections :
+  cover property (d6_valid && d6_cd_two);
+
+  c_slot1_gap_competitor :
+  cover property (d6_valid && |d6_slot_on && !d6_simplified);
+
+  c_slot1_gap_simplified :
+  cover property (d6_valid && |d6_slot_on && d6_simplified);
+
+  c_shared_same_slot :
+  cover property (d6_valid && shared_position(d6_dec.extra, d6_present[ENTRIES-1:LRPS], 1'b0));
+
+  c_shared_cross_slot :
+  cover property (d6_valid && shared_position(d6_dec.extra, d6_present[ENTRIES-1:LRPS], 1'b1));
+
+  // another pattern's entry carries a flip of Cd
+  c_flip_copy :
+  cover property (d6_valid && |d6_foreign_flip);
+
   /* verilator lint_on SYNCASYNCNET */
 
 `endif
