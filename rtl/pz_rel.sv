@@ -34,8 +34,8 @@ module pz_rel
 
   localparam int GROUP = 4;
   localparam int GROUPS = PATTERNS / GROUP;
-  localparam int CORRS = CORR_SLOTS * PATTERNS;
-  localparam int ENTRIES = LRPS + CORRS;
+  localparam int CORRECTIONS = CORR_SLOTS * PATTERNS;
+  localparam int ENTRIES = LRPS + CORRECTIONS;
 
   // A masked-out candidate ranks after every other. Trees that need no index
   // give every candidate index zero, so their comparators shrink to the metric.
@@ -56,15 +56,15 @@ module pz_rel
   // what the last three stages need of a line, correction entry 2p + i
   // being slot i of pattern p
   typedef struct packed {
-    line_ctx_t                        ctx;
-    logic [LRPS-1:0]                  lrp_valid;
-    logic [LRPS-1:0][POS_W-1:0]       lrp_pos;
-    logic [CORRS-1:0]                 extra;      // valid and with an extra flip
-    logic [CORRS-1:0][POS_W-1:0]      extra_pos;
-    rank_t                            best;       // Cd
-    logic [LRPS-1:0]                  best_flip;
-    logic [CORRS-1:0]                 best_hit;   // Cd flips the entry's position
-    logic [ENTRIES-1:0][PATTERNS-1:0] differ;     // candidate differs from Cd at entry
+    line_ctx_t                         ctx;
+    logic [LRPS-1:0]                   lrp_valid;
+    logic [LRPS-1:0][POS_W-1:0]        lrp_pos;
+    logic [CORRECTIONS-1:0]            extra;      // valid and with an extra flip
+    logic [CORRECTIONS-1:0][POS_W-1:0] extra_pos;
+    rank_t                             best;       // Cd
+    logic [LRPS-1:0]                   best_flip;
+    logic [CORRECTIONS-1:0]            best_hit;   // Cd flips the entry's position
+    logic [ENTRIES-1:0][PATTERNS-1:0]  differ;     // candidate differs from Cd at entry
   } carry_t;
 
   function automatic rank_t least_of_four(input rank_t [GROUP-1:0] ranks);
@@ -86,10 +86,10 @@ module pz_rel
   // D1: Cd group winners, candidates flipping each correction entry
   // ===========================================================================
 
-  cand_t     [PATTERNS-1:0]            in_cand;
-  line_ctx_t                           in_ctx;
-  logic      [   CORRS-1:0]            in_extra;
-  logic      [   CORRS-1:0][POS_W-1:0] in_extra_pos;
+  cand_t     [   PATTERNS-1:0]            in_cand;
+  line_ctx_t                              in_ctx;
+  logic      [CORRECTIONS-1:0]            in_extra;
+  logic      [CORRECTIONS-1:0][POS_W-1:0] in_extra_pos;
 
   // Fields of a rejected pattern are forced to zero so that they never match.
   always_comb begin
@@ -107,13 +107,13 @@ module pz_rel
     in_ctx.syn_zero = line_req.syn_zero;
   end
 
-  logic                                   d1_valid;
-  line_ctx_t                              d1_ctx;
-  logic      [    LRPS-1:0]               d1_lrp_valid;
-  logic      [    LRPS-1:0][   POS_W-1:0] d1_lrp_pos;
-  cand_t     [PATTERNS-1:0]               d1_cand;
-  rank_t     [  GROUPS-1:0]               d1_group;
-  logic      [   CORRS-1:0][PATTERNS-1:0] d1_hit;
+  logic                                      d1_valid;
+  line_ctx_t                                 d1_ctx;
+  logic      [       LRPS-1:0]               d1_lrp_valid;
+  logic      [       LRPS-1:0][   POS_W-1:0] d1_lrp_pos;
+  cand_t     [   PATTERNS-1:0]               d1_cand;
+  rank_t     [     GROUPS-1:0]               d1_group;
+  logic      [CORRECTIONS-1:0][PATTERNS-1:0] d1_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,12 +136,12 @@ module pz_rel
   // The two slots of one candidate never name the same position, and no slot
   // names an LRP, so a candidate flips a correction entry's position exactly
   // when one of its own slots matches it.
-  logic [CORRS-1:0][CORRS-1:0] slot_same;
-  logic [CORRS-1:0][PATTERNS-1:0] hit;
+  logic [CORRECTIONS-1:0][CORRECTIONS-1:0] slot_same;
+  logic [CORRECTIONS-1:0][PATTERNS-1:0] hit;
 
   always_comb begin
-    for (int a = 0; a < CORRS; a++) begin
-      for (int b = 0; b < CORRS; b++) begin
+    for (int a = 0; a < CORRECTIONS; a++) begin
+      for (int b = 0; b < CORRECTIONS; b++) begin
         // one comparator serves both orders
         int low;
         int high;
@@ -151,7 +151,7 @@ module pz_rel
             in_extra_pos[low] == in_extra_pos[high];
       end
     end
-    for (int e = 0; e < CORRS; e++) begin
+    for (int e = 0; e < CORRECTIONS; e++) begin
       for (int c = 0; c < PATTERNS; c++) begin
         hit[e][c] = slot_same[e][CORR_SLOTS*c] | slot_same[e][CORR_SLOTS*c+1];
       end
@@ -173,13 +173,13 @@ module pz_rel
   // D2: Cd
   // ===========================================================================
 
-  logic                                   d2_valid;
-  line_ctx_t                              d2_ctx;
-  logic      [    LRPS-1:0]               d2_lrp_valid;
-  logic      [    LRPS-1:0][   POS_W-1:0] d2_lrp_pos;
-  cand_t     [PATTERNS-1:0]               d2_cand;
-  rank_t                                  d2_best;
-  logic      [   CORRS-1:0][PATTERNS-1:0] d2_hit;
+  logic                                      d2_valid;
+  line_ctx_t                                 d2_ctx;
+  logic      [       LRPS-1:0]               d2_lrp_valid;
+  logic      [       LRPS-1:0][   POS_W-1:0] d2_lrp_pos;
+  cand_t     [   PATTERNS-1:0]               d2_cand;
+  rank_t                                     d2_best;
+  logic      [CORRECTIONS-1:0][PATTERNS-1:0] d2_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,13 +202,13 @@ module pz_rel
   // D3: where each candidate differs from Cd
   // ===========================================================================
 
-  logic   [ LRPS-1:0] best_flip;
-  logic   [CORRS-1:0] best_hit;
-  carry_t             d3_next;
+  logic   [       LRPS-1:0] best_flip;
+  logic   [CORRECTIONS-1:0] best_hit;
+  carry_t                   d3_next;
 
   always_comb begin
     best_flip = d2_cand[d2_best.index].lrp_flip;
-    for (int e = 0; e < CORRS; e++) begin
+    for (int e = 0; e < CORRECTIONS; e++) begin
       best_hit[e] = d2_hit[e][d2_best.index];
     end
 
@@ -230,7 +230,7 @@ module pz_rel
       for (int i = 0; i < LRPS; i++) begin
         d3_next.differ[i][c] = d2_cand[c].valid && (d2_cand[c].lrp_flip[i] ^ best_flip[i]);
       end
-      for (int e = 0; e < CORRS; e++) begin
+      for (int e = 0; e < CORRECTIONS; e++) begin
         d3_next.differ[LRPS+e][c] = d2_cand[c].valid && (d2_hit[e][c] ^ best_hit[e]);
       end
     end
@@ -456,7 +456,7 @@ module pz_rel
       end
       // Entries on one position always carry the same f and flip, so OR
       // merges them.
-      for (int t = 0; t < CORRS; t++) begin
+      for (int t = 0; t < CORRECTIONS; t++) begin
         if (dec_now.extra[t].pos == pos) begin
           f_hit           = f_hit | dec_now.extra[t].on;
           f_or            = f_or | (dec_now.extra[t].on ? dec_now.extra[t].f : '0);
@@ -757,10 +757,11 @@ module pz_rel
 
   // Two present correction entries of different patterns on one position, in
   // the same slot or in different slots.
-  function automatic logic shared_position(input rel_entry_t [CORRS-1:0] extra,
-                                           input logic [CORRS-1:0] present, input logic other_slot);
-    for (int a = 0; a < CORRS; a++) begin
-      for (int b = a + 1; b < CORRS; b++) begin
+  function automatic logic shared_position(input rel_entry_t [CORRECTIONS-1:0] extra,
+                                           input logic [CORRECTIONS-1:0] present,
+                                           input logic other_slot);
+    for (int a = 0; a < CORRECTIONS; a++) begin
+      for (int b = a + 1; b < CORRECTIONS; b++) begin
         if (present[a] && present[b] && a / CORR_SLOTS != b / CORR_SLOTS &&
             extra[a].pos == extra[b].pos && (a % CORR_SLOTS != b % CORR_SLOTS) == other_slot) begin
           return 1'b1;
@@ -770,11 +771,11 @@ module pz_rel
     return 1'b0;
   endfunction
 
-  logic [PAT_W-1:0] d6_best_index;
-  logic             d6_simplified;
-  logic             d6_cd_two;
-  logic [CORRS-1:0] d6_slot_on;
-  logic [CORRS-1:0] d6_foreign_flip;
+  logic [      PAT_W-1:0] d6_best_index;
+  logic                   d6_simplified;
+  logic                   d6_cd_two;
+  logic [CORRECTIONS-1:0] d6_slot_on;
+  logic [CORRECTIONS-1:0] d6_foreign_flip;
 
   always_ff @(posedge clk) begin
     d6_best_index <= d5_carry.best.index;
@@ -784,7 +785,7 @@ module pz_rel
   end
 
   always_comb begin
-    for (int e = 0; e < CORRS; e++) begin
+    for (int e = 0; e < CORRECTIONS; e++) begin
       d6_slot_on[e]      = d6_dec.extra[e].on && e % CORR_SLOTS == 1;
       d6_foreign_flip[e] = d6_dec.extra[e].flip && PAT_W'(e / CORR_SLOTS) != d6_best_index;
     end
