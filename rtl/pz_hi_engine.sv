@@ -75,21 +75,22 @@ module pz_hi_engine
     return value;
   endfunction
 
-  // Lane i of a beat weighs alpha^(30 - i). Accumulating beat by beat with a
-  // factor alpha^32 gives position j its column alpha^(n - 2 - j).
-  function automatic lane_columns_t lane_columns(input int code);
+  // Lane i of a beat weighs alpha^(p*(30 - i)) in the syndrome of power p.
+  // Accumulating beat by beat with a factor alpha^(32*p) gives position j
+  // its column alpha^(p*(n - 2 - j)), H1 for p = 1 and H3 for p = 3.
+  function automatic lane_columns_t lane_columns(input int code, input int power);
     lane_columns_t columns;
     for (int lane = 0; lane < LANES; lane++) begin
-      columns[lane] = alpha_power(code, LANES - 2 - lane);
+      columns[lane] = alpha_power(code, power * (LANES - 2 - lane));
     end
     return columns;
   endfunction
 
-  function automatic step_columns_t step_columns(input int code);
+  function automatic step_columns_t step_columns(input int code, input int power);
     step_columns_t columns;
     columns = '0;
     for (int bit_index = 0; bit_index < M_MIN + code; bit_index++) begin
-      columns[bit_index] = alpha_power(code, bit_index + LANES);
+      columns[bit_index] = alpha_power(code, bit_index + power * LANES);
     end
     return columns;
   endfunction
@@ -269,10 +270,12 @@ module pz_hi_engine
   end
 
   // The overall parity position n-1 is lane 31 of the last beat, and its
-  // column is zero.
+  // columns are zero. S3 is formed for every line and read only by t = 2.
   logic [LANES-1:0]            scan_bits;
   logic [CODES-1:0][M_MAX-1:0] syn_acc;
   logic [CODES-1:0][M_MAX-1:0] syn_next;
+  logic [CODES-1:0][M_MAX-1:0] syn3_acc;
+  logic [CODES-1:0][M_MAX-1:0] syn3_next;
   logic                        par_acc;
   logic                        par_next;
 
@@ -280,38 +283,51 @@ module pz_hi_engine
   assign par_next  = (scan.sol ? 1'b0 : par_acc) ^ (^scan.y);
 
   for (genvar code = 0; code < CODES; code++) begin : g_code
-    localparam lane_columns_t LANE_COLUMNS = lane_columns(code);
-    localparam step_columns_t STEP_COLUMNS = step_columns(code);
+    localparam lane_columns_t LANE_COLUMNS = lane_columns(code, 1);
+    localparam step_columns_t STEP_COLUMNS = step_columns(code, 1);
+    localparam lane_columns_t LANE_COLUMNS3 = lane_columns(code, 3);
+    localparam step_columns_t STEP_COLUMNS3 = step_columns(code, 3);
 
     always_comb begin
       logic [M_MAX-1:0] beat_syn;
+      logic [M_MAX-1:0] beat_syn3;
       logic [M_MAX-1:0] stepped;
-      beat_syn = '0;
+      logic [M_MAX-1:0] stepped3;
+      beat_syn  = '0;
+      beat_syn3 = '0;
       for (int lane = 0; lane < LANES; lane++) begin
-        beat_syn = beat_syn ^ (scan_bits[lane] ? LANE_COLUMNS[lane] : '0);
+        beat_syn  = beat_syn ^ (scan_bits[lane] ? LANE_COLUMNS[lane] : '0);
+        beat_syn3 = beat_syn3 ^ (scan_bits[lane] ? LANE_COLUMNS3[lane] : '0);
       end
-      stepped = '0;
+      stepped  = '0;
+      stepped3 = '0;
       for (int bit_index = 0; bit_index < M_MAX; bit_index++) begin
-        stepped = stepped ^ (syn_acc[code][bit_index] ? STEP_COLUMNS[bit_index] : '0);
+        stepped  = stepped ^ (syn_acc[code][bit_index] ? STEP_COLUMNS[bit_index] : '0);
+        stepped3 = stepped3 ^ (syn3_acc[code][bit_index] ? STEP_COLUMNS3[bit_index] : '0);
       end
-      syn_next[code] = (scan.sol ? '0 : stepped) ^ beat_syn;
+      syn_next[code]  = (scan.sol ? '0 : stepped) ^ beat_syn;
+      syn3_next[code] = (scan.sol ? '0 : stepped3) ^ beat_syn3;
     end
   end
 
-  // codes past the build read a zero syndrome
+  // codes past the build read zero syndromes
   logic [CODE_VALUES-1:0][M_MAX-1:0] syn_by_code;
+  logic [CODE_VALUES-1:0][M_MAX-1:0] syn3_by_code;
 
   always_comb begin
-    syn_by_code = '0;
+    syn_by_code  = '0;
+    syn3_by_code = '0;
     for (int code = 0; code < CODES; code++) begin
-      syn_by_code[code] = syn_next[code];
+      syn_by_code[code]  = syn_next[code];
+      syn3_by_code[code] = syn3_next[code];
     end
   end
 
   always_ff @(posedge clk) begin
     if (scan_live) begin
-      syn_acc <= syn_next;
-      par_acc <= par_next;
+      syn_acc  <= syn_next;
+      syn3_acc <= syn3_next;
+      par_acc  <= par_next;
     end
   end
 
@@ -342,6 +358,7 @@ module pz_hi_engine
   // ===========================================================================
 
   typedef struct packed {
+    logic               t_m1;
     code_t              code;
     logic [SHORT_W-1:0] short_len;
     logic [BEAT_W-1:0]  beats_m1;
@@ -351,6 +368,7 @@ module pz_hi_engine
     logic [GAMMA_W-1:0] gamma;
     logic [SEQ_W-1:0]   seq;
     logic [M_MAX-1:0]   syn;
+    logic [M_MAX-1:0]   syn3;
     logic               par;
   } record_t;
 
@@ -359,6 +377,7 @@ module pz_hi_engine
   record_t               record       [LRP_LAT];
 
   always_comb begin
+    record_in.t_m1      = scan.ctx.t_m1;
     record_in.code      = scan.ctx.code;
     record_in.short_len = scan.ctx.short_len;
     record_in.beats_m1  = scan.ctx.beats_m1;
@@ -368,6 +387,7 @@ module pz_hi_engine
     record_in.gamma     = scan.ctx.hi.gamma;
     record_in.seq       = scan.ctx.seq;
     record_in.syn       = syn_by_code[scan.ctx.code];
+    record_in.syn3      = syn3_by_code[scan.ctx.code];
     record_in.par       = par_next;
   end
 
@@ -472,11 +492,13 @@ module pz_hi_engine
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (aligned_valid),
+      .in_t_m1    (aligned.record.t_m1),
       .in_code    (aligned.record.code),
       .in_short   (aligned.record.short_len),
       .in_beats_m1(aligned.record.beats_m1),
       .in_patterns(aligned.record.patterns),
       .in_syn     (aligned.record.syn),
+      .in_syn3    (aligned.record.syn3),
       .in_par     (aligned.record.par),
       .in_lrp     (aligned.lrp),
       .in_mag_line(mag_line),
@@ -497,13 +519,18 @@ module pz_hi_engine
   side_t               side_in;
   logic  [TPD_LAT-1:0] side_valid;
   side_t               side       [TPD_LAT];
+  logic                syn_zero;
+
+  // a t = 1 line ignores S3
+  assign syn_zero = aligned.record.syn == '0 && !aligned.record.par &&
+      (!aligned.record.t_m1 || aligned.record.syn3 == '0);
 
   always_comb begin
     side_in.seq      = aligned.record.seq;
     side_in.rule     = aligned.record.rule;
     side_in.beta     = aligned.record.beta;
     side_in.gamma    = aligned.record.gamma;
-    side_in.syn_zero = aligned.record.syn == '0 && !aligned.record.par;
+    side_in.syn_zero = syn_zero;
     side_in.lrp      = aligned.lrp;
   end
 
@@ -610,6 +637,11 @@ module pz_hi_engine
 
   a_in_sol_beat :
   assert property (in_valid && in_req.sol |-> in_req.beat == '0);
+
+  a_in_short_in_code :
+  assert property (in_valid |-> int'(in_req.ctx.short_len) < code_k(
+      in_req.ctx.code, in_req.ctx.t_m1
+  ));
 
   a_in_eol_beat :
   assert property (in_valid && in_req.eol |-> in_req.beat == in_req.ctx.beats_m1);
