@@ -10,11 +10,12 @@ testbench. Every line of the file is one clock cycle:
 
 in hexadecimal. ``expect`` is 1 on a beat of a whole line, whose output W, D
 and soft values follow (``exp_soft`` holds lane i in bits 7i+6 to 7i). Beats
-of a line cut short by a new start or an abort carry 0. The
-testbench applies the abort rule and the engine latency itself. A legend
-file beside the vectors names every case number. ``--n-max`` picks the
-engine build (32, 128 or 256), which sets the codes, B_MAX and L_ENG of the
-cases, and their settings file by default.
+of a line cut short by a new start or an abort carry 0. ``code`` is the
+code index {t_m1, code}, 0 to 7. The testbench applies the abort rule and
+the engine latency itself. A legend file beside the vectors names every case
+number. ``--n-max`` picks the engine build (32, 128 or 256), which sets the
+codes of both t, B_MAX and L_ENG of the cases, and their settings file by
+default.
 """
 
 import argparse
@@ -28,25 +29,27 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from pzmodel import channel, engine  # noqa: E402
 from pzmodel import code as codes  # noqa: E402
-from pzmodel.config import (LANES, PATTERN_FIELD, RP_MAX, W_MAX, LineContext,  # noqa: E402
-                            code_k, code_n)
+from pzmodel.config import (CODES, LANES, LRPS, PATTERN_FIELD, PATTERNS, RP_MAX,  # noqa: E402
+                            W_MAX, LineContext, code_k, code_n, code_t)
 
 SEQ_MODULO = 256
 R_BITS = 5
 W_BITS = 6
 SOFT_BITS = 7
-ENG_PIPE = 24
+ENG_PIPE = 28
 CASES = Path(__file__).parent / "cases"
 
 
 class Build:
-    """Engine size of one build: N_MAX, B_MAX, L_ENG and the codes it takes."""
+    """Engine size of one build: N_MAX, B_MAX, L_ENG and the codes of both t
+    it takes."""
 
     def __init__(self, n_max):
         self.n_max = n_max
         self.b_max = n_max // LANES
         self.latency = self.b_max + ENG_PIPE
-        self.codes = tuple(code for code in range(4) if code_n(code) <= n_max)
+        self.codes = tuple(code for code in CODES if code_n(code) <= n_max)
+        self.codes_t2 = tuple(code for code in self.codes if code_t(code) == 2)
 
 # -----------------------------------------------------------------------------
 # Lines
@@ -259,15 +262,18 @@ def pack(lanes, width):
 
 def add_groups(stream, rng, spec):
     """Every code, pattern count, rule and noise level, lines back to back."""
-    for code in spec["codes"]:
-        for patterns in spec["patterns"]:
-            for rule in spec["rules"]:
-                stream.start_case(f"random code {code} P={patterns} rule {rule}")
-                for ebn0 in spec["noise_db"]:
-                    seq = stream.next_seq()
-                    for _ in range(spec["lines_per_group"]):
-                        ctx = make_ctx(rng, code, patterns=patterns, rule=rule, seq=seq)
-                        stream.line(ctx, *noisy_line(rng, ctx, ebn0))
+    sets = ((spec["codes"], spec["lines_per_group"]),
+            (spec["codes_t2"], spec["lines_per_group_t2"]))
+    for code_set, count in sets:
+        for code in code_set:
+            for patterns in spec["patterns"]:
+                for rule in spec["rules"]:
+                    stream.start_case(f"random code {code} P={patterns} rule {rule}")
+                    for ebn0 in spec["noise_db"]:
+                        seq = stream.next_seq()
+                        for _ in range(count):
+                            ctx = make_ctx(rng, code, patterns=patterns, rule=rule, seq=seq)
+                            stream.line(ctx, *noisy_line(rng, ctx, ebn0))
 
 
 def add_void(stream, rng):
@@ -305,6 +311,9 @@ def add_ties(stream, rng, count):
 def add_no_codeword(stream, rng, count):
     stream.start_case("lines where no pattern yields a codeword")
     for code in stream.build.codes:
+        if code_t(code) == 2:
+            add_no_codeword_t2(stream, rng, code, count)
+            continue
         for patterns in (4, 8, 16):
             for rule in (0, 1):
                 seq = stream.next_seq()
@@ -324,6 +333,30 @@ def add_no_codeword(stream, rng, count):
                 if found < count:
                     raise SystemExit(f"no line without a codeword found for code {code}, "
                                      f"P={patterns}")
+
+
+def add_no_codeword_t2(stream, rng, code, count):
+    """A t = 2 line is rejected by most syndromes, so a batch of noisy lines
+    under one context is decoded at once and the lines without a codeword
+    are taken."""
+    for patterns in (4, 8, 16):
+        for rule in (0, 1):
+            seq = stream.next_seq()
+            found = 0
+            for _ in range(40):
+                ctx = make_ctx(rng, code, patterns=patterns, rule=rule, seq=seq)
+                batch = [noisy_line(rng, ctx, -2.0, "zero") for _ in range(64)]
+                r = np.stack([line[0] for line in batch])
+                w = np.stack([line[1] for line in batch])
+                _, _, detail = engine.decode_lines(r, w, ctx, detail=True)
+                for index in np.flatnonzero(detail.decision < 0)[:count - found]:
+                    stream.line(ctx, r[index], w[index])
+                    found += 1
+                if found == count:
+                    break
+            if found < count:
+                raise SystemExit(f"no line without a codeword found for code {code}, "
+                                 f"P={patterns}")
 
 
 def add_max_short(stream, rng):
@@ -399,8 +432,147 @@ def add_beat_mix(stream, rng):
 
 
 def context_for_b(rng, b, seq, **fields):
-    code = (b - 1).bit_length()
+    code = (b - 1).bit_length() + 4 * int(rng.integers(0, 2))
     return make_ctx(rng, code, b=b, seq=seq, **fields)
+
+
+def add_t_mix(stream, rng):
+    """Lines of t = 1 and t = 2 codes of one size alternating with no gap."""
+    stream.start_case("t = 1 and t = 2 lines back to back")
+    for code in stream.build.codes:
+        if code_t(code) != 1:
+            continue
+        seq = stream.next_seq()
+        for index in range(8):
+            if index == 4:
+                seq = stream.next_seq()
+            line_code = code + 4 * (index % 2)
+            ctx = make_ctx(rng, line_code, seq=seq)
+            stream.line(ctx, *noisy_line(rng, ctx, float(rng.choice([2.0, 4.0, 6.0]))))
+
+
+# -----------------------------------------------------------------------------
+# Case table of the t = 2 locator
+# -----------------------------------------------------------------------------
+
+PATTERN_BITS = ((np.arange(PATTERNS)[:, None] >> np.arange(LRPS)) & 1).astype(bool)
+
+CASE_TABLE = ("located position on a flipped LRP", "located position shortened",
+              "S1 = 0 with S3 not 0", "c of trace 1", "one error with even parity",
+              "two patterns giving the same codeword")
+
+
+def pattern_outcomes(ctx, detail):
+    """Case-table outcomes that the line's P patterns reach, by name."""
+    tab = codes.tables(ctx.code)
+    lrp = ctx.offset + detail.lrp_pos
+    s1 = np.full(PATTERNS, int(detail.s))
+    s3 = np.full(PATTERNS, int(detail.s3))
+    for i in range(LRPS):
+        s1 ^= np.where(PATTERN_BITS[:, i], tab.h[lrp[i]], 0)
+        s3 ^= np.where(PATTERN_BITS[:, i], tab.h3[lrp[i]], 0)
+    q = int(detail.q) ^ (PATTERN_BITS.sum(axis=1) & 1)
+    used = np.arange(PATTERNS) < ctx.patterns
+    c = codes.multiply(s3, tab.inv_cube[s1], tab) ^ 1
+    located, first, second = codes.locate_t2(s1, s3, q, ctx.code)
+    slot_short = ((first >= 0) & (first < ctx.short)) | ((second >= 0) & (second < ctx.short))
+    valid = detail.cand_valid & used
+    unflipped = (PATTERN_BITS & ~detail.cand_lrp_flip).any(axis=1) & valid
+    flip_sets = []
+    for p in np.flatnonzero(valid):
+        flips = {int(detail.lrp_pos[i]) for i in range(LRPS) if detail.cand_lrp_flip[p, i]}
+        flips |= {int(detail.cand_extra_pos[p, k]) for k in range(2) if detail.cand_extra[p, k]}
+        flip_sets.append(frozenset(flips))
+    reached = {
+        CASE_TABLE[0]: unflipped.any(),
+        CASE_TABLE[1]: (used & located & slot_short).any(),
+        CASE_TABLE[2]: (used & (s1 == 0) & (s3 != 0)).any(),
+        CASE_TABLE[3]: (used & (s1 != 0) & (c != 0) & tab.trace_one[c]).any(),
+        CASE_TABLE[4]: (valid & (s1 != 0) & (c == 0) & (q == 0)).any(),
+        CASE_TABLE[5]: len(set(flip_sets)) < len(flip_sets),
+    }
+    return {name for name, hit in reached.items() if hit}
+
+
+def crafted_line(rng, ctx, errors):
+    """R of a codeword with hard errors at the code positions ``errors``, the
+    four least reliable values elsewhere, and W = 0."""
+    info = rng.integers(0, 2, code_k(ctx.code) - ctx.short)
+    word = codes.encode(info, ctx.code, ctx.short)[ctx.offset:].astype(np.int64)
+    cut = grid_short(ctx)
+    wrong = np.asarray(sorted(errors), dtype=np.int64) - ctx.offset
+    free = np.setdiff1d(np.arange(cut, ctx.width), wrong)
+    weak = rng.choice(free, size=LRPS, replace=False)
+    mag = rng.integers(9, 16, ctx.width)
+    mag[weak] = rng.permutation(np.arange(1, 6))[:LRPS]
+    mag[wrong] = rng.integers(6, 9, len(wrong))
+    r = (1 - 2 * word) * mag
+    r[wrong] = -r[wrong]
+    r[:cut] = rng.integers(-16, 16, cut)
+    return r, np.zeros(ctx.width, dtype=np.int64)
+
+
+def case_errors(rng, ctx, name):
+    """Code positions of the hard errors that take pattern 0 (or 1) to the
+    case ``name``, or None where this draw does not fit the line."""
+    tab = codes.tables(ctx.code)
+    n = ctx.n
+    live = np.arange(ctx.short, n - 1)
+    if name in (CASE_TABLE[0], CASE_TABLE[5]):
+        # one error: pattern 0 corrects it, and a pattern that flips one
+        # correct LRP corrects both, unflipping the LRP to the same codeword
+        return [int(rng.choice(live))]
+    if name == CASE_TABLE[4]:
+        return [int(rng.choice(live)), n - 1]
+    if name == CASE_TABLE[2]:
+        a, b = (int(x) for x in rng.choice(live, size=2, replace=False))
+        third = n - 2 - int(tab.log[tab.h[a] ^ tab.h[b]])
+        return [a, b, third] if third >= ctx.short else None
+    if name == CASE_TABLE[3]:
+        picked = [int(x) for x in rng.choice(live, size=3, replace=False)]
+        s1 = int(np.bitwise_xor.reduce(tab.h[picked]))
+        s3 = int(np.bitwise_xor.reduce(tab.h3[picked]))
+        c = int(codes.multiply(s3, tab.inv_cube[s1], tab)) ^ 1
+        return picked if s1 != 0 and c != 0 and tab.trace_one[c] else None
+    # Pattern 0 sees the syndrome of a shortened position and a live one,
+    # made of three live errors and n-1 so that the parity is even.
+    if ctx.short == 0:
+        return None
+    shortened = int(rng.integers(0, ctx.short))
+    target = [shortened, int(rng.choice(live))]
+    first = int(rng.choice(live))
+    s1 = int(np.bitwise_xor.reduce(tab.h[target + [first]]))
+    s3 = int(np.bitwise_xor.reduce(tab.h3[target + [first]]))
+    valid, x1, x2 = (int(v) for v in codes.locate_t2(s1, s3, 0, ctx.code))
+    picked = {first, x1, x2}
+    if not valid or x2 < 0 or len(picked) < 3 or min(picked) < ctx.short:
+        return None
+    return sorted(picked) + [n - 1]
+
+
+def add_case_table(stream, rng):
+    """Every outcome of the t = 2 case table, reached by a pattern of a line."""
+    for name in CASE_TABLE:
+        stream.start_case(f"t = 2 case table: {name}")
+        for code in stream.build.codes_t2:
+            for rule in (0, 1):
+                seq = stream.next_seq()
+                for _ in range(200):
+                    ctx = make_ctx(rng, code, rule=rule, patterns=int(rng.choice([4, 8, 16])),
+                                   seq=seq)
+                    errors = case_errors(rng, ctx, name)
+                    if errors is None:
+                        continue
+                    r, w = crafted_line(rng, ctx, errors)
+                    _, _, detail = engine.decode_lines(r[None], w[None], ctx, detail=True)
+                    line_detail = engine.LineDetail(**{
+                        field: None if getattr(detail, field) is None else getattr(detail, field)[0]
+                        for field in engine.LineDetail.__dataclass_fields__})
+                    if name in pattern_outcomes(ctx, line_detail):
+                        stream.line(ctx, r, w)
+                        break
+                else:
+                    raise SystemExit(f"case '{name}' not reached for code {code}")
 
 
 def add_aborts(stream, rng):
@@ -532,7 +704,7 @@ def add_reset(stream, rng, count):
 
 def tally(lines, details, build):
     seen = dict(no_codeword=0, corrected=0, zero_syndrome=0, beta_position=0, competitor=0,
-                void=0, shortened=0, widest=0)
+                void=0, shortened=0, widest=0, t2=0, t2_pair=0, t2_no_codeword=0)
     for line, detail in zip(lines, details):
         ctx = line["ctx"]
         seen["widest"] += int(ctx.beats == build.b_max)
@@ -540,11 +712,17 @@ def tally(lines, details, build):
             seen["void"] += 1
             continue
         seen["shortened"] += int(grid_short(ctx) > 0)
+        t2 = code_t(ctx.code) == 2
+        seen["t2"] += int(t2)
         if detail.decision < 0:
             seen["no_codeword"] += 1
+            seen["t2_no_codeword"] += int(t2)
             continue
-        seen["zero_syndrome"] += int(detail.s == 0 and detail.q == 0)
-        flips = detail.cand_lrp_flip[detail.decision].any() or detail.cand_extra[detail.decision]
+        seen["zero_syndrome"] += int(detail.s == 0 and detail.q == 0
+                                     and (not t2 or detail.s3 == 0))
+        extra = detail.cand_extra[detail.decision]
+        seen["t2_pair"] += int(t2 and bool(np.all(extra)))
+        flips = detail.cand_lrp_flip[detail.decision].any() or np.any(extra)
         seen["corrected"] += int(bool(flips))
         f = detail.f[grid_short(ctx):]
         seen["beta_position"] += int(np.any(f == ctx.beta))
@@ -567,8 +745,9 @@ def main():
     build = Build(args.n_max)
     default_cases = "hi_engine.json" if args.n_max == 128 else f"hi_engine_{args.n_max}.json"
     spec = json.loads(Path(args.cases or CASES / default_cases).read_text())
-    if any(code not in build.codes for code in spec["codes"]):
-        raise SystemExit(f"codes {spec['codes']} do not fit N_MAX = {args.n_max}")
+    if any(code not in build.codes for code in spec["codes"] + spec["codes_t2"]):
+        raise SystemExit(f"codes {spec['codes'] + spec['codes_t2']} do not fit "
+                         f"N_MAX = {args.n_max}")
     rng = channel.generator(spec["seed"])
     stream = Stream(rng, build)
     stream.start_case("start")
@@ -580,6 +759,8 @@ def main():
     add_max_short(stream, rng)
     add_saturation(stream, rng)
     add_beat_mix(stream, rng)
+    add_t_mix(stream, rng)
+    add_case_table(stream, rng)
     add_aborts(stream, rng)
     add_mixed(stream, rng, spec)
     add_reset(stream, rng, spec["reset_lines"])

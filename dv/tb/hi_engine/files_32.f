@@ -4,6 +4,10 @@ rtl/pz_lrp_sel.sv
 dv/checkers/pz_lrp_sel_chk.sv
 rtl/pz_tpd_hcol_rom.sv
 rtl/pz_tpd_locate_rom.sv
+rtl/pz_tpd_h3col_rom.sv
+rtl/pz_tpd_invcube_rom.sv
+rtl/pz_tpd_root_rom.sv
+rtl/pz_tpd_locator.sv
 rtl/pz_tp_dec.sv
 rtl/pz_rel.sv
 rtl/pz_eng_align.sv

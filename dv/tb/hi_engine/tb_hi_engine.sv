@@ -92,6 +92,7 @@ module tb_hi_engine
     rec.req.sol                = sol[0];
     rec.req.eol                = eol[0];
     rec.req.beat               = BEAT_W'(beat);
+    rec.req.ctx.t_m1           = code[2];
     rec.req.ctx.code           = code_t'(code[1:0]);
     rec.req.ctx.short_len      = SHORT_W'(short_len);
     rec.req.ctx.beats_m1       = BEAT_W'(beats_m1);
