@@ -69,11 +69,12 @@ module fv_lat_engine
   assign framing_ok = out_rsp.sol && out_rsp.eol && out_rsp.beat == '0
       && out_rsp.seq == shadow[L_ENG].seq;
 
-  // Lines of 32-by-32 codes as the sequencer frames them
+  // Lines of 32-by-32 codes of either t as the sequencer frames them
   logic line_ok;
 
   assign line_ok = in_req.sol && in_req.eol && in_req.beat == '0 && in_req.ctx.beats_m1 == '0
-      && in_req.ctx.code == CODE_32 && in_req.ctx.short_len <= SHORT_W'(code_k(CODE_32) - 1)
+      && in_req.ctx.code == CODE_32
+      && in_req.ctx.short_len <= SHORT_W'(code_k(CODE_32, in_req.ctx.t_m1) - 1)
       && in_req.ctx.patterns != pat_t'(2'd3);
 
   // ===========================================================================

@@ -2,22 +2,22 @@
 # lat_engine.sby : engine output framing at exactly L_ENG, 32-by-32 codes
 # =============================================================================
 
-# The engine is built at N_MAX = 32 and fed lines of 32-by-32 codes, one
-# beat each. R, W, the shortening, the pattern count, the rule and the
-# half-iteration parameters are free, so the valid and framing path is shown
-# not to depend on them. Reset is held high after the first cycle. Induction
-# closes at 26 steps, one past L_ENG = 25.
+# The engine is built at N_MAX = 32 and fed lines of 32-by-32 codes of both
+# t, one beat each. R, W, t, the shortening, the pattern count, the rule and
+# the half-iteration parameters are free, so the valid and framing path is
+# shown not to depend on them. Reset is held high after the first cycle.
+# Induction closes at 30 steps, one past L_ENG = 29.
 
 [options]
 mode prove
-depth 27
+depth 31
 timeout 300
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions pz_pkg.sv pz_eng_pkg.sv pz_lrp_sel.sv pz_tpd_hcol_rom.sv pz_tpd_locate_rom.sv pz_tp_dec.sv pz_rel.sv pz_eng_align.sv pz_eng_delay.sv pz_hi_engine.sv --top pz_hi_engine -G N_MAX=32
+read_slang --ignore-assertions pz_pkg.sv pz_eng_pkg.sv pz_lrp_sel.sv pz_tpd_hcol_rom.sv pz_tpd_locate_rom.sv pz_tpd_h3col_rom.sv pz_tpd_invcube_rom.sv pz_tpd_root_rom.sv pz_tpd_locator.sv pz_tp_dec.sv pz_rel.sv pz_eng_align.sv pz_eng_delay.sv pz_hi_engine.sv --top pz_hi_engine -G N_MAX=32
 read_slang pz_pkg.sv fv_lat_engine.sv --top fv_lat_engine -G N_MAX=32
 prep -top fv_lat_engine
 flatten
@@ -31,6 +31,10 @@ opt -fast
 ../../rtl/pz_lrp_sel.sv
 ../../rtl/pz_tpd_hcol_rom.sv
 ../../rtl/pz_tpd_locate_rom.sv
+../../rtl/pz_tpd_h3col_rom.sv
+../../rtl/pz_tpd_invcube_rom.sv
+../../rtl/pz_tpd_root_rom.sv
+../../rtl/pz_tpd_locator.sv
 ../../rtl/pz_tp_dec.sv
 ../../rtl/pz_rel.sv
 ../../rtl/pz_eng_align.sv
