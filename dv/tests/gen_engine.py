@@ -525,9 +525,11 @@ def case_errors(rng, ctx, name):
     if name == CASE_TABLE[4]:
         return [int(rng.choice(live)), n - 1]
     if name == CASE_TABLE[2]:
+        # With n-1 as well the line has S1 = 0 and even parity, which must
+        # not take gamma under the simplified rule.
         a, b = (int(x) for x in rng.choice(live, size=2, replace=False))
         third = n - 2 - int(tab.log[tab.h[a] ^ tab.h[b]])
-        return [a, b, third] if third >= ctx.short else None
+        return [a, b, third] + [n - 1] * ctx.rule if third >= ctx.short else None
     if name == CASE_TABLE[3]:
         picked = [int(x) for x in rng.choice(live, size=3, replace=False)]
         s1 = int(np.bitwise_xor.reduce(tab.h[picked]))
