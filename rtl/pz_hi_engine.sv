@@ -37,7 +37,8 @@ module pz_hi_engine
   localparam int LINE_AGE = 3;  // line buffer input
   localparam int REL_AGE = L_ENG - REL_OUT_LAT;  // beat enters pz_rel
   localparam int SCAN_AGE = REL_AGE - B_MAX - LRP_LAT - TPD_LAT - REL_LAT;
-  localparam int MAG_AGE = SCAN_AGE + LRP_LAT + B_MAX;  // beat 0 when pz_tp_dec starts
+  localparam int MAG_LAG = 1 + LOC_LAT;  // pz_tp_dec reads the mags when its locators answer
+  localparam int MAG_AGE = SCAN_AGE + LRP_LAT + B_MAX + MAG_LAG;  // beat 0 at that read
   localparam int DEPTH = REL_AGE - LINE_AGE + 1;
   localparam int SCAN_IDX = SCAN_AGE - LINE_AGE;
   localparam int MAG_IDX = MAG_AGE - LINE_AGE;
@@ -470,42 +471,6 @@ module pz_hi_engine
   // Test patterns
   // ===========================================================================
 
-  // Beat b of the line is B_MAX - 1 - b stages behind its last possible beat.
-  // Lanes past the line's own beats are zero.
-  logic [N_MAX-1:0][MAG_W-1:0] mag_line;
-
-  always_comb begin
-    for (int b = 0; b < B_MAX; b++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        mag_line[LANES*b+lane] = b <= int'(aligned.record.beats_m1) ?
-            line_beat[MAG_IDX-b].mag[lane] : '0;
-      end
-    end
-  end
-
-  logic                 cand_valid;
-  cand_t [PATTERNS-1:0] cand;
-
-  pz_tp_dec #(
-      .N_MAX(N_MAX)
-  ) u_tp_dec (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (aligned_valid),
-      .in_t_m1    (aligned.record.t_m1),
-      .in_code    (aligned.record.code),
-      .in_short   (aligned.record.short_len),
-      .in_beats_m1(aligned.record.beats_m1),
-      .in_patterns(aligned.record.patterns),
-      .in_syn     (aligned.record.syn),
-      .in_syn3    (aligned.record.syn3),
-      .in_par     (aligned.record.par),
-      .in_lrp     (aligned.lrp),
-      .in_mag_line(mag_line),
-      .out_valid  (cand_valid),
-      .out_cand   (cand)
-  );
-
   // line context beside the pattern decoder
   typedef struct packed {
     logic [SEQ_W-1:0]   seq;
@@ -513,6 +478,7 @@ module pz_hi_engine
     logic [BETA_W-1:0]  beta;
     logic [GAMMA_W-1:0] gamma;
     logic               syn_zero;
+    logic [BEAT_W-1:0]  beats_m1;
     lrp_set_t           lrp;
   } side_t;
 
@@ -531,6 +497,7 @@ module pz_hi_engine
     side_in.beta     = aligned.record.beta;
     side_in.gamma    = aligned.record.gamma;
     side_in.syn_zero = syn_zero;
+    side_in.beats_m1 = aligned.record.beats_m1;
     side_in.lrp      = aligned.lrp;
   end
 
@@ -547,6 +514,45 @@ module pz_hi_engine
       .abort_seq  (abort_seq),
       .stage_valid(side_valid),
       .stage_data (side)
+  );
+
+  // Beat b of the line is B_MAX - 1 - b stages behind its last possible beat.
+  // The mags are taken from the line buffer MAG_LAG cycles after the line
+  // enters pz_tp_dec, which spares that unit a delay line of the whole line.
+  // Lanes past the line's own beats are zero.
+  logic [N_MAX-1:0][MAG_W-1:0] mag_line;
+
+  always_comb begin
+    for (int b = 0; b < B_MAX; b++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        mag_line[LANES*b+lane] = b <= int'(side[MAG_LAG-1].beats_m1) ?
+            line_beat[MAG_IDX-b].mag[lane] : '0;
+      end
+    end
+  end
+
+  logic                 cand_valid;
+  cand_t [PATTERNS-1:0] cand;
+
+  pz_tp_dec #(
+      .N_MAX  (N_MAX),
+      .MAG_LAG(MAG_LAG)
+  ) u_tp_dec (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (aligned_valid),
+      .in_t_m1    (aligned.record.t_m1),
+      .in_code    (aligned.record.code),
+      .in_short   (aligned.record.short_len),
+      .in_beats_m1(aligned.record.beats_m1),
+      .in_patterns(aligned.record.patterns),
+      .in_syn     (aligned.record.syn),
+      .in_syn3    (aligned.record.syn3),
+      .in_par     (aligned.record.par),
+      .in_lrp     (aligned.lrp),
+      .in_mag_line(mag_line),
+      .out_valid  (cand_valid),
+      .out_cand   (cand)
   );
 
   // ===========================================================================
@@ -594,6 +600,8 @@ module pz_hi_engine
 
   initial begin
     if (SCAN_AGE < LINE_AGE) $error("pz_hi_engine: pipeline does not fit in L_ENG");
+    if (MAG_IDX >= DEPTH || MAG_LAG > TPD_LAT)
+      $error("pz_hi_engine: mag read past the line buffer");
   end
 
   default disable iff (!rst_n);
