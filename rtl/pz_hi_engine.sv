@@ -37,7 +37,7 @@ module pz_hi_engine
   localparam int LINE_AGE = 3;  // line buffer input
   localparam int REL_AGE = L_ENG - REL_OUT_LAT;  // beat enters pz_rel
   localparam int SCAN_AGE = REL_AGE - B_MAX - LRP_LAT - TPD_LAT - REL_LAT;
-  localparam int MAG_LAG = 1 + LOC_LAT;  // pz_tp_dec reads the mags when its locators answer
+  localparam int MAG_LAG = 2 + LOC_LAT;  // pz_tp_dec folds the corrections and reads the mags
   localparam int MAG_AGE = SCAN_AGE + LRP_LAT + B_MAX + MAG_LAG;  // beat 0 at that read
   localparam int DEPTH = REL_AGE - LINE_AGE + 1;
   localparam int SCAN_IDX = SCAN_AGE - LINE_AGE;
