@@ -2,15 +2,15 @@
 # lat_engine.sby : engine output framing at exactly L_ENG, 32-by-32 codes
 # =============================================================================
 
-# The engine is built at N_MAX = 32 and fed lines of 32-by-32 codes, one
-# beat each. R, W, the shortening, the pattern count, the rule and the
-# half-iteration parameters are free, so the valid and framing path is shown
-# not to depend on them. Reset is held high after the first cycle. Induction
-# closes at 26 steps, one past L_ENG = 25.
+# The engine is built at N_MAX = 32 and fed lines of 32-by-32 codes of both
+# t, one beat each. R, W, t, the shortening, the pattern count, the rule and
+# the half-iteration parameters are free, so the valid and framing path is
+# shown not to depend on them. Reset is held high after the first cycle.
+# Induction closes at 30 steps, one past L_ENG = 29.
 
 [options]
 mode prove
-depth 27
+depth 31
 timeout 300
 
 [engines]
