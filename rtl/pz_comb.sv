@@ -87,9 +87,10 @@ module pz_comb
   } buf_state_t;
 
   // grid beats of a code, the code's beats less whole beats of shortening
-  function automatic logic [BEAT_W-1:0] grid_beats_m1(code_cfg_t code);
+  function automatic logic [BEAT_W-1:0] grid_beats_m1(code_t code,
+                                                      logic [SHORT_W-LANE_W-1:0] short_beats);
     logic [BEAT_W:0] beats;
-    beats = ((BEAT_W + 1)'(1) << code.code) - (BEAT_W + 1)'(code.short_len[SHORT_W-1:LANE_W]);
+    beats = ((BEAT_W + 1)'(1) << code) - (BEAT_W + 1)'(short_beats);
     return BEAT_W'(beats - 1'b1);
   endfunction
 
@@ -287,8 +288,8 @@ module pz_comb
   always_ff @(posedge clk) begin
     if (start_read) begin
       read_go_buf_q <= start_buf;
-      read_br_m1_q  <= grid_beats_m1(blk_cfg.row);
-      read_bc_m1_q  <= grid_beats_m1(blk_cfg.col);
+      read_br_m1_q  <= grid_beats_m1(blk_cfg.row.code, blk_cfg.row.short_len[SHORT_W-1:LANE_W]);
+      read_bc_m1_q  <= grid_beats_m1(blk_cfg.col.code, blk_cfg.col.short_len[SHORT_W-1:LANE_W]);
     end
   end
 

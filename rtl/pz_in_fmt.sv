@@ -75,18 +75,19 @@ module pz_in_fmt
   // Code lengths are multiples of 32, so the grid's beat count is the code's
   // beat count less the whole beats of shortening, and the partial beat of
   // shortening becomes the empty lanes.
-  function automatic shape_t grid_shape(code_cfg_t row_code, code_cfg_t col_code);
+  function automatic shape_t grid_shape(code_t row_code, logic [SHORT_W-1:0] row_short,
+                                        code_t col_code, logic [SHORT_W-1:0] col_short);
     shape_t result;
     logic [BEAT_W:0] row_beats;
     logic [BLOCK_W:0] col_beats;
-    row_beats       = (BEAT_W + 1)'(1) << row_code.code;
-    col_beats       = (BLOCK_W + 1)'(1) << col_code.code;
-    row_beats       = row_beats - (BEAT_W + 1)'(row_code.short_len[SHORT_W-1:SKIP_W]) - 1'b1;
-    col_beats       = col_beats - (BLOCK_W + 1)'(col_code.short_len[SHORT_W-1:SKIP_W]) - 1'b1;
+    row_beats       = (BEAT_W + 1)'(1) << row_code;
+    col_beats       = (BLOCK_W + 1)'(1) << col_code;
+    row_beats       = row_beats - (BEAT_W + 1)'(row_short[SHORT_W-1:SKIP_W]) - 1'b1;
+    col_beats       = col_beats - (BLOCK_W + 1)'(col_short[SHORT_W-1:SKIP_W]) - 1'b1;
     result.beats_m1 = row_beats[BEAT_W-1:0];
     result.rows_m1  = {col_beats[BLOCK_W-1:0], {SKIP_W{1'b1}}};
-    result.pos_skip = row_code.short_len[SKIP_W-1:0];
-    result.row_skip = col_code.short_len[SKIP_W-1:0];
+    result.pos_skip = row_short[SKIP_W-1:0];
+    result.row_skip = col_short[SKIP_W-1:0];
     return result;
   endfunction
 
@@ -130,6 +131,7 @@ module pz_in_fmt
   logic [BEAT_W-1:0] beat_q;
   logic [LINE_W-1:0] row_q;
 
+  shape_t start_shape;
   shape_t shape;
   logic [BEAT_W-1:0] beat;
   logic [LINE_W-1:0] row;
@@ -142,9 +144,13 @@ module pz_in_fmt
   assign discard = accept && !in_block_q && !start_marker;
   assign blk_abort = in_block_q && (!accept || start_marker);
 
+  assign start_shape = grid_shape(
+      cfg_blk.row.code, cfg_blk.row.short_len, cfg_blk.col.code, cfg_blk.col.short_len
+  );
+
   always_comb begin
     if (blk_start) begin
-      shape = grid_shape(cfg_blk.row, cfg_blk.col);
+      shape = start_shape;
       beat  = '0;
       row   = '0;
       seq   = next_seq_q;
@@ -311,9 +317,9 @@ module pz_in_fmt
   ) <= N_MAX && code_n(
       cfg_blk.col.code
   ) <= N_MAX && int'(cfg_blk.row.short_len) < code_k(
-      cfg_blk.row.code
+      cfg_blk.row.code, cfg_blk.row.t_m1
   ) && int'(cfg_blk.col.short_len) < code_k(
-      cfg_blk.col.code
+      cfg_blk.col.code, cfg_blk.col.t_m1
   ));
 
   a_block_end_held :

@@ -39,8 +39,8 @@ module pz_lat_ctrl
   localparam int BUILD_TERM = 2;
 
   // line beats of a constant code, for reset values
-  function automatic int reset_beats(code_cfg_t code_cfg);
-    return (code_n(code_cfg.code) - int'(code_cfg.short_len) + LANES - 1) >> LANE_W;
+  function automatic int reset_beats(code_t code, logic [SHORT_W-1:0] short_len);
+    return (code_n(code) - int'(short_len) + LANES - 1) >> LANE_W;
   endfunction
 
   if (BUILD == BUILD_LINK) begin : g_link
@@ -96,17 +96,17 @@ module pz_lat_ctrl
     localparam int CHECK_LAT = NATURAL_LAT + 1;
     localparam int DUE_LAT = NATURAL_LAT + 2;
 
-    function automatic logic [BLOCK_W-1:0] beats(code_cfg_t code_cfg);
+    function automatic logic [BLOCK_W-1:0] beats(code_t code, logic [SHORT_W-1:0] short_len);
       logic [POS_W:0] length;
-      length = (POS_W + 1)'(code_n(code_cfg.code)) - (POS_W + 1)'(code_cfg.short_len) + 9'd31;
+      length = (POS_W + 1)'(code_n(code)) - (POS_W + 1)'(short_len) + 9'd31;
       return BLOCK_W'(length >> LANE_W);
     endfunction
 
     // Every stage resets to the value that the reset configuration gives it,
     // so that LATENCY and ACTIVE_TOTAL read their reset values from the first
     // cycle after reset and not only once the pipeline has filled.
-    localparam int RESET_ROWS = reset_beats(CFG_RESET.row);
-    localparam int RESET_COLS = reset_beats(CFG_RESET.col);
+    localparam int RESET_ROWS = reset_beats(CFG_RESET.row.code, CFG_RESET.row.short_len);
+    localparam int RESET_COLS = reset_beats(CFG_RESET.col.code, CFG_RESET.col.short_len);
     localparam int RESET_PASSES = 2 * int'(CFG_RESET.iterations) - 1;
     localparam int RESET_GRID = RESET_ROWS * RESET_COLS;
     localparam int RESET_PASS_K = RESET_PASSES * (RESET_GRID == 1 ? 3 : 2);
@@ -167,8 +167,8 @@ module pz_lat_ctrl
             total_q[stage] <= CFG_RESET.total;
           end
         end else begin
-          rows_q <= beats(lane_cfg[lane].row);
-          cols_q <= beats(lane_cfg[lane].col);
+          rows_q <= beats(lane_cfg[lane].row.code, lane_cfg[lane].row.short_len);
+          cols_q <= beats(lane_cfg[lane].col.code, lane_cfg[lane].col.short_len);
           passes_q <= {lane_cfg[lane].iterations, 1'b0} - 1'b1;
 
           grid_q <= GRID_W'(rows_q) * GRID_W'(cols_q);

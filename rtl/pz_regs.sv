@@ -8,7 +8,7 @@ module pz_regs
     parameter int N_MAX = LINK_N_MAX,
     parameter int BUILD = 1,
     parameter int NB = LINK_NB,
-    parameter logic [15:0] VERSION = 16'h0002,
+    parameter logic [15:0] VERSION = 16'h0003,
     localparam int ADDR_W = 12,
     localparam int DATA_W = 32,
     localparam int STRB_W = DATA_W / 8
@@ -156,11 +156,19 @@ module pz_regs
   function automatic logic [DATA_W-1:0] code_word(code_cfg_t row, code_cfg_t col);
     logic [DATA_W-1:0] word;
     word        = '0;
-    word[1:0]   = row.code;
+    word[2:0]   = {row.t_m1, row.code};
     word[15:8]  = row.short_len;
-    word[17:16] = col.code;
+    word[18:16] = {col.t_m1, col.code};
     word[31:24] = col.short_len;
     return word;
+  endfunction
+
+  // a code field {t - 1, m - 5} and its shortening
+  function automatic code_cfg_t code_field(logic [CODE_IDX_W-1:0] index,
+                                           logic [SHORT_W-1:0] short_len);
+    return
+    '{t_m1: index[CODE_IDX_W-1], code: code_t'(index[CODE_IDX_W-2:0]), short_len: short_len}
+    ;
   endfunction
 
   function automatic logic [DATA_W-1:0] decode_word(
@@ -199,7 +207,8 @@ module pz_regs
   // ===========================================================================
 
   function automatic logic code_ok(code_cfg_t code_cfg);
-    return code_n(code_cfg.code) <= N_MAX && int'(code_cfg.short_len) < code_k(code_cfg.code);
+    return code_n(code_cfg.code) <= N_MAX &&
+        int'(code_cfg.short_len) < code_k(code_cfg.code, code_cfg.t_m1);
   endfunction
 
   pz_cfg_t shadow_q;
@@ -346,8 +355,8 @@ module pz_regs
         irq_enable_q <= write_word[IRQS-1:0] & IRQ_BUILT;
       end
       if (written.code) begin
-        shadow_q.row <= '{code: code_t'(write_word[1:0]), short_len: write_word[15:8]};
-        shadow_q.col <= '{code: code_t'(write_word[17:16]), short_len: write_word[31:24]};
+        shadow_q.row <= code_field(write_word[2:0], write_word[15:8]);
+        shadow_q.col <= code_field(write_word[18:16], write_word[31:24]);
       end
       if (written.decode) begin
         shadow_q.patterns    <= pat_t'(write_word[1:0]);
@@ -360,8 +369,8 @@ module pz_regs
         shadow_q.total <= write_word[TOTAL_W-1:0];
       end
       if (written.enc_code) begin
-        shadow_q.enc_row <= '{code: code_t'(write_word[1:0]), short_len: write_word[15:8]};
-        shadow_q.enc_col <= '{code: code_t'(write_word[17:16]), short_len: write_word[31:24]};
+        shadow_q.enc_row <= code_field(write_word[2:0], write_word[15:8]);
+        shadow_q.enc_col <= code_field(write_word[18:16], write_word[31:24]);
       end
       if (written.hi) begin
         shadow_q.hi[hi_sel_q] <= '{
