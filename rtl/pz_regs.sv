@@ -668,6 +668,17 @@ module pz_regs
       cfg_blk.col
   ) && cfg_blk.patterns != 2'd3);
 
+  a_active_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) code_ok(
+      active_q.row
+  ) && code_ok(
+      active_q.col
+  ) && code_ok(
+      active_q.enc_row
+  ) && code_ok(
+      active_q.enc_col
+  ));
+
   a_enc_cfg_checked :
   assert property (@(posedge clk) disable iff (!rst_n) code_ok(
       enc_cfg_blk.enc_row

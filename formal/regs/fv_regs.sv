@@ -50,6 +50,7 @@ module fv_regs
   logic    [CFG_INDEX_W-1:0] cfg_blk_index;
   logic                      irq;
   pz_cfg_t                   active;
+  pz_cfg_t                   pending;
   logic                      comb_rel_valid;
   logic    [    LINK_NB-1:0] comb_rel_mask;
 
@@ -94,15 +95,45 @@ module fv_regs
       .ev_comb_missed(ev_comb_missed),
       .ev_not_kept   (ev_not_kept),
 `ifdef FORMAL
-      // exposed from the unit's active copy by the proof script
+      // exposed from the unit's active and pending copies by the proof script
       .active_q      (active),
+      .pending_q     (pending),
 `endif
       .irq           (irq)
   );
 
 `ifndef FORMAL
-  assign active = u_dut.active_q;
+  assign active  = u_dut.active_q;
+  assign pending = u_dut.u_cfg.pending_q;
 `endif
+
+  // ===========================================================================
+  // Code range
+  // ===========================================================================
+
+  // Every copy that a block or the encoder can take holds codes of the link
+  // build, n <= 128 and s <= k - 1 with k of the code's own t.
+  function automatic logic code_held(input code_cfg_t code_cfg);
+    return code_n(code_cfg.code) <= LINK_N_MAX &&
+        int'(code_cfg.short_len) < code_k(code_cfg.code, code_cfg.t_m1);
+  endfunction
+
+  function automatic logic codes_held(input pz_cfg_t cfg);
+    return code_held(cfg.row) && code_held(cfg.col) && code_held(cfg.enc_row) &&
+        code_held(cfg.enc_col);
+  endfunction
+
+  logic active_held;
+  logic pending_held;
+  logic offered_held;
+  logic enc_offered_held;
+  logic copies_held;
+
+  assign active_held = codes_held(active);
+  assign pending_held = codes_held(pending);
+  assign offered_held = codes_held(cfg_blk);
+  assign enc_offered_held = code_held(enc_cfg_blk.enc_row) && code_held(enc_cfg_blk.enc_col);
+  assign copies_held = active_held && pending_held && offered_held && enc_offered_held;
 
   // ===========================================================================
   // Active copy history
@@ -192,6 +223,9 @@ module fv_regs
   f_enc_start_takes_setting :
   assert property (@(posedge clk) !rst_n || !known || !enc_start_last || enc_start_taken);
 
+  f_code_range :
+  assert property (@(posedge clk) !rst_n || copies_held);
+
   c_decoder_change :
   cover property (@(posedge clk) rst_n && known && !decoder_held);
 
@@ -215,6 +249,9 @@ module fv_regs
 
   a_enc_start_takes_setting :
   assert property (@(posedge clk) disable iff (!rst_n) known && enc_start_last |-> enc_start_taken);
+
+  a_code_range :
+  assert property (@(posedge clk) disable iff (!rst_n) copies_held);
 
 `endif
 

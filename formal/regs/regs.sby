@@ -1,5 +1,5 @@
 # =============================================================================
-# regs.sby : active configuration changes only at a block start, unbounded
+# regs.sby : configuration moves only at a block start, codes held, unbounded
 # =============================================================================
 
 [options]
@@ -12,7 +12,11 @@ smtbmc yices
 
 [script]
 read_slang --ignore-assertions pz_pkg.sv pz_regs_cfg.sv pz_regs.sv --top pz_regs
-expose pz_regs/w:active_q
+flatten
+cd pz_regs
+rename u_cfg.pending_q pending_q
+cd ..
+expose pz_regs/w:active_q pz_regs/w:pending_q
 read_slang -DFORMAL pz_pkg.sv fv_regs.sv --top fv_regs
 prep -top fv_regs
 
