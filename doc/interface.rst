@@ -220,8 +220,8 @@ only.
 =======  ============  ======  ============  =========================================================
 Offset   Name          Access  Reset         Contents
 =======  ============  ======  ============  =========================================================
-0x000    ID            RO      0x00010002,   [31:16] build (1 link, 2 terminal), [15:0] version 2
-                               0x00020002
+0x000    ID            RO      0x00010003,   [31:16] build (1 link, 2 terminal), [15:0] version 3
+                               0x00020003
 0x004    CTRL          W1      0x00000000    [0] COMMIT, [1] ENC_COMMIT (link)
 0x008    STATUS        RO      0x00000000    [0] commit pending, [1] encoder commit pending (link),
                                              [2] constant-delay active, [3] encoder error (link),
@@ -232,7 +232,7 @@ Offset   Name          Access  Reset         Contents
                                              [8] encoder discard (link), [9] combining missed or
                                              refused, [10] block not kept
 0x010    IRQ_ENABLE    RW      0x00000000    same bits as IRQ_STATUS
-0x014    CODE          RW      0x00000000    [1:0] row code, [15:8] s2, [17:16] column code, [31:24] s1
+0x014    CODE          RW      0x00000000    [2:0] row code, [15:8] s2, [18:16] column code, [31:24] s1
 0x018    DECODE        RW      0x00000402    [1:0] patterns, [4] rule, [5] combining rule,
                                              [11:8] iterations, [16] constant delay
 0x01C    TOTAL         RW      see below     [19:0] programmed total, cycles
@@ -255,8 +255,25 @@ Offset   Name          Access  Reset         Contents
 0x0CC    NOT_KEPT      RC      0x00000000    failed blocks to keep that found no free buffer
 =======  ============  ======  ============  =========================================================
 
-Code values are those of the specification's code table (0 for (32,26) to 3
-for (256,247)). Patterns are 0 for 4, 1 for 8 and 2 for 16. Rule 0 is the
+A code field holds the code index {t - 1, m - 5} of the Penzance-TPC
+specification, sections 2.1 and 17.1, so bit 2 (row) and bit 18 (column) are
+t - 1. The eight codes and the builds that hold them are listed below. A top
+built at a smaller N_MAX holds the codes with n <= N_MAX, of either t.
+
+=====  ==========  ===  ==========  ==============
+Index  (n, k)      t    Link build  Terminal build
+=====  ==========  ===  ==========  ==============
+0      (32, 26)    1    yes         yes
+1      (64, 57)    1    yes         yes
+2      (128, 120)  1    yes         yes
+3      (256, 247)  1    no          yes
+4      (32, 21)    2    yes         yes
+5      (64, 51)    2    yes         yes
+6      (128, 113)  2    yes         yes
+7      (256, 239)  2    no          yes
+=====  ==========  ===  ==========  ==============
+
+Patterns are 0 for 4, 1 for 8 and 2 for 16. Rule 0 is the
 competitor rule and 1 the simplified rule. Combining rule 0 is the saturated
 sum and 1 the rounded mean. NB is 8 in the link build and 4 in the terminal
 build. The link build reads HI0 to HI7 and
@@ -267,21 +284,21 @@ Fields not listed read zero and ignore writes. STATUS[3] is IRQ_STATUS[7]
 seen through STATUS, so it is cleared only through IRQ_STATUS.
 
 In the link build TOTAL, LATENCY and ACTIVE_TOTAL reset to L_LINK, which
-follows the top's N_MAX (Penzance-TPC specification, sections 6.2 and 16.5)
-as the table below gives. In the terminal build TOTAL resets to
-4,564 (0x000011D4) at every N_MAX, and LATENCY and ACTIVE_TOTAL reset to
-L_TERM of the reset configuration at the top's N_MAX (3,115 cycles at
-N_MAX = 256 and 930 at N_MAX = 64), and follow a configuration applied at a block start from the
-sixth cycle after that start.
+follows the top's N_MAX (Penzance-TPC specification, sections 6.2, 16.5 and
+17.7) as the table below gives. In the terminal build TOTAL resets to
+4,596 (0x000011F4) at every N_MAX, and LATENCY and ACTIVE_TOTAL reset to
+L_TERM of the reset configuration at the top's N_MAX (3,119 cycles at
+N_MAX = 256 and 934 at N_MAX = 64), and follow a configuration applied at a
+block start from the sixth cycle after that start.
 
 The link build's reset values at each N_MAX are listed below.
 
 =====  ======  ==========
 N_MAX  L_LINK  Reset word
 =====  ======  ==========
-32     570     0x0000023A
-64     1,392   0x00000570
-128    4,564   0x000011D4
+32     602     0x0000025A
+64     1,424   0x00000590
+128    4,596   0x000011F4
 =====  ======  ==========
 
 4.2 Reset values
@@ -311,12 +328,13 @@ one write, and each is then checked and applied on its own.
 ===========  ======================================================================
 Request      Accepted when
 ===========  ======================================================================
-COMMIT       both codes at most N_MAX (128 link, 256 terminal), s1 and s2 at most
-             k - 1, patterns not 3, in the terminal build iterations 1 to 8, and
+COMMIT       both codes of length at most N_MAX (128 link, 256 terminal), of
+             either t, s1 and s2 at most k - 1 with k of the code's own t,
+             patterns not 3, in the terminal build iterations 1 to 8, and
              with constant delay on, L <= TOTAL <= L + P_MAX, where L is L_LINK or
              L_TERM of the shadow and P_MAX is 1,024 (link) or 65,536 (terminal)
-ENC_COMMIT   link build only: both encoder codes at most N_MAX, s1 and s2 at
-             most k - 1
+ENC_COMMIT   link build only: both encoder codes of length at most N_MAX, s1
+             and s2 at most k - 1 with k of the code's own t
 ===========  ======================================================================
 
 4.4 Counters
@@ -429,10 +447,11 @@ Request on the start beat                       comb        Buffer
 ==============================================  ==========  =========================================
 combine = 0                                     0 none      none read
 combine = 1, index < NB, buffer HELD with the   1 combined  FREE in the cycle after the block's T-th
-block's codes and shortenings                               beat is accepted, still HELD if the block
+block's codes (t included) and shortenings                  beat is accepted, still HELD if the block
                                                             aborts
 combine = 1, index < NB, buffer FREE or         2 missed    unchanged
-FILLING, or codes or shortenings differ
+FILLING, or codes (t included) or shortenings
+differ
 combine = 1, index >= NB                        3 refused   nothing read or written
 ==============================================  ==========  =========================================
 

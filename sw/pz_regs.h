@@ -79,21 +79,26 @@
 #define PZ_IRQ_ALL_LINK         0x000007FFu
 #define PZ_IRQ_ALL_TERMINAL     0x0000063Fu
 
-/* CODE and ENC_CODE */
+/* CODE and ENC_CODE, each code field {t - 1, m - 5} */
 #define PZ_CODE_ROW_SHIFT       0u
-#define PZ_CODE_ROW_MASK        0x00000003u
+#define PZ_CODE_ROW_MASK        0x00000007u
 #define PZ_CODE_S2_SHIFT        8u
 #define PZ_CODE_S2_MASK         0x0000FF00u
 #define PZ_CODE_COL_SHIFT       16u
-#define PZ_CODE_COL_MASK        0x00030000u
+#define PZ_CODE_COL_MASK        0x00070000u
 #define PZ_CODE_S1_SHIFT        24u
 #define PZ_CODE_S1_MASK         0xFF000000u
 
-/* component code values */
+/* component code values; the link build holds those with n <= 128 */
 #define PZ_CODE_32_26           0u
 #define PZ_CODE_64_57           1u
 #define PZ_CODE_128_120         2u
 #define PZ_CODE_256_247         3u
+#define PZ_CODE_32_21           4u
+#define PZ_CODE_64_51           5u
+#define PZ_CODE_128_113         6u
+#define PZ_CODE_256_239         7u
+#define PZ_CODE_T2              0x4u
 
 /* DECODE */
 #define PZ_DECODE_PATTERNS_SHIFT    0u
@@ -177,16 +182,16 @@
 
 /* L_LINK of the shipped link build (N_MAX = 128) and of reduced link tops,
  * whose TOTAL, LATENCY and ACTIVE_TOTAL reset to their own figure */
-#define PZ_LINK_LATENCY         4564u
-#define PZ_LINK_LATENCY_N64     1392u
-#define PZ_LINK_LATENCY_N32     570u
+#define PZ_LINK_LATENCY         4596u
+#define PZ_LINK_LATENCY_N64     1424u
+#define PZ_LINK_LATENCY_N32     602u
 #define PZ_LINK_PAD_MAX         1024u
 #define PZ_TERM_PAD_MAX         65536u
 #define PZ_TERM_ITERATIONS_MAX  8u
 
 /* L_TERM = PZ_TERM_LATENCY_BASE + (2I - 1)*K*T + L_OUT_T, cycles, at
  * N_MAX = 256 */
-#define PZ_TERM_LATENCY_BASE    2104u
+#define PZ_TERM_LATENCY_BASE    2108u
 
 /* a COMMIT after a change of a checked field completes no earlier than this
  * many rising edges after that write (terminal build) */
@@ -197,8 +202,8 @@
  * ===========================================================================
  */
 
-#define PZ_ID_LINK_RESET        0x00010002u
-#define PZ_ID_TERMINAL_RESET    0x00020002u
+#define PZ_ID_LINK_RESET        0x00010003u
+#define PZ_ID_TERMINAL_RESET    0x00020003u
 #define PZ_CTRL_RESET           0x00000000u
 #define PZ_STATUS_RESET         0x00000000u
 #define PZ_IRQ_STATUS_RESET     0x00000000u
