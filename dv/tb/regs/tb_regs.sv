@@ -16,21 +16,22 @@ module tb_regs #(
   localparam string NAME = N_MAX == 32 ? "regs_32" : N_MAX == 64 ? "regs_64" : LINK ? "regs" : "regs_term";
 
   // L_LINK = L_FMT + L_COMB + 8*L_ENG + 8*L_TP + L_OUT with B = N_MAX/32,
-  // L_COMB = B + 6, L_ENG = B + 24, L_TP = 32*B*B + 8 and L_OUT of each size
-  // as the specification lists it
+  // L_COMB = B + 6, L_ENG = B + 28, L_TP = 32*B*B + 8 and L_OUT of each size
+  // as the specification lists it. The terminal build's TOTAL resets to the
+  // link build's figure at N_MAX = 128.
   localparam int B_LINK = N_LIMIT / 32;
   localparam int L_OUT_LINK = N_LIMIT == 32 ? 41 : N_LIMIT == 64 ? 86 : 168;
-  localparam int L_LINK = LINK ? 2 + (B_LINK + 6) + 8 * (B_LINK + 24)
-      + 8 * (32 * B_LINK * B_LINK + 8) + L_OUT_LINK : 4564;
+  localparam int L_LINK = LINK ? 2 + (B_LINK + 6) + 8 * (B_LINK + 28)
+      + 8 * (32 * B_LINK * B_LINK + 8) + L_OUT_LINK : 4596;
   localparam int P_MAX = LINK ? 1024 : 65536;
   localparam int ITER_LIMIT = 8;
   localparam int NB = LINK ? 8 : 4;
-  localparam logic [31:0] VERSION = 32'h0002;
+  localparam logic [31:0] VERSION = 32'h0003;
 
   // terminal latency terms: L_FMT, L_COMB, L_ENG, L_TP and a packing lead L_OUT_T
   localparam int L_FMT = 2;
   localparam int L_COMB_T = 14;
-  localparam int L_ENG_T = 32;
+  localparam int L_ENG_T = 36;
   localparam int L_TP_T = 2056;
   localparam int L_OUT_T = 339;
 
@@ -69,7 +70,7 @@ module tb_regs #(
   localparam logic [11:0] COMB_MISSES = 12'h0C8;
   localparam logic [11:0] NOT_KEPT = 12'h0CC;
 
-  localparam logic [31:0] CODE_MASK = 32'hFF03_FF03;
+  localparam logic [31:0] CODE_MASK = 32'hFF07_FF07;
   localparam logic [31:0] DECODE_MASK = 32'h0001_0F33;
   localparam logic [31:0] TOTAL_MASK = 32'h000F_FFFF;
   localparam logic [31:0] HI_MASK = 32'h003F_3F1F;
@@ -125,6 +126,9 @@ module tb_regs #(
   localparam int IRQ_ENC_DISCARD = 8;
   localparam int IRQ_COMB_MISSED = 9;
   localparam int IRQ_NOT_KEPT = 10;
+
+  // k of each code index {t - 1, m - 5}
+  localparam int CODE_K[8] = '{26, 57, 120, 247, 21, 51, 113, 239};
 
   // alpha, beta, gamma reset values of HI0 and HI1, HI2 to HI15 as HI2
   localparam int HI_ALPHA[3] = '{0, 4, 8};
@@ -290,7 +294,7 @@ module tb_regs #(
   endfunction
 
   function automatic code_cfg_t code_field(logic [7:0] code, logic [7:0] short_len);
-    return '{code: code_t'(code[1:0]), short_len: short_len};
+    return '{t_m1: code[2], code: code_t'(code[1:0]), short_len: short_len};
   endfunction
 
   // the configuration that the register images describe
@@ -317,13 +321,13 @@ module tb_regs #(
     return cfg;
   endfunction
 
-  // eBCH(n, n - m - 1) with n = 32 << code and m = 5 + code
+  // eBCH(n, k) with n = 32 << (m - 5) and k from the code tables
   function automatic int length(code_cfg_t code_cfg);
     return 32 << int'(code_cfg.code);
   endfunction
 
   function automatic int info(code_cfg_t code_cfg);
-    return length(code_cfg) - 6 - int'(code_cfg.code);
+    return CODE_K[{code_cfg.t_m1, code_cfg.code}];
   endfunction
 
   // L_TERM = L_FMT + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T
@@ -626,8 +630,9 @@ module tb_regs #(
     end
   endtask
 
+  // codes are indices {t - 1, m - 5}
   task automatic set_code(input int row_code, input int s2, input int col_code, input int s1);
-    write_shadow(CODE, {8'(s1), 6'd0, 2'(col_code), 8'(s2), 6'd0, 2'(row_code)});
+    write_shadow(CODE, {8'(s1), 5'd0, 3'(col_code), 8'(s2), 5'd0, 3'(row_code)});
   endtask
 
   task automatic set_delay(input bit const_delay, input int total);
@@ -1058,10 +1063,10 @@ module tb_regs #(
     repeat (40) begin
       int row_code;
       int col_code;
-      row_code = $urandom_range(0, 3);
-      col_code = $urandom_range(0, 3);
-      set_code(row_code, $urandom_range(0, info('{code: code_t'(row_code), short_len: 0}) - 1),
-               col_code, $urandom_range(0, info('{code: code_t'(col_code), short_len: 0}) - 1));
+      row_code = $urandom_range(0, 7);
+      col_code = $urandom_range(0, 7);
+      set_code(row_code, $urandom_range(0, CODE_K[row_code] - 1), col_code,
+               $urandom_range(0, CODE_K[col_code] - 1));
       set_iterations($urandom_range(1, 8));
       low = natural(shadow_cfg());
       set_delay(1'($urandom_range(0, 1)), low + int'($urandom_range(0, P_MAX)));
@@ -1192,6 +1197,112 @@ module tb_regs #(
     irq_status = 0;
     write(IRQ_ENABLE, 0);
     irq_enable = 0;
+    read_all();
+  endtask
+
+  // ===========================================================================
+  // Code table
+  // ===========================================================================
+
+  // Every code index in each field of CODE, at the shortening limit of its own
+  // t and one above it. A code is held when n <= N_MAX, whatever its t.
+  task automatic code_table();
+    write_shadow(DECODE, 32'h0000_0402);
+    set_delay(0, L_LINK);
+    for (int code_index = 0; code_index < 8; code_index++) begin
+      for (int field = 0; field < 2; field++) begin
+        for (int over = 0; over < 2; over++) begin
+          int shortening;
+          bit held;
+          shortening = CODE_K[code_index] - 1 + over;
+          held = (32 << (code_index % 4)) <= N_LIMIT && over == 0;
+          write(IRQ_STATUS, IRQ_MASK);
+          irq_status = 0;
+          if (field == 0) set_code(code_index, shortening, 0, 0);
+          else set_code(0, 0, code_index, shortening);
+          check(commit_valid(shadow_cfg()) == held, $sformatf(
+                "model and code table disagree on code %0d, s = %0d", code_index, shortening));
+          commit();
+          read(IRQ_STATUS, held ? 32'h0 : 32'h4);
+          read(STATUS, status_word());
+          if (held) begin
+            drained = 1'b1;
+            #1;
+            check_cfg_blk(1, $sformatf("after a commit of code %0d, s = %0d", code_index,
+                                       shortening));
+            start_block(1);
+            drained = 1'b0;
+            check((field == 0 ? active.row : active.col) == code_field(
+                  8'(code_index), 8'(shortening)), $sformatf(
+                  "code %0d, s = %0d not active after its commit", code_index, shortening));
+            read(LATENCY, natural(active));
+            read(ACTIVE_TOTAL, effective(active));
+          end else begin
+            check_cfg_blk(0, $sformatf("after a refused code %0d, s = %0d", code_index,
+                                       shortening));
+          end
+        end
+      end
+    end
+
+    // a t = 1 row with a t = 2 column, and s2 = k of the t = 2 code refused
+    // although the t = 1 code of the same length would hold it
+    if (N_LIMIT >= 64) begin
+      write(IRQ_STATUS, IRQ_MASK);
+      irq_status = 0;
+      set_code(1, 56, 5, 50);
+      commit();
+      read(IRQ_STATUS, 32'h0);
+      drained = 1'b1;
+      start_block(1);
+      drained = 1'b0;
+      write(IRQ_STATUS, IRQ_MASK);
+      irq_status = 0;
+      set_code(5, 51, 1, 56);
+      commit();
+      read(IRQ_STATUS, 32'h4);
+      check_cfg_blk(0, "after s2 = k of (64,51)");
+    end
+    set_code(0, 0, 0, 0);
+    read_all();
+  endtask
+
+  // ENC_COMMIT over the same table (link build)
+  task automatic enc_code_table();
+    for (int code_index = 0; code_index < 8; code_index++) begin
+      for (int field = 0; field < 2; field++) begin
+        for (int over = 0; over < 2; over++) begin
+          logic [15:0] half;
+          int shortening;
+          bit held;
+          shortening = CODE_K[code_index] - 1 + over;
+          held = (32 << (code_index % 4)) <= N_LIMIT && over == 0;
+          half = {8'(shortening), 5'd0, 3'(code_index)};
+          write(IRQ_STATUS, IRQ_MASK);
+          irq_status = 0;
+          write_shadow(ENC_CODE, field == 0 ? {16'd0, half} : {half, 16'd0});
+          enc_commit();
+          read(IRQ_STATUS, held ? 32'h0 : 32'h4);
+          read(STATUS, status_word());
+          check_cfg_blk(0, $sformatf("after an encoder commit of code %0d, s = %0d", code_index,
+                                     shortening));
+          if (held) begin
+            code_cfg_t probe;
+            code_cfg_t other;
+            probe = code_field(8'(code_index), 8'(shortening));
+            other = code_field(0, 0);
+            check(enc_pending_valid && enc_cfg_blk.enc_row == (field == 0 ? probe : other)
+                  && enc_cfg_blk.enc_col == (field == 0 ? other : probe),
+                  $sformatf("encoder code %0d, s = %0d not offered", code_index, shortening));
+            enc_start();
+            check_cfg_blk(0, $sformatf("after encoder code %0d applied", code_index));
+          end
+        end
+      end
+    end
+    write_shadow(ENC_CODE, 0);
+    enc_commit();
+    enc_start();
     read_all();
   endtask
 
@@ -1334,6 +1445,8 @@ module tb_regs #(
     check_cfg_blk(0, "after reset");
 
     if (REDUCED) begin
+      code_table();
+      enc_code_table();
       reduced_size();
       finish_run();
     end
@@ -1483,6 +1596,10 @@ module tb_regs #(
 
     // ---- soft combining ----
     run_combining();
+
+    // ---- every code of either t ----
+    code_table();
+    if (LINK) enc_code_table();
 
     if (!LINK) begin
       run_terminal();
