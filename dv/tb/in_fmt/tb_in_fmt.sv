@@ -11,6 +11,9 @@ module tb_in_fmt;
   localparam int DATA_W = LANES * R_W;
   localparam int RANDOM_WORDS = ($bits(pz_cfg_t) + 31) / 32;
 
+  // k of each code index {t - 1, m - 5}
+  localparam int CODE_K[8] = '{26, 57, 120, 247, 21, 51, 113, 239};
+
   // ===========================================================================
   // Design under test
   // ===========================================================================
@@ -167,14 +170,15 @@ module tb_in_fmt;
   endfunction
 
   function automatic code_cfg_t random_code(int max_code);
-    return random_shortening(code_t'($urandom_range(0, max_code)));
+    return random_shortening(code_t'($urandom_range(0, max_code)), 1'($urandom()));
   endfunction
 
-  function automatic code_cfg_t random_shortening(code_t code);
+  function automatic code_cfg_t random_shortening(code_t code, logic t_m1);
     code_cfg_t result;
     int k, choice;
     result.code = code;
-    k = code_k(result.code);
+    result.t_m1 = t_m1;
+    k = CODE_K[{t_m1, code}];
     choice = $urandom_range(0, 7);
     case (choice)
       0: result.short_len = 0;
@@ -414,33 +418,46 @@ module tb_in_fmt;
     @(negedge clk);
     cycle = 1;
 
-    // every code pair and shortening class, back to back
-    for (int row_code = 0; row_code <= 2; row_code++) begin
-      for (int col_code = 0; col_code <= 2; col_code++) begin
-        for (int axis = 0; axis < 2; axis++) begin
-          k = code_k(code_t'(axis != 0 ? col_code : row_code));
-          shortenings = {0, 1, 31, 32, 33, 63, 64, 65, 95, 96, 97, k - 2, k - 1};
-          foreach (shortenings[i]) begin
-            if (shortenings[i] > k - 1) continue;
-            cfg     = random_cfg();
-            cfg.row = random_shortening(code_t'(row_code));
-            cfg.col = random_shortening(code_t'(col_code));
-            if (axis != 0) begin
-              cfg.col.short_len = SHORT_W'(shortenings[i]);
-            end else begin
-              cfg.row.short_len = SHORT_W'(shortenings[i]);
+    // every code pair and shortening class, back to back, with every pair of
+    // t; the t = 2 pairs take the classes at the ends of the range
+    for (int t_pair = 0; t_pair < 4; t_pair++) begin
+      for (int row_code = 0; row_code <= 2; row_code++) begin
+        for (int col_code = 0; col_code <= 2; col_code++) begin
+          for (int axis = 0; axis < 2; axis++) begin
+            logic row_t_m1;
+            logic col_t_m1;
+            row_t_m1 = t_pair[0];
+            col_t_m1 = t_pair[1];
+            k = axis != 0 ? CODE_K[{col_t_m1, 2'(col_code)}] : CODE_K[{row_t_m1, 2'(row_code)}];
+            if (t_pair == 0) shortenings = {0, 1, 31, 32, 33, 63, 64, 65, 95, 96, 97, k - 2, k - 1};
+            else shortenings = {0, 32, k - 2, k - 1};
+            foreach (shortenings[i]) begin
+              if (shortenings[i] > k - 1) continue;
+              cfg     = random_cfg();
+              cfg.row = random_shortening(code_t'(row_code), row_t_m1);
+              cfg.col = random_shortening(code_t'(col_code), col_t_m1);
+              if (axis != 0) begin
+                cfg.col.short_len = SHORT_W'(shortenings[i]);
+              end else begin
+                cfg.row.short_len = SHORT_W'(shortenings[i]);
+              end
+              send_block(cfg);
             end
-            send_block(cfg);
           end
         end
       end
     end
 
-    // maximum shortening on both axes
-    for (int code = 0; code <= 2; code++) begin
+    // maximum shortening on both axes, for either t
+    for (int code_index = 0; code_index < 8; code_index++) begin
+      if (code_index % 4 == 3) continue;
       cfg = random_cfg();
-      cfg.row = '{code: code_t'(code), short_len: SHORT_W'(code_k(code_t'(code)) - 1)};
-      cfg.col = '{code: code_t'(code), short_len: SHORT_W'(code_k(code_t'(code)) - 1)};
+      cfg.row = '{
+          t_m1: 1'(code_index / 4),
+          code: code_t'(code_index % 4),
+          short_len: SHORT_W'(CODE_K[code_index] - 1)
+      };
+      cfg.col = cfg.row;
       send_block(cfg);
     end
 
@@ -513,7 +530,7 @@ module tb_in_fmt;
   end
 
   initial begin
-    #(2 * HALF * 200000);
+    #(2 * HALF * 400000);
     $error("timeout");
     $finish;
   end
