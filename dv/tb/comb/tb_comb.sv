@@ -205,18 +205,20 @@ module tb_comb #(
     return (1 << int'(code.code)) - int'(code.short_len) / 32;
   endfunction
 
-  function automatic int code_k_of(int code);
-    return (32 << code) - (5 + code) - 1;
+  // k = n - t*m - 1
+  function automatic int code_k_of(int code, logic t_m1 = 1'b0);
+    return (32 << code) - (t_m1 ? 2 : 1) * (5 + code) - 1;
   endfunction
 
   function automatic code_cfg_t random_code();
     code_cfg_t result;
     result.code = code_t'($urandom_range(CODES - 1));
+    result.t_m1 = 1'($urandom_range(1));
     case ($urandom_range(
         3
     ))
-      0: result.short_len = 8'(code_k_of(int'(result.code)) - 1);
-      1: result.short_len = 8'($urandom_range(code_k_of(int'(result.code)) - 1));
+      0: result.short_len = 8'(code_k_of(int'(result.code), result.t_m1) - 1);
+      1: result.short_len = 8'($urandom_range(code_k_of(int'(result.code), result.t_m1) - 1));
       default: result.short_len = '0;
     endcase
     return result;
@@ -270,6 +272,8 @@ module tb_comb #(
   int        errors;
   int        combined_blocks   [     2];
   int        missed_blocks;
+  int        t_missed_blocks;
+  int        t2_combined_blocks;
   int        refused_blocks;
   int        aborted_combined;
   int        kept_blocks;
@@ -491,11 +495,20 @@ module tb_comb #(
             req.index   = COMB_IDX_W'(target);
             row         = model_row[target];
             col         = model_col[target];
-            if ($urandom_range(1) != 0) begin
-              row.short_len = row.short_len + 8'd1;
-            end else begin
-              col.code = code_t'((int'(col.code) + 1) % CODES);
-            end
+            case ($urandom_range(
+                2
+            ))
+              0: row.short_len = row.short_len + 8'd1;
+              1: col.code = code_t'((int'(col.code) + 1) % CODES);
+              default: begin
+                // the same lengths and shortenings with the other t
+                row.t_m1 = !row.t_m1;
+                if (int'(row.short_len) >= code_k_of(int'(row.code), row.t_m1)) begin
+                  row.t_m1 = !row.t_m1;
+                  col.t_m1 = !col.t_m1;
+                end
+              end
+            endcase
           end
         end
         5, 6: begin
@@ -507,8 +520,8 @@ module tb_comb #(
     end
 
     // a shortening bumped past its code's limit is pulled back
-    if (int'(row.short_len) >= code_k_of(int'(row.code))) row.short_len = '0;
-    if (int'(col.short_len) >= code_k_of(int'(col.code))) col.short_len = '0;
+    if (int'(row.short_len) >= code_k_of(int'(row.code), row.t_m1)) row.short_len = '0;
+    if (int'(col.short_len) >= code_k_of(int'(col.code), col.t_m1)) col.short_len = '0;
 
     // decision of section 16.3 on the state at the end of the last cycle
     if (!req.combine) begin
@@ -579,10 +592,20 @@ module tb_comb #(
           release_buf = int'(req.index);
         end
       end
-      COMB_MISSED: missed_blocks++;
+      COMB_MISSED: begin
+        missed_blocks++;
+        if (int'(req.index) < NB && model_row[int'(req.index)].code == row.code
+            && model_col[int'(req.index)].code == col.code
+            && model_row[int'(req.index)].short_len == row.short_len
+            && model_col[int'(req.index)].short_len == col.short_len
+            && snap_state[int'(req.index)] == HELD) begin
+          t_missed_blocks++;
+        end
+      end
       COMB_REFUSED: refused_blocks++;
       default: ;
     endcase
+    if (outcome == COMB_DONE && (row.t_m1 || col.t_m1)) t2_combined_blocks++;
 
     // model: read in progress and the current block's outcome
     if (model_reading && !(outcome == COMB_DONE && int'(req.index) == model_read_buf)) begin
@@ -738,12 +761,12 @@ module tb_comb #(
     block.row = random_code();
     block.col = random_code();
     if (pattern) begin
-      block.row = '{code: CODE_32, short_len: '0};
-      block.col = '{code: CODE_32, short_len: '0};
+      block.row = '{t_m1: 1'b0, code: CODE_32, short_len: '0};
+      block.col = '{t_m1: 1'b0, code: CODE_32, short_len: '0};
     end
     if ($urandom_range(5) == 0) begin
-      block.row = '{code: CODE_32, short_len: 8'($urandom_range(code_k_of(0) - 1))};
-      block.col = '{code: CODE_32, short_len: 8'($urandom_range(code_k_of(0) - 1))};
+      block.row = '{t_m1: 1'b1, code: CODE_32, short_len: 8'($urandom_range(code_k_of(0, 1'b1) - 1))};
+      block.col = '{t_m1: 1'b0, code: CODE_32, short_len: 8'($urandom_range(code_k_of(0) - 1))};
     end
     block.keep    = pattern || $urandom_range(9) < 7;
     block.pass    = !pattern && $urandom_range(9) < 3;
@@ -751,7 +774,7 @@ module tb_comb #(
     block.snipe   = !pattern && $urandom_range(5) == 0;
     block.gap     = $urandom_range(3) == 0 ? pick(1, 30) : 0;
     if (block.snipe) begin
-      block.col  = '{code: CODE_32, short_len: 8'($urandom_range(code_k_of(0) - 1))};
+      block.col  = '{t_m1: 1'b0, code: CODE_32, short_len: 8'($urandom_range(code_k_of(0) - 1))};
       block.keep = 1'b1;
       block.gap  = 400;
     end
@@ -1154,6 +1177,8 @@ module tb_comb #(
              missed_blocks, refused_blocks, aborted_combined, kept_blocks, not_kept_blocks);
     $display("tb_comb: %0d dropped, %0d releases in a read, %0d ended by an abort, %0d snipes,",
              dropped_reports, releases_in_read, releases_on_abort, snipes);
+    $display("tb_comb: %0d missed on t alone, %0d combined with a t = 2 code", t_missed_blocks,
+             t2_combined_blocks);
     $display("tb_comb: %0d resets, %0d errors", resets, errors);
     coverage_checks();
     if (errors == 0 && checks > 0) begin
@@ -1189,6 +1214,7 @@ module tb_comb #(
     if (follows != SHAPES * SHAPES) report("shape pairs not all back to back");
     if (missed_blocks == 0 || aborted_combined == 0 || kept_blocks == 0 || not_kept_blocks == 0 ||
         dropped_reports == 0 || releases_in_read == 0 || releases_on_abort == 0 || snipes == 0 || resets == 0 ||
+        t_missed_blocks == 0 || t2_combined_blocks == 0 ||
         (NB < 8 && refused_blocks == 0)) begin
       report("a required case did not occur");
     end
