@@ -166,9 +166,11 @@ module pz_regs
   // a code field {t - 1, m - 5} and its shortening
   function automatic code_cfg_t code_field(logic [CODE_IDX_W-1:0] index,
                                            logic [SHORT_W-1:0] short_len);
-    return
-    '{t_m1: index[CODE_IDX_W-1], code: code_t'(index[CODE_IDX_W-2:0]), short_len: short_len}
-    ;
+    code_cfg_t field;
+    field.t_m1      = index[CODE_IDX_W-1];
+    field.code      = code_t'(index[CODE_IDX_W-2:0]);
+    field.short_len = short_len;
+    return field;
   endfunction
 
   function automatic logic [DATA_W-1:0] decode_word(
