@@ -609,12 +609,13 @@ module fv_comb_unit
   logic cfg_ok;
   logic desc_ok;
 
+  // either t, with the shortening range of its own k
   assign cfg_ok = blk_cfg.row.code == CODE_32 && blk_cfg.col.code == CODE_32
-      && blk_cfg.row.short_len <= SHORT_W'(code_k(CODE_32) - 1)
-      && blk_cfg.col.short_len <= SHORT_W'(code_k(CODE_32) - 1);
+      && blk_cfg.row.short_len <= SHORT_W'(code_k(CODE_32, blk_cfg.row.t_m1) - 1)
+      && blk_cfg.col.short_len <= SHORT_W'(code_k(CODE_32, blk_cfg.col.t_m1) - 1);
   assign desc_ok = wr_desc.cfg.row.code == CODE_32 && wr_desc.cfg.col.code == CODE_32
-      && wr_desc.cfg.row.short_len <= SHORT_W'(code_k(CODE_32) - 1)
-      && wr_desc.cfg.col.short_len <= SHORT_W'(code_k(CODE_32) - 1);
+      && wr_desc.cfg.row.short_len <= SHORT_W'(code_k(CODE_32, wr_desc.cfg.row.t_m1) - 1)
+      && wr_desc.cfg.col.short_len <= SHORT_W'(code_k(CODE_32, wr_desc.cfg.col.t_m1) - 1);
 
   always_comb begin
     assume (rst_n == !init);
