@@ -566,13 +566,13 @@ module tp_dec_bench
             repeat (6) begin
               stimulus.push_back(
                   random_line(
-                  code, random_short(code, t_m1), pat_t'(patterns), lrps, SYN_NEAR, 0, t_m1));
+                  code, random_short(code, t_m1[0]), pat_t'(patterns), lrps, SYN_NEAR, 0, t_m1[0]));
             end
           end
-          stimulus.push_back(random_line(code, 0, pat_t'(patterns), LRPS, SYN_NEAR, 1, t_m1));
+          stimulus.push_back(random_line(code, 0, pat_t'(patterns), LRPS, SYN_NEAR, 1, t_m1[0]));
           stimulus.push_back(
               random_line(
-              code, random_short(code, t_m1), pat_t'(patterns), LRPS, SYN_RANDOM, 1, t_m1));
+              code, random_short(code, t_m1[0]), pat_t'(patterns), LRPS, SYN_RANDOM, 1, t_m1[0]));
         end
       end
     end
@@ -618,7 +618,7 @@ module tp_dec_bench
       int code;
       bit t_m1;
       code = $urandom_range(CODES - 1);
-      t_m1 = $urandom_range(1);
+      t_m1 = 1'($urandom_range(1));
       stimulus.push_back(random_line(
                          code,
                          random_short(
