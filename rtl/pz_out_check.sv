@@ -40,31 +40,84 @@ module pz_out_check
   localparam int CODES = $clog2(B_MAX) + 1;
   localparam int SLOT_W = beat_index_w(B_MAX);
   localparam int SLOTS = 1 << SLOT_W;
-  localparam int SYN_W = M_MAX;
+  localparam int SYN_W = M_MIN + CODES - 1;  // largest m of the size
   localparam int POP_W = LANE_W + 1;
 
   typedef logic [LANES-1:0][SYN_W-1:0] lane_table_t;
   typedef logic [SYN_W-1:0][SYN_W-1:0] shift_table_t;
 
-  // lane i of a beat weighs a^(31-i)
-  function automatic lane_table_t lane_table(int code);
-    lane_table_t table_out;
+  // Lane i of a beat weighs a^(31-i) in S1 and a^(3*(31-i)) in S3.
+  function automatic lane_table_t lane_table(int code, int power);
+    lane_table_t             table_out;
+    logic        [M_MAX-1:0] weight;
     for (int i = 0; i < LANES; i++) begin
-      table_out[i] = gf_pow(code, LANES - 1 - i);
+      weight       = gf_pow(code, power * (LANES - 1 - i));
+      table_out[i] = weight[SYN_W-1:0];
     end
     return table_out;
   endfunction
 
-  // images of the basis under multiplication by a^32
-  function automatic shift_table_t shift_table(int code);
-    shift_table_t table_out;
+  // images of the basis under multiplication by a^(32*power)
+  function automatic shift_table_t shift_table(int code, int power);
+    shift_table_t             table_out;
+    logic         [M_MAX-1:0] image;
     for (int j = 0; j < SYN_W; j++) begin
-      table_out[j] = gf_pow(code, LANES + j);
+      image        = gf_pow(code, power * LANES + j);
+      table_out[j] = image[SYN_W-1:0];
       if (j >= M_MIN + code) begin
         table_out[j] = '0;
       end
     end
     return table_out;
+  endfunction
+
+  // one Horner step of a row syndrome, times a^power
+  function automatic logic [SYN_W-1:0] row_shift(code_t code, int power, logic [SYN_W-1:0] value);
+    logic [M_MAX-1:0] product;
+    product = '0;
+    for (int c = 0; c < CODES; c++) begin
+      if (code == code_t'(c)) begin
+        product[SYN_W-1:0] = value;
+        for (int p = 0; p < power; p++) begin
+          product = gf_mul_a(c, product);
+        end
+      end
+    end
+    return product[SYN_W-1:0];
+  endfunction
+
+  // one beat step of a column syndrome, times a^(32*power)
+  function automatic logic [SYN_W-1:0] column_shift(code_t code, int power,
+                                                    logic [SYN_W-1:0] value);
+    logic [SYN_W-1:0] product;
+    product = '0;
+    for (int c = 0; c < CODES; c++) begin
+      if (code == code_t'(c)) begin
+        for (int j = 0; j < SYN_W; j++) begin
+          if (value[j]) begin
+            product = product ^ shift_table(c, power) [j];
+          end
+        end
+      end
+    end
+    return product;
+  endfunction
+
+  // XOR of the weights of the set lanes
+  function automatic logic [SYN_W-1:0] lane_syndrome(code_t code, int power,
+                                                     logic [LANES-1:0] bits);
+    logic [SYN_W-1:0] sum;
+    sum = '0;
+    for (int c = 0; c < CODES; c++) begin
+      if (code == code_t'(c)) begin
+        for (int i = 0; i < LANES; i++) begin
+          if (bits[i]) begin
+            sum = sum ^ lane_table(c, power) [i];
+          end
+        end
+      end
+    end
+    return sum;
   endfunction
 
   // ===========================================================================
@@ -126,7 +179,9 @@ module pz_out_check
   logic               s1_eol;
   logic  [BEAT_W-1:0] s1_beat;
   code_t              s1_col_code;
+  logic               s1_col_t2;
   code_t              s1_row_code;
+  logic               s1_row_t2;
   logic  [ LANES-1:0] s1_decision;
   logic  [ LANES-1:0] s1_changed;
 
@@ -147,7 +202,9 @@ module pz_out_check
       s1_eol          <= in_rsp.eol;
       s1_beat         <= in_rsp.beat;
       s1_col_code     <= shape.col_code;
+      s1_col_t2       <= shape.col_t_m1;
       s1_row_code     <= shape.row_code;
+      s1_row_t2       <= shape.row_t_m1;
       for (int i = 0; i < LANES; i++) begin
         s1_decision[i] <= in_rsp.d[i] && lane_live[i] && column_live;
         s1_changed[i]  <= (in_rsp.d[i] ^ in_rsp.r[i][R_W-1]) && lane_live[i] && column_live;
@@ -156,63 +213,56 @@ module pz_out_check
   end
 
   // ===========================================================================
-  // Stage 2: row accumulators, lane sum and count
+  // Stage 2: row accumulators, lane sums and count
   // ===========================================================================
 
-  // one Horner accumulator per grid row: acc = acc*a + d over the columns
-  logic [SLOTS-1:0][LANES-1:0][SYN_W-1:0] row_syn;
-  logic [SLOTS-1:0][LANES-1:0]            row_par;
-  logic [SLOT_W-1:0]                      s1_slot;
-  logic [LANES-1:0]                       row_bad;
-  logic [SYN_W-1:0]                       lane_sum;
-  logic [POP_W-1:0]                       changed_count;
+  // One Horner accumulator per grid row and syndrome over the columns:
+  // S1 = S1*a + d and S3 = S3*a^3 + d. A t = 1 row keeps S3 and ignores it.
+  logic [ SLOTS-1:0][LANES-1:0][SYN_W-1:0] row_syn1;
+  logic [ SLOTS-1:0][LANES-1:0][SYN_W-1:0] row_syn3;
+  logic [ SLOTS-1:0][LANES-1:0]            row_par;
+  logic [SLOT_W-1:0]                       s1_slot;
+  logic [ LANES-1:0]                       row_bad;
+  logic [ SYN_W-1:0]                       lane_sum1;
+  logic [ SYN_W-1:0]                       lane_sum3;
+  logic [ POP_W-1:0]                       changed_count;
 
   assign s1_slot = s1_beat[SLOT_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_syn <= '0;
-      row_par <= '0;
+      row_syn1 <= '0;
+      row_syn3 <= '0;
+      row_par  <= '0;
     end else if (s1_valid) begin
       for (int i = 0; i < LANES; i++) begin
-        logic [SYN_W-1:0] shifted;
-        shifted = '0;
-        for (int code = 0; code < CODES; code++) begin
-          if (s1_row_code == code_t'(code)) begin
-            shifted = gf_mul_a(code, row_syn[s1_slot][i]);
-          end
-        end
+        logic [SYN_W-1:0] decision;
+        decision = {{(SYN_W - 1) {1'b0}}, s1_decision[i]};
         if (s1_first_column) begin
-          row_syn[s1_slot][i] <= {{(SYN_W - 1) {1'b0}}, s1_decision[i]};
-          row_par[s1_slot][i] <= s1_decision[i];
+          row_syn1[s1_slot][i] <= decision;
+          row_syn3[s1_slot][i] <= decision;
+          row_par[s1_slot][i]  <= s1_decision[i];
         end else begin
-          row_syn[s1_slot][i] <= shifted ^ {{(SYN_W - 1) {1'b0}}, s1_decision[i]};
-          row_par[s1_slot][i] <= row_par[s1_slot][i] ^ s1_decision[i];
+          row_syn1[s1_slot][i] <= row_shift(s1_row_code, 1, row_syn1[s1_slot][i]) ^ decision;
+          row_syn3[s1_slot][i] <= row_shift(s1_row_code, 3, row_syn3[s1_slot][i]) ^ decision;
+          row_par[s1_slot][i]  <= row_par[s1_slot][i] ^ s1_decision[i];
         end
       end
     end
   end
 
-  // The last column holds position n-1, whose H column is zero, so a row is a
-  // codeword when its accumulator is zero before the last column.
+  // The last column holds position n-1, whose H1 and H3 columns are zero, so
+  // a row is a codeword when its accumulators are zero before the last column.
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      row_bad[i] = row_syn[s1_slot][i] != '0 || (row_par[s1_slot][i] ^ s1_decision[i]);
+      row_bad[i] = row_syn1[s1_slot][i] != '0
+          || (s1_row_t2 && row_syn3[s1_slot][i] != '0)
+          || (row_par[s1_slot][i] ^ s1_decision[i]);
     end
   end
 
-  always_comb begin
-    lane_sum = '0;
-    for (int code = 0; code < CODES; code++) begin
-      if (s1_col_code == code_t'(code)) begin
-        for (int i = 0; i < LANES; i++) begin
-          if (s1_decision[i]) begin
-            lane_sum = lane_sum ^ lane_table(code) [i];
-          end
-        end
-      end
-    end
-  end
+  assign lane_sum1 = lane_syndrome(s1_col_code, 1, s1_decision);
+  assign lane_sum3 = lane_syndrome(s1_col_code, 3, s1_decision);
 
   always_comb begin
     changed_count = '0;
@@ -230,7 +280,9 @@ module pz_out_check
   logic              s2_last_lane;
   logic              s2_parity;
   code_t             s2_col_code;
-  logic  [SYN_W-1:0] s2_lane_sum;
+  logic              s2_col_t2;
+  logic  [SYN_W-1:0] s2_lane_sum1;
+  logic  [SYN_W-1:0] s2_lane_sum3;
   logic  [POP_W-1:0] s2_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -251,7 +303,9 @@ module pz_out_check
       s2_last_lane   <= s1_decision[LANES-1];
       s2_parity      <= ^s1_decision;
       s2_col_code    <= s1_col_code;
-      s2_lane_sum    <= lane_sum;
+      s2_col_t2      <= s1_col_t2;
+      s2_lane_sum1   <= lane_sum1;
+      s2_lane_sum3   <= lane_sum3;
       s2_count       <= changed_count;
     end
   end
@@ -260,39 +314,34 @@ module pz_out_check
   // Stage 3: column syndromes and block result
   // ===========================================================================
 
-  logic [ SYN_W-1:0] col_syn_q;
+  logic [ SYN_W-1:0] col_syn1_q;
+  logic [ SYN_W-1:0] col_syn3_q;
   logic              col_par_q;
-  logic [ SYN_W-1:0] col_syn;
+  logic [ SYN_W-1:0] col_syn1;
+  logic [ SYN_W-1:0] col_syn3;
   logic              col_par;
-  logic [ SYN_W-1:0] col_shifted;
+  logic [ SYN_W-1:0] last_lane;
   logic              col_fail;
   logic              fail_q;
   logic              fail;
   logic [CORR_W-1:0] count_q;
   logic [CORR_W-1:0] count;
 
-  always_comb begin
-    col_shifted = '0;
-    for (int code = 0; code < CODES; code++) begin
-      if (s2_col_code == code_t'(code)) begin
-        for (int j = 0; j < SYN_W; j++) begin
-          if (col_syn_q[j]) begin
-            col_shifted = col_shifted ^ shift_table(code) [j];
-          end
-        end
-      end
-    end
-  end
-
-  assign col_syn  = (s2_sol ? '0 : col_shifted) ^ s2_lane_sum;
-  assign col_par  = (s2_sol ? 1'b0 : col_par_q) ^ s2_parity;
-  assign col_fail = s2_eol && (col_syn != {{(SYN_W - 1) {1'b0}}, s2_last_lane} || col_par);
-  assign fail     = (s2_block_first ? 1'b0 : fail_q) || col_fail || s2_row_fail;
-  assign count    = (s2_block_first ? '0 : count_q) + CORR_W'(s2_count);
+  // Lane 31 of the last beat is position n-1, which the lane tables weigh
+  // by 1 where H1 and H3 hold 0, so it is taken back out at the compare.
+  assign last_lane = {{(SYN_W - 1) {1'b0}}, s2_last_lane};
+  assign col_syn1 = (s2_sol ? '0 : column_shift(s2_col_code, 1, col_syn1_q)) ^ s2_lane_sum1;
+  assign col_syn3 = (s2_sol ? '0 : column_shift(s2_col_code, 3, col_syn3_q)) ^ s2_lane_sum3;
+  assign col_par = (s2_sol ? 1'b0 : col_par_q) ^ s2_parity;
+  assign col_fail = s2_eol
+      && (col_syn1 != last_lane || (s2_col_t2 && col_syn3 != last_lane) || col_par);
+  assign fail = (s2_block_first ? 1'b0 : fail_q) || col_fail || s2_row_fail;
+  assign count = (s2_block_first ? '0 : count_q) + CORR_W'(s2_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      col_syn_q    <= '0;
+      col_syn1_q   <= '0;
+      col_syn3_q   <= '0;
       col_par_q    <= 1'b0;
       fail_q       <= 1'b0;
       count_q      <= '0;
@@ -300,7 +349,8 @@ module pz_out_check
     end else begin
       result_valid <= s2_valid && s2_block_last;
       if (s2_valid) begin
-        col_syn_q <= col_syn;
+        col_syn1_q <= col_syn1;
+        col_syn3_q <= col_syn3;
         col_par_q <= col_par;
         fail_q    <= fail;
         count_q   <= count;
@@ -327,6 +377,10 @@ module pz_out_check
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid |-> in_rsp.beat <= shape.col_beats_m1
                    && in_rsp.eol == (in_rsp.beat == shape.col_beats_m1));
+
+  a_codes_in_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_first |-> int'(in_shape.col_code) < CODES && int'(in_shape.row_code) < CODES);
 
   a_no_late_beat :
   assert property (@(posedge clk) disable iff (!rst_n)

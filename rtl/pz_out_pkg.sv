@@ -12,10 +12,12 @@ package pz_out_pkg;
   localparam int SKIP_W = LANE_W;
 
   typedef struct packed {
+    logic              col_t_m1;      // column code's t - 1
     code_t             col_code;      // column code, grid rows
     logic [BEAT_W-1:0] col_beats_m1;  // Bc - 1
     logic [SKIP_W-1:0] top_skip;      // shortened grid rows at the top
     logic [LINE_W-1:0] info_row_hi;   // last grid row holding information
+    logic              row_t_m1;      // row code's t - 1
     code_t             row_code;      // row code, grid positions
     logic [BEAT_W-1:0] row_beats_m1;  // Br - 1
     logic [SKIP_W-1:0] left_skip;     // shortened grid positions on the left
@@ -31,14 +33,16 @@ package pz_out_pkg;
     logic [SHORT_W-1:0] row_whole;
     col_whole          = {cfg.col.short_len[SHORT_W-1:SKIP_W], {SKIP_W{1'b0}}};
     row_whole          = {cfg.row.short_len[SHORT_W-1:SKIP_W], {SKIP_W{1'b0}}};
+    shape.col_t_m1     = cfg.col.t_m1;
     shape.col_code     = cfg.col.code;
     shape.col_beats_m1 = BEAT_W'((1 << cfg.col.code) - 1 - int'(col_whole) / LANES);
     shape.top_skip     = cfg.col.short_len[SKIP_W-1:0];
-    shape.info_row_hi  = LINE_W'(code_k(cfg.col.code) - 1 - int'(col_whole));
+    shape.info_row_hi  = LINE_W'(code_k(cfg.col.code, cfg.col.t_m1) - 1 - int'(col_whole));
+    shape.row_t_m1     = cfg.row.t_m1;
     shape.row_code     = cfg.row.code;
     shape.row_beats_m1 = BEAT_W'((1 << cfg.row.code) - 1 - int'(row_whole) / LANES);
     shape.left_skip    = cfg.row.short_len[SKIP_W-1:0];
-    shape.info_col_hi  = POS_W'(code_k(cfg.row.code) - 1 - int'(row_whole));
+    shape.info_col_hi  = POS_W'(code_k(cfg.row.code, cfg.row.t_m1) - 1 - int'(row_whole));
     return shape;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
