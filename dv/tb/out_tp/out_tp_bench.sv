@@ -149,10 +149,10 @@ module out_tp_bench
 
   // Grid rows and positions after whole beats of shortening leave the grid,
   // information from the partial beat to k - 1 less the whole beats.
-  function automatic void line_span(input int code, input int short_len, output int beats,
-                                    output int skip, output int info_hi);
+  function automatic void line_span(input int code, input int t, input int short_len,
+                                    output int beats, output int skip, output int info_hi);
     int n = LANES << code;
-    int k = n - (M_MIN + code) - 1;
+    int k = n - t * (M_MIN + code) - 1;
     int whole = short_len / LANES * LANES;
     beats   = (n - whole) / LANES;
     skip    = short_len % LANES;
@@ -198,16 +198,20 @@ module out_tp_bench
     int col_beats, row_beats, top, row_hi, left, col_hi;
     int col_code = int'(draw(CODE_MAX + 1));
     int row_code = int'(draw(CODE_MAX + 1));
-    int col_k = (LANES << col_code) - (M_MIN + col_code) - 1;
-    int row_k = (LANES << row_code) - (M_MIN + row_code) - 1;
+    int col_t = 1 + int'(draw(2));
+    int row_t = 1 + int'(draw(2));
+    int col_k = (LANES << col_code) - col_t * (M_MIN + col_code) - 1;
+    int row_k = (LANES << row_code) - row_t * (M_MIN + row_code) - 1;
 
     cfg               = '0;
+    cfg.col.t_m1      = 1'(col_t - 1);
     cfg.col.code      = code_t'(col_code);
+    cfg.row.t_m1      = 1'(row_t - 1);
     cfg.row.code      = code_t'(row_code);
     cfg.col.short_len = SHORT_W'(draw(4) == 0 ? 0 : draw(col_k));
     cfg.row.short_len = SHORT_W'(draw(4) == 0 ? 0 : draw(row_k));
-    line_span(col_code, int'(cfg.col.short_len), col_beats, top, row_hi);
-    line_span(row_code, int'(cfg.row.short_len), row_beats, left, col_hi);
+    line_span(col_code, col_t, int'(cfg.col.short_len), col_beats, top, row_hi);
+    line_span(row_code, row_t, int'(cfg.row.short_len), row_beats, left, col_hi);
     expect_block(block, col_beats, row_beats, top, row_hi, left, col_hi);
 
     for (int c = 0; c < LANES * row_beats; c++) begin
