@@ -113,9 +113,10 @@ module tb_out_stage
   endtask
 
   // ===========================================================================
-  // Component codes, from the code table of the specification
+  // Component codes, from the code tables of the specification
   // ===========================================================================
 
+  // field polynomials of m = 5 to 8, and g(x) = m1(x)*m3(x) of the t = 2 codes
   function automatic int field_poly(int code);
     case (code)
       0: return 'h25;
@@ -125,15 +126,49 @@ module tb_out_stage
     endcase
   endfunction
 
-  // h(j) = a^(n-2-j), h(n-1) = 0
-  function automatic int h_col(int code, int j);
+  function automatic int generator(int code, int t);
+    if (t == 1) return field_poly(code);
+    case (code)
+      0: return 'h769;
+      1: return 'h1927;
+      2: return 'h547D;
+      default: return 'h16F63;
+    endcase
+  endfunction
+
+  function automatic int code_k(int code, int t);
+    return (32 << code) - t * (5 + code) - 1;
+  endfunction
+
+  // powers of a, a^e = alog[code][e] for 0 <= e < n - 1
+  int alog[4][256];
+
+  function automatic void fill_alog();
+    for (int code = 0; code < 4; code++) begin
+      int value = 1;
+      for (int e = 0; e < (32 << code) - 1; e++) begin
+        alog[code][e] = value;
+        value = value << 1;
+        if ((value >> (5 + code)) != 0) value = value ^ field_poly(code);
+      end
+    end
+  endfunction
+
+  // h1(j) = a^(n-2-j) and h3(j) = a^(3(n-2-j)), both zero at n-1
+  function automatic int h_col(int code, int power, int j);
     int n = 32 << code;
-    int m = 5 + code;
-    int value = 1;
     if (j == n - 1) return 0;
-    for (int e = 0; e < n - 2 - j; e++) begin
+    return alog[code][(power*(n-2-j))%(n-1)];
+  endfunction
+
+  // x^degree mod g(x)
+  function automatic int poly_remainder(int code, int t, int degree);
+    int g = generator(code, t);
+    int parity_bits = t * (5 + code);
+    int value = 1;
+    for (int d = 0; d < degree; d++) begin
       value = value << 1;
-      if ((value >> m) != 0) value = value ^ field_poly(code);
+      if ((value >> parity_bits) != 0) value = value ^ g;
     end
     return value;
   endfunction
@@ -142,33 +177,55 @@ module tb_out_stage
   // Blocks
   // ===========================================================================
 
-  class block_c;
-    int                           col_code,              s1,  row_code, s2;
-    int                           n1,                    n2,  k1,       k2, bc, br, t;
-    int                           e0,                    due;
-    logic          [        63:0] tag;
-    logic          [         7:0] cfg_index;
-    bit                           pass;
-    int                           corrected;
-    bit                           keep;
-    bit                           taken;
-    int                           index;
-    comb_outcome_t                outcome;
-    bit                           grid_d    [256] [256];
-    logic          [         4:0] grid_r    [256] [256];
-    logic          [         6:0] grid_soft [256] [256];
-    logic          [        31:0] beats     [  $];
-    logic          [M_SOFT_W-1:0] beats_soft[  $];
+  // content of a block
+  typedef enum int {
+    CONTENT_CODEWORD,   // product codeword
+    CONTENT_FLIPS,      // codeword with one to three flips
+    CONTENT_RANDOM,     // random decisions
+    CONTENT_LAST,       // codeword with one flip in the last column
+    CONTENT_S3_ROWS,    // rows with S1 = 0, even parity and S3 != 0, columns codewords
+    CONTENT_S3_COLUMNS  // the same with rows and columns swapped
+  } content_t;
 
-    function new(int col_code, int s1, int row_code, int s2, int content);
+  class block_c;
+    int col_t, col_code, s1, row_t, row_code, s2;
+    int n1, n2, k1, k2, bc, br, t;
+    int e0, due;
+    content_t content;
+    logic [63:0] tag;
+    logic [7:0] cfg_index;
+    bit pass;
+    int corrected;
+    bit keep;
+    bit taken;
+    int index;
+    comb_outcome_t outcome;
+    // lines that fail by S3 alone, and lines of a t = 1 code that pass with S3 != 0
+    int s3_rows, s3_columns;
+    int s3_ignored_rows, s3_ignored_columns;
+    int other_fails;
+    bit grid_d[256][256];
+    logic [4:0] grid_r[256][256];
+    logic [6:0] grid_soft[256][256];
+    bit line[256];
+    bit outer_row[256];
+    bit outer_col[256];
+    logic [31:0] beats[$];
+    logic [M_SOFT_W-1:0] beats_soft[$];
+
+    function new(int col_code, int s1, int row_code, int s2, content_t content, int col_t = 1,
+                 int row_t = 1);
+      this.col_t    = col_t;
       this.col_code = col_code;
       this.s1       = s1;
+      this.row_t    = row_t;
       this.row_code = row_code;
       this.s2       = s2;
+      this.content  = content;
       n1            = 32 << col_code;
       n2            = 32 << row_code;
-      k1            = n1 - (5 + col_code) - 1;
-      k2            = n2 - (5 + row_code) - 1;
+      k1            = code_k(col_code, col_t);
+      k2            = code_k(row_code, row_t);
       bc            = (n1 - s1 + 31) / 32;
       br            = (n2 - s2 + 31) / 32;
       t             = 32 * bc * br;
@@ -178,31 +235,86 @@ module tb_out_stage
       taken         = keep && draw(4) != 0;
       index         = int'(draw(8));
       outcome       = comb_outcome_t'(draw(4));
-      fill(content);
+      fill();
       expect_result();
     endfunction
 
-    // content 0: product codeword, 1: codeword with flips, 2: random,
-    // 3: codeword with one flip in the last column, seen only by the last beats
-    function void fill(int content);
+    // Systematic eBCH of line: parity position n-2-e holds bit e of the
+    // remainder of the information polynomial times x^(t*m) by g(x), and n-1
+    // the overall parity. Information is drawn at positions s to k-1.
+    function void encode_line(int code, int t, int s);
+      int n = 32 << code;
+      int k = code_k(code, t);
+      int remainder = 0;
+      bit parity = 0;
+      for (int j = 0; j < n; j++) line[j] = 0;
+      for (int j = s; j < k; j++) line[j] = bit'(draw(2));
+      for (int j = 0; j < k; j++) if (line[j]) remainder ^= poly_remainder(code, t, n - 2 - j);
+      for (int e = 0; e < t * (5 + code); e++) line[n-2-e] = bit'(remainder >> e);
+      for (int j = 0; j < n - 1; j++) parity ^= line[j];
+      line[n-1] = parity;
+    endfunction
+
+    function void draw_codeword(int code, int t, int s);
+      bit nonzero;
+      do begin
+        encode_line(code, t, s);
+        nonzero = 0;
+        for (int j = 0; j < (32 << code); j++) nonzero |= line[j];
+      end while (!nonzero);
+    endfunction
+
+    // A nonzero word with S1 = 0 and even parity but S3 != 0: a word of the
+    // t = 1 code that is not a word of the t = 2 code of the same length.
+    function void draw_s3_word(int code, int s);
+      int s3;
+      do begin
+        s3 = 0;
+        encode_line(code, 1, s);
+        for (int j = 0; j < (32 << code); j++) if (line[j]) s3 ^= h_col(code, 3, j);
+      end while (s3 == 0);
+    endfunction
+
+    function void fill();
       for (int r = 0; r < n1; r++) for (int j = 0; j < n2; j++) grid_d[r][j] = 0;
-      for (int r = s1; r < k1; r++) for (int j = s2; j < k2; j++) grid_d[r][j] = bit'(draw(2));
-      if (content == 2) begin
+      if (content == CONTENT_RANDOM) begin
         for (int r = s1; r < n1; r++) for (int j = s2; j < n2; j++) grid_d[r][j] = bit'(draw(2));
       end else begin
-        encode_rows();
-        encode_columns();
-        if (content == 3) begin
+        for (int r = s1; r < k1; r++) begin
+          encode_line(row_code, row_t, s2);
+          for (int j = 0; j < n2; j++) grid_d[r][j] = line[j];
+        end
+        for (int j = s2; j < n2; j++) begin
+          for (int r = 0; r < k1; r++) line[r] = grid_d[r][j];
+          encode_column_parity(j);
+        end
+        if (content == CONTENT_LAST) begin
           int row = n1 - 1 - int'(draw(8));
           grid_d[row][n2-1] = !grid_d[row][n2-1];
         end
-        if (content == 1) begin
+        if (content == CONTENT_FLIPS) begin
           int flips = 1 + int'(draw(3));
           for (int f = 0; f < flips; f++) begin
             int r = s1 + int'(draw(n1 - s1));
             int j = s2 + int'(draw(n2 - s2));
             grid_d[r][j] = !grid_d[r][j];
           end
+        end
+        // The outer product of a codeword of one axis and an S3 word of the
+        // other keeps every line of the first axis a codeword.
+        if (content == CONTENT_S3_ROWS) begin
+          draw_codeword(col_code, col_t, s1);
+          for (int r = 0; r < n1; r++) outer_col[r] = line[r];
+          draw_s3_word(row_code, s2);
+          for (int j = 0; j < n2; j++) outer_row[j] = line[j];
+          add_outer();
+        end
+        if (content == CONTENT_S3_COLUMNS) begin
+          draw_s3_word(col_code, s1);
+          for (int r = 0; r < n1; r++) outer_col[r] = line[r];
+          draw_codeword(row_code, row_t, s2);
+          for (int j = 0; j < n2; j++) outer_row[j] = line[j];
+          add_outer();
         end
       end
       for (int r = 0; r < n1; r++)
@@ -213,6 +325,22 @@ module tb_out_stage
         grid_r[r][j] = negative ? 5'(-magnitude) : 5'(magnitude);
         grid_soft[r][j] = soft_value();
       end
+    endfunction
+
+    // column j's parity from the information rows 0 to k1-1 in line
+    function void encode_column_parity(int j);
+      int remainder = 0;
+      bit parity = 0;
+      for (int r = 0; r < k1; r++)
+      if (line[r]) remainder ^= poly_remainder(col_code, col_t, n1 - 2 - r);
+      for (int e = 0; e < col_t * (5 + col_code); e++) grid_d[n1-2-e][j] = bit'(remainder >> e);
+      for (int r = 0; r < n1 - 1; r++) parity ^= grid_d[r][j];
+      grid_d[n1-1][j] = parity;
+    endfunction
+
+    function void add_outer();
+      for (int r = 0; r < n1; r++)
+      for (int j = 0; j < n2; j++) grid_d[r][j] ^= outer_col[r] & outer_row[j];
     endfunction
 
     // soft values over -63..63, the ends and zero included
@@ -227,26 +355,29 @@ module tb_out_stage
       endcase
     endfunction
 
-    // systematic eBCH: parity position n-2-e holds bit e of the information syndrome
-    function void encode_rows();
-      for (int r = s1; r < k1; r++) begin
-        int syndrome = 0;
-        bit parity = 0;
-        for (int j = 0; j < k2; j++) if (grid_d[r][j]) syndrome ^= h_col(row_code, j);
-        for (int e = 0; e < 5 + row_code; e++) grid_d[r][n2-2-e] = bit'(syndrome >> e);
-        for (int j = 0; j < n2 - 1; j++) parity ^= grid_d[r][j];
-        grid_d[r][n2-1] = parity;
+    // S1, S3 and parity of a line, and whether it passes for its code
+    function void judge_line(int code, int t, int length, bit is_row);
+      int s1_syn = 0;
+      int s3_syn = 0;
+      bit parity = 0;
+      for (int j = 0; j < length; j++)
+      if (line[j]) begin
+        s1_syn ^= h_col(code, 1, j);
+        s3_syn ^= h_col(code, 3, j);
+        parity ^= 1;
       end
-    endfunction
-
-    function void encode_columns();
-      for (int j = s2; j < n2; j++) begin
-        int syndrome = 0;
-        bit parity = 0;
-        for (int r = 0; r < k1; r++) if (grid_d[r][j]) syndrome ^= h_col(col_code, r);
-        for (int e = 0; e < 5 + col_code; e++) grid_d[n1-2-e][j] = bit'(syndrome >> e);
-        for (int r = 0; r < n1 - 1; r++) parity ^= grid_d[r][j];
-        grid_d[n1-1][j] = parity;
+      if (s1_syn != 0 || parity) begin
+        pass = 0;
+        other_fails++;
+      end else if (s3_syn != 0) begin
+        if (t == 2) begin
+          pass = 0;
+          if (is_row) s3_rows++;
+          else s3_columns++;
+        end else begin
+          if (is_row) s3_ignored_rows++;
+          else s3_ignored_columns++;
+        end
       end
     endfunction
 
@@ -255,25 +386,18 @@ module tb_out_stage
       logic [M_SOFT_W-1:0] beat_soft = '0;
       int fill_bits = 0;
       pass = 1;
+      s3_rows = 0;
+      s3_columns = 0;
+      s3_ignored_rows = 0;
+      s3_ignored_columns = 0;
+      other_fails = 0;
       for (int r = 0; r < n1; r++) begin
-        int syndrome = 0;
-        bit parity = 0;
-        for (int j = 0; j < n2; j++)
-        if (grid_d[r][j]) begin
-          syndrome ^= h_col(row_code, j);
-          parity ^= 1;
-        end
-        if (syndrome != 0 || parity) pass = 0;
+        for (int j = 0; j < n2; j++) line[j] = grid_d[r][j];
+        judge_line(row_code, row_t, n2, 1);
       end
       for (int j = 0; j < n2; j++) begin
-        int syndrome = 0;
-        bit parity = 0;
-        for (int r = 0; r < n1; r++)
-        if (grid_d[r][j]) begin
-          syndrome ^= h_col(col_code, r);
-          parity ^= 1;
-        end
-        if (syndrome != 0 || parity) pass = 0;
+        for (int r = 0; r < n1; r++) line[r] = grid_d[r][j];
+        judge_line(col_code, col_t, n1, 0);
       end
       corrected = 0;
       for (int r = s1; r < n1; r++)
@@ -321,8 +445,8 @@ module tb_out_stage
   int next_e0 = 40;
 
   function automatic void add_block(int col_code, int s1, int row_code, int s2, int content,
-                                    int gap, int pad);
-    block_c blk = new(col_code, s1, row_code, s2, content);
+                                    int gap, int pad, int col_t = 1, int row_t = 1);
+    block_c blk = new(col_code, s1, row_code, s2, content_t'(content), col_t, row_t);
     blk.e0  = next_e0 + gap;
     blk.due = blk.e0 + NATURAL + pad;
     next_e0 = blk.e0 + blk.t;
@@ -335,22 +459,23 @@ module tb_out_stage
     blocks[block].index = index;
   endfunction
 
-  function automatic int max_short(int code);
-    return (32 << code) - (5 + code) - 2;
+  function automatic int max_short(int code, int t = 1);
+    return code_k(code, t) - 1;
   endfunction
 
-  // every code at its largest shortening, alone and against an unshortened
-  // code, back to back
+  // every code of either t at its largest shortening, alone and against an
+  // unshortened code of the other t, back to back
   function automatic void add_max_short();
+    for (int t = 1; t <= 2; t++)
     for (int code = 0; code < CODES; code++) begin
-      add_block(code, max_short(code), code, max_short(code), code % 3, 0, 0);
-      add_block(code, max_short(code), CODES - 1, 0, 0, 0, 0);
-      add_block(CODES - 1, 0, code, max_short(code), 1, 0, 0);
+      add_block(code, max_short(code, t), code, max_short(code, t), code % 3, 0, 0, t, t);
+      add_block(code, max_short(code, t), CODES - 1, 0, 0, 0, 0, t, 3 - t);
+      add_block(CODES - 1, 0, code, max_short(code, t), 1, 0, 0, 3 - t, t);
     end
   endfunction
 
-  function automatic int random_short(int code);
-    int k = (32 << code) - (5 + code) - 1;
+  function automatic int random_short(int code, int t);
+    int k = code_k(code, t);
     case (draw(
         4
     ))
@@ -364,8 +489,25 @@ module tb_out_stage
     for (int i = 0; i < count; i++) begin
       int col_code = int'(draw(CODES));
       int row_code = int'(draw(CODES));
-      add_block(col_code, random_short(col_code), row_code, random_short(row_code), int'(draw(3)),
-                draw(4) == 0 ? int'(draw(40)) : 0, pad);
+      int col_t = 1 + int'(draw(2));
+      int row_t = 1 + int'(draw(2));
+      add_block(col_code, random_short(col_code, col_t), row_code, random_short(row_code, row_t),
+                int'(draw(3)), draw(4) == 0 ? int'(draw(40)) : 0, pad, col_t, row_t);
+    end
+  endfunction
+
+  // Blocks whose only nonzero syndrome is S3, in rows or in columns. On a
+  // t = 2 axis they fail, and on a t = 1 axis they pass, since S3 is not
+  // part of a t = 1 check.
+  function automatic void add_s3_cases();
+    for (int code = 0; code < CODES; code++)
+    for (int t = 1; t <= 2; t++) begin
+      int other = int'(draw(CODES));
+      int other_t = 1 + int'(draw(2));
+      add_block(other, int'(draw(code_k(other, other_t) / 2)), code, int'(draw(code_k(code, t) / 2
+                )), CONTENT_S3_ROWS, 0, 0, other_t, t);
+      add_block(code, int'(draw(code_k(code, t) / 2)), other, int'(draw(code_k(other, other_t) / 2
+                )), CONTENT_S3_COLUMNS, 0, 0, t, other_t);
     end
   endfunction
 
@@ -416,8 +558,10 @@ module tb_out_stage
       if (q == 0) begin
         automatic blk_desc_t d = '0;
         d.seq               = 8'(drive_index);
+        d.cfg.col.t_m1      = 1'(blk.col_t - 1);
         d.cfg.col.code      = code_t'(blk.col_code);
         d.cfg.col.short_len = 8'(blk.s1);
+        d.cfg.row.t_m1      = 1'(blk.row_t - 1);
         d.cfg.row.code      = code_t'(blk.row_code);
         d.cfg.row.short_len = 8'(blk.s2);
         d.cfg.cfg_index     = blk.cfg_index;
@@ -675,7 +819,14 @@ module tb_out_stage
     add_block(2, 0, 1, 7, 3, 0, 0);
     add_block(0, 3, 0, 0, 3, 0, 0);
     add_block(1, 40, 2, 100, 3, 0, 0);
+    add_block(2, 1, 2, 31, 0, 0, 0, 2, 2);
+    add_block(2, 0, 2, 0, 1, 0, 0, 2, 2);
+    add_block(2, 0, 2, 0, 0, 0, 0, 1, 2);
+    add_block(0, 20, 0, 20, 0, 0, 0, 2, 2);
+    add_block(2, 112, 2, 112, 1, 0, 0, 2, 2);
+    add_block(1, 7, 2, 30, 2, 0, 0, 2, 1);
     add_max_short();
+    add_s3_cases();
 
     // a 64-cycle stall inside a long frame, absorbed by the FIFO
     add_block(2, 0, 2, 0, 0, 0, 0);
@@ -735,7 +886,12 @@ module tb_out_stage
     add_block(2, 1, 3, 200, 1, 0, 0);
     add_block(3, 33, 1, 7, 3, 0, 0);
     add_block(3, 1, 3, 31, 2, 0, 0);
+    add_block(3, 1, 3, 31, 0, 0, 0, 2, 2);
+    add_block(3, 0, 3, 0, 1, 0, 0, 2, 2);
+    add_block(3, 238, 3, 238, 0, 0, 0, 2, 2);
+    add_block(3, 0, 2, 0, 3, 0, 0, 2, 1);
     add_max_short();
+    add_s3_cases();
 
     // the largest blocks back to back, so that every bank address is in use
     for (int content = 0; content < 4; content++) add_block(3, 0, 3, 0, content, 0, 0);
@@ -789,6 +945,60 @@ module tb_out_stage
     add_block(3, 0, 3, 0, 0, 0, 0);
   endfunction
 
+  // Each S3 block must be what its construction claims, judged by the
+  // reference alone: on a t = 2 axis it fails by S3 and nothing else, and on
+  // a t = 1 axis it passes with S3 != 0 on some line.
+  task automatic check_s3_cases();
+    int fail_rows = 0;
+    int fail_columns = 0;
+    int pass_rows = 0;
+    int pass_columns = 0;
+    int codewords_t2 = 0;
+    foreach (blocks[b]) begin
+      if (blocks[b].content == CONTENT_CODEWORD) begin
+        checks++;
+        if (!blocks[b].pass) fault($sformatf("block %0d: a product codeword fails", b));
+        if (blocks[b].col_t == 2 && blocks[b].row_t == 2) codewords_t2++;
+      end
+    end
+    foreach (blocks[b]) begin
+      automatic block_c blk = blocks[b];
+      automatic bit by_rows = blk.content == CONTENT_S3_ROWS;
+      automatic int t = by_rows ? blk.row_t : blk.col_t;
+      automatic int s3_lines = by_rows ? blk.s3_rows : blk.s3_columns;
+      automatic int ignored = by_rows ? blk.s3_ignored_rows : blk.s3_ignored_columns;
+      if (blk.content != CONTENT_S3_ROWS && blk.content != CONTENT_S3_COLUMNS) continue;
+      checks++;
+      if (blk.other_fails != 0 || (by_rows ? blk.s3_columns : blk.s3_rows) != 0
+          || (t == 2 ? s3_lines == 0 || blk.pass : ignored == 0 || !blk.pass)) begin
+        fault($sformatf(
+              "block %0d: S3 %s case, t = %0d, other fails %0d, S3 lines %0d, ignored %0d, pass %b",
+              b,
+              by_rows ? "row" : "column",
+              t,
+              blk.other_fails,
+              s3_lines,
+              ignored,
+              blk.pass
+              ));
+      end else if (t == 2) begin
+        if (by_rows) fail_rows++;
+        else fail_columns++;
+      end else begin
+        if (by_rows) pass_rows++;
+        else pass_columns++;
+      end
+    end
+    $display("product codewords with t = 2 on both axes %0d", codewords_t2);
+    $display("S3 alone: rows fail %0d, columns fail %0d, t = 1 rows pass %0d, columns pass %0d",
+             fail_rows, fail_columns, pass_rows, pass_columns);
+    checks++;
+    if (codewords_t2 == 0 || fail_rows == 0 || fail_columns == 0 || pass_rows == 0
+        || pass_columns == 0) begin
+      fault("an S3 case is missing");
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     // a falling edge, so the asynchronous reset acts before the first clock
@@ -798,6 +1008,7 @@ module tb_out_stage
     desc_valid = 1'b0;
     m_axis_tready = 1'b1;
 
+    fill_alog();
     if (N_MAX == TERM_N_MAX) terminal_blocks();
     else link_blocks();
 
@@ -835,6 +1046,7 @@ module tb_out_stage
     end
     $display("kept frames sent %0d, dropped %0d, kept statuses %0d", kept_sent, kept_dropped,
              kept_statuses);
+    check_s3_cases();
     checks++;
     if (check_index != blocks.size()) begin
       fault($sformatf("%0d check results, expected %0d", check_index, blocks.size()));
