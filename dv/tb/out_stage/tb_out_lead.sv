@@ -94,8 +94,10 @@ module tb_out_lead #(
   // ===========================================================================
 
   typedef struct {
+    int col_t;
     int col_code;
     int s1;
+    int row_t;
     int row_code;
     int s2;
     int bc;
@@ -104,35 +106,42 @@ module tb_out_lead #(
     int beats;
   } block_t;
 
-  function automatic int code_k_of(int code);
-    return (32 << code) - (5 + code) - 1;
+  // k = n - t*m - 1
+  function automatic int code_k_of(int code, int t);
+    return (32 << code) - t * (5 + code) - 1;
   endfunction
 
-  function automatic block_t make_block(int col_code, int s1, int row_code, int s2, int e0);
+  function automatic block_t make_block(int col_t, int col_code, int s1, int row_t, int row_code,
+                                        int s2, int e0);
     block_t blk;
     int br;
+    blk.col_t = col_t;
+    blk.row_t = row_t;
     blk.col_code = col_code;
-    blk.s1       = s1;
+    blk.s1 = s1;
     blk.row_code = row_code;
-    blk.s2       = s2;
-    blk.bc       = ((32 << col_code) - s1 + 31) / 32;
-    br           = ((32 << row_code) - s2 + 31) / 32;
-    blk.t        = 32 * blk.bc * br;
-    blk.e0       = e0;
-    blk.beats    = ((code_k_of(col_code) - s1) * (code_k_of(row_code) - s2) + 31) / 32;
+    blk.s2 = s2;
+    blk.bc = ((32 << col_code) - s1 + 31) / 32;
+    br = ((32 << row_code) - s2 + 31) / 32;
+    blk.t = 32 * blk.bc * br;
+    blk.e0 = e0;
+    blk.beats = ((code_k_of(col_code, col_t) - s1) * (code_k_of(row_code, row_t) - s2) + 31) / 32;
     return blk;
   endfunction
 
-  // every column code, s1, row code and s2 of the size, in that nesting
+  // Every column code of either t, s1, row code of either t and s2 of the
+  // size, in that nesting. A code is taken in the order of its index {t - 1, m - 5}.
   block_t blocks[$];
 
   initial begin
     automatic int e0 = GAP;
+    for (int col_t = 1; col_t <= 2; col_t++)
     for (int col_code = 0; col_code < CODES; col_code++)
-    for (int s1 = 0; s1 < code_k_of(col_code); s1++)
+    for (int s1 = 0; s1 < code_k_of(col_code, col_t); s1++)
+    for (int row_t = 1; row_t <= 2; row_t++)
     for (int row_code = 0; row_code < CODES; row_code++)
-    for (int s2 = 0; s2 < code_k_of(row_code); s2++) begin
-      blocks.push_back(make_block(col_code, s1, row_code, s2, e0));
+    for (int s2 = 0; s2 < code_k_of(row_code, row_t); s2++) begin
+      blocks.push_back(make_block(col_t, col_code, s1, row_t, row_code, s2, e0));
       e0 += blocks[blocks.size()-1].t;
     end
   end
@@ -167,8 +176,10 @@ module tb_out_lead #(
       if (q == 0) begin
         automatic blk_desc_t d = '0;
         d.seq               = 8'(drive_index);
+        d.cfg.col.t_m1      = 1'(blk.col_t - 1);
         d.cfg.col.code      = code_t'(blk.col_code);
         d.cfg.col.short_len = 8'(blk.s1);
+        d.cfg.row.t_m1      = 1'(blk.row_t - 1);
         d.cfg.row.code      = code_t'(blk.row_code);
         d.cfg.row.short_len = 8'(blk.s2);
         desc_valid <= 1'b1;
@@ -185,7 +196,7 @@ module tb_out_lead #(
   int unsigned checks = 0;
   int unsigned errors = 0;
   int          read_index = 0;
-  int          read_cycle [$];
+  int          read_cycle           [$];
   int          pack_index = 0;
   int          pack_beat = 0;
   int          pack_lead = -1000000;
@@ -223,23 +234,32 @@ module tb_out_lead #(
           lead = cycle - read_cycle[pack_index] - pack_beat;
           late = cycle - (blk.e0 + L_TP) - pack_beat;
           if (dut.beat_first !== (pack_beat == 0)) begin
-            fault($sformatf("block %0d beat %0d: first flag %b", pack_index, pack_beat,
-                            dut.beat_first));
+            fault($sformatf(
+                  "block %0d beat %0d: first flag %b", pack_index, pack_beat, dut.beat_first));
           end
           if (lead > pack_lead) pack_lead = lead;
           if (late > pack_late) pack_late = late;
           checks++;
           if (cycle > blk.e0 + L_TP + L_OUT + pack_beat - 2) begin
             fault($sformatf(
-                  "block %0d (%0d,%0d,%0d,%0d) beat %0d packed at %0d, after due + j - 2 = %0d",
-                  pack_index, blk.col_code, blk.s1, blk.row_code, blk.s2, pack_beat, cycle,
-                  blk.e0 + L_TP + L_OUT + pack_beat - 2));
+                  "block %0d (t %0d code %0d s1 %0d, t %0d code %0d s2 %0d) beat %0d packed at %0d, after due + j - 2 = %0d",
+                  pack_index,
+                  blk.col_t,
+                  blk.col_code,
+                  blk.s1,
+                  blk.row_t,
+                  blk.row_code,
+                  blk.s2,
+                  pack_beat,
+                  cycle,
+                  blk.e0 + L_TP + L_OUT + pack_beat - 2
+                  ));
           end
           if (dut.beat_last) begin
             checks++;
             if (pack_beat + 1 != blk.beats) begin
-              fault($sformatf("block %0d: %0d beats, expected %0d", pack_index, pack_beat + 1,
-                              blk.beats));
+              fault($sformatf(
+                    "block %0d: %0d beats, expected %0d", pack_index, pack_beat + 1, blk.beats));
             end
             if (pack_lead > lead_max) begin
               lead_max   = pack_lead;
@@ -286,12 +306,13 @@ module tb_out_lead #(
     checks++;
     if (frames != blocks.size()) fault($sformatf("%0d frames of %0d", frames, blocks.size()));
     $display("N_MAX %0d: %0d blocks, %0d beats, L_OUT %0d", N_MAX, blocks.size(), m_beats, L_OUT);
-    $display("largest lead %0d at column code %0d s1 %0d, row code %0d s2 %0d", lead_max,
-             blocks[lead_block].col_code, blocks[lead_block].s1, blocks[lead_block].row_code,
-             blocks[lead_block].s2);
-    $display("largest lateness %0d at column code %0d s1 %0d, row code %0d s2 %0d, least L_OUT %0d",
-             late_max, blocks[late_block].col_code, blocks[late_block].s1,
-             blocks[late_block].row_code, blocks[late_block].s2, late_max + 2);
+    $display("largest lead %0d at column t %0d code %0d s1 %0d, row t %0d code %0d s2 %0d",
+             lead_max, blocks[lead_block].col_t, blocks[lead_block].col_code, blocks[lead_block].s1,
+             blocks[lead_block].row_t, blocks[lead_block].row_code, blocks[lead_block].s2);
+    $display(
+        "largest lateness %0d at column t %0d code %0d s1 %0d, row t %0d code %0d s2 %0d, least L_OUT %0d",
+        late_max, blocks[late_block].col_t, blocks[late_block].col_code, blocks[late_block].s1,
+        blocks[late_block].row_t, blocks[late_block].row_code, blocks[late_block].s2, late_max + 2);
     if (errors == 0 && checks > 0) $display("PASS %s checks=%0d", NAME, checks);
     $finish;
   end
