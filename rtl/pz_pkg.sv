@@ -186,9 +186,9 @@ package pz_pkg;
   // read start. Each is the largest packing lead over every code pair and
   // shortening of the size, as tb_out_lead measures it, plus ten.
   localparam int OUT_LAT_32     = 41;
-  localparam int OUT_LAT_64     = 86;
-  localparam int LINK_OUT_LAT   = 168;
-  localparam int TERM_OUT_LAT   = 339;
+  localparam int OUT_LAT_64     = 96;
+  localparam int LINK_OUT_LAT   = 194;
+  localparam int TERM_OUT_LAT   = 400;
 
   function automatic int out_lat(int n_max);
     case (n_max)
