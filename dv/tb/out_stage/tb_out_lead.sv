@@ -20,9 +20,9 @@ module tb_out_lead #(
   function automatic int spec_out_lat(int n_max);
     case (n_max)
       32:      return 41;
-      64:      return 86;
-      128:     return 168;
-      default: return 339;
+      64:      return 96;
+      128:     return 194;
+      default: return 400;
     endcase
   endfunction
 

@@ -8,7 +8,7 @@ module tb_out_stage
     parameter bit    SOFT        = 1'b1,
     parameter int    N_MAX       = LINK_N_MAX,
     // least output latency the reader needs, plus 8
-    parameter int    L_OUT       = 168,
+    parameter int    L_OUT       = 194,
     parameter int    P_MAX       = LINK_P_MAX,
     parameter int    BEAT_DEPTH  = L_OUT + P_MAX + 64,
     parameter int    BLOCK_DEPTH = (tp_lat(N_MAX) + L_OUT + P_MAX) / 32 + 2,
@@ -819,6 +819,7 @@ module tb_out_stage
     add_block(2, 0, 1, 7, 3, 0, 0);
     add_block(0, 3, 0, 0, 3, 0, 0);
     add_block(1, 40, 2, 100, 3, 0, 0);
+    add_block(2, 1, 2, 31, 0, 0, 0, 1, 2);
     add_block(2, 1, 2, 31, 0, 0, 0, 2, 2);
     add_block(2, 0, 2, 0, 1, 0, 0, 2, 2);
     add_block(2, 0, 2, 0, 0, 0, 0, 1, 2);

@@ -10,7 +10,7 @@ module tb_out_stage_term;
   tb_out_stage #(
       .SOFT       (1'b0),
       .N_MAX      (TERM_N_MAX),
-      .L_OUT      (339),
+      .L_OUT      (400),
       .P_MAX      (65536),
       .BEAT_DEPTH (TERM_OUT_BEATS),
       .BLOCK_DEPTH(TERM_OUT_BLOCKS),
