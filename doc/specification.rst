@@ -963,10 +963,23 @@ E8's output.
 At E8's output the output stage checks every final column syndrome and
 accumulates every row syndrome across the columns. A block passes when every
 row and every column of the final decisions, with shortened positions as
-zero, has zero syndrome and even parity. The corrected-bit count is the
-number of unshortened grid positions whose final decision differs from the
-sign of R. The pass flag, the count and the tag are known before the output
-transpose is read.
+zero, is a word of its code: S = 0 and Q = 0, and for a t = 2 code also
+S3 = 0 (section 17.2). A t = 1 line is checked on S and Q alone, so a word
+with S = 0, Q = 0 and S3 not 0 passes as a t = 1 row or column and fails as
+a t = 2 one. The corrected-bit count is the number of unshortened grid
+positions whose final decision differs from the sign of R. The pass flag,
+the count and the tag are known before the output transpose is read.
+
+Each grid row has its own accumulator of S, S3 and Q, 2m + 1 bits at the
+largest m of the size (15 bits in the link build and 17 in the terminal
+build). Each column beat of E8 updates the accumulators of its 32 rows with
+S = S*a + d and S3 = S3*a^3 + d, so both syndromes are complete when the
+last column, position n-1, arrives. A column is checked as its beats arrive, each beat
+adding the lane weights a^(31-i) and a^(3(31-i)) of its set lanes to the
+column syndromes shifted by a^32 and a^96. Both syndromes of a line are
+accumulated whatever its t, and the t of the row and column codes selects
+whether S3 takes part in the check. The check adds no cycle for t = 2 codes,
+because S3 is formed beside S in the same pipeline stages.
 
 The check also carries each block's combining fields, taken in the cycle of
 its first E8 beat: the keep flag and the combining outcome of the
@@ -1129,32 +1142,38 @@ cycles of margin to the largest lead plus two, so L_OUT is the largest lead
 plus ten. The leads depend only on N_MAX, because the output stage is the
 same unit in both builds, and are given for each size below.
 
-=====  ========  ==============================  ====  ===========  =====
-N_MAX  Build     Largest lead, at                Lead  Least L_OUT  L_OUT
-=====  ========  ==============================  ====  ===========  =====
-32     link      (32,26), s1 = 0, s2 = 25        31    34           41
-64     link      (64,57), s1 = 1, s2 = 31        76    79           86
-128    link      (128,120), s1 = 1, s2 = 31      158   161          168
-256    terminal  (256,247), s1 = 1, s2 = 31      329   332          339
-=====  ========  ==============================  ====  ===========  =====
+=====  ========  =====================================  ====  ===========  =====
+N_MAX  Build     Largest lead, at                       Lead  Least L_OUT  L_OUT
+=====  ========  =====================================  ====  ===========  =====
+32     link      (32,26) s1 = 0 by (32,26) s2 = 25      31    34           41
+64     link      (64,57) s1 = 1 by (64,51) s2 = 31      86    89           96
+128    link      (128,120) s1 = 1 by (128,113) s2 = 31  184   187          194
+256    terminal  (256,247) s1 = 1 by (256,239) s2 = 31  390   393          400
+=====  ========  =====================================  ====  ===========  =====
 
-From N_MAX = 64 up, the worst case has the largest row and column code, one
-shortened row, so that the reads start at the top grid row, and 31 shortened
-positions, so that each row's information bits spread over every word of
-the row. At N_MAX = 32 a row is one word, and the worst case is the most
-shortened row (s2 = 25), whose rows hold one information bit each. Soft
-output adds no stage to the reader, the packer or the release, so the leads
-and L_OUT are the same with it and without it.
+From N_MAX = 64 up, the worst case has the largest t = 1 column code with
+one shortened row, so that the reads start at the top grid row, and the
+largest t = 2 row code with 31 shortened positions, so that each row's
+information bits spread over every word of the row. A t = 2 row holds m
+fewer information bits than a t = 1 row of the same length and shortening,
+so its words give fewer packed bits per read and the lead is larger than
+with t = 1 rows. At N_MAX = 32 a row is one word, and the worst case is the
+most shortened t = 1 row (s2 = 25), whose rows hold one information bit
+each. Soft output adds no stage to the reader, the packer or the release,
+so the leads and L_OUT are the same with it and without it.
 
 The leads were measured by the testbench ``tb_out_lead``, which runs the
-output stage at one N_MAX on every column code, s1, row code and s2 of that
-size, back to back with the sink ready. That is 676, 6,889, 41,209 and
-202,500 blocks at N_MAX = 32, 64, 128 and 256. For every packed beat it
-takes the cycle in which the beat leaves the packer, less the cycle of its
-block's first bank read and less j, and it checks every beat against
-due + j - 2 at the L_OUT of the table. The runs at N_MAX = 32 and 64 are in
-``make test`` (out_lead_32 and out_lead_64). The runs at 128 and 256 take
-about one and ten minutes and were made by hand, with the package's L_OUT.
+output stage at one N_MAX on every column code of either t, s1, row code of
+either t and s2 of that size, back to back with the sink ready. That is
+2,209, 24,025, 150,544 and 763,876 blocks at N_MAX = 32, 64, 128 and 256.
+For every packed beat it takes the cycle in which the beat leaves the
+packer, less the cycle of its block's first bank read and less j, and it
+checks every beat against due + j - 2 at the L_OUT that it is given. The runs
+at N_MAX = 32 and 64 are in ``make test`` (out_lead_32 and out_lead_64), at
+the L_OUT of the table. The runs at 128 and 256 take about 3 and 52 minutes
+and were made by hand. The run at 128 was made at the L_OUT of the table.
+The run at 256 was made at L_OUT = 420, so its beats were checked against
+that bound only, and its largest lead of 390 gives the table's L_OUT.
 The package function ``out_lat`` holds the L_OUT column, and every top takes
 the value of its own N_MAX.
 
@@ -1206,9 +1225,9 @@ listed below.
 ================  ==================================================  ======  ========
 Store             Entries                                             Link    Terminal
 ================  ==================================================  ======  ========
-release buffer    L_OUT + P_MAX + 64 (link),                          1,256   38,121
+release buffer    L_OUT + P_MAX + 64 (link),                          1,282   38,152
                   (L_OUT + P_MAX + 5*T_MAX)/2 + 64 (terminal)
-block queue       (L_TP + L_OUT + P_MAX)/32 + 2 (link),               55      1,097
+block queue       (L_TP + L_OUT + P_MAX)/32 + 2 (link),               56      1,098
                   (L_TP + L_OUT + P_MAX + T_MAX)/64 + 4 (terminal)
 reader queue      L_TP/32 + 2                                         18      66
 header queue      64                                                  64      64
@@ -1221,8 +1240,8 @@ A link top of smaller N_MAX takes the link rules with its own L_TP and L_OUT
 ================  ==========  ==========  ===========
 Store             N_MAX = 32  N_MAX = 64  N_MAX = 128
 ================  ==========  ==========  ===========
-release buffer    1,129       1,174       1,256
-block queue       36          40          55
+release buffer    1,129       1,184       1,282
+block queue       36          41          56
 reader queue      3           6           18
 ================  ==========  ==========  ===========
 
@@ -1256,19 +1275,19 @@ Store               Array, link and terminal     Link                          T
 release buffer      pairs of 258 and 34 bits     6 of 256x256, 3 of 256x32     20 of 2048x39
 block queue         pairs of 120 bits            1 of 64x256                   3 of 256x256
 header queue        pairs of 96 bits             1 of 64x256                   1 of 64x256
-reader queue        pairs of 70 and 72 bits      flops                         1 of 64x256
+reader queue        pairs of 68 and 70 bits      flops                         1 of 64x256
 output FIFO         pairs of 256 and 32 bits     2 of 64x256                   flops
 output transpose    16 banks of 256 and 32 bits  16 of 64x256                  16 of 256x32
 ==================  ===========================  ============================  ==============
 
-With soft output the link build's release buffer holds 324,048 bits
-(1,256 beats of 258 bits, on 417,792 bits of macros), the output FIFO
-16,384 bits of beats and the output transpose 262,144 bits, against 42,704,
+With soft output the link build's release buffer holds 330,756 bits
+(1,282 beats of 258 bits, on 417,792 bits of macros), the output FIFO
+16,384 bits of beats and the output transpose 262,144 bits, against 43,588,
 2,048 and 32,768 bits without it.
 
 The terminal build has no soft output, and ``pz_term_top`` has no
 ``m_axis_tsoft`` port. Its release buffer holds the constant-delay pad of up
-to 65,536 cycles in 38,121 beats, which would grow from 34 to 258 bits a
+to 65,536 cycles in 38,152 beats, which would grow from 34 to 258 bits a
 beat, from 1.3 Mbit to about 9.8 Mbit. That is more than the rest of the
 build's memory. ``pz_out_stage`` takes soft output as the parameter SOFT,
 which is 1 by default and 0 in the terminal top. With SOFT = 0 no soft
