@@ -49,7 +49,10 @@ module pz_out_check
   // Lane i of a beat weighs a^(31-i) in S1 and a^(3*(31-i)) in S3.
   function automatic lane_table_t lane_table(int code, int power);
     lane_table_t             table_out;
+    // the bits above the size's largest m are zero
+    // verilator lint_off UNUSEDSIGNAL
     logic        [M_MAX-1:0] weight;
+    // verilator lint_on UNUSEDSIGNAL
     for (int i = 0; i < LANES; i++) begin
       weight       = gf_pow(code, power * (LANES - 1 - i));
       table_out[i] = weight[SYN_W-1:0];
@@ -60,7 +63,9 @@ module pz_out_check
   // images of the basis under multiplication by a^(32*power)
   function automatic shift_table_t shift_table(int code, int power);
     shift_table_t             table_out;
+    // verilator lint_off UNUSEDSIGNAL
     logic         [M_MAX-1:0] image;
+    // verilator lint_on UNUSEDSIGNAL
     for (int j = 0; j < SYN_W; j++) begin
       image        = gf_pow(code, power * LANES + j);
       table_out[j] = image[SYN_W-1:0];
