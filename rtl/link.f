@@ -31,6 +31,7 @@ rtl/pz_out_pack.sv
 rtl/pz_out_release.sv
 rtl/pz_out_fifo.sv
 rtl/pz_out_stage.sv
+rtl/pz_bch2_pkg.sv
 rtl/pz_enc_path.sv
 rtl/pz_enc.sv
 rtl/pz_comb_store.sv

@@ -60,7 +60,9 @@ module pz_enc
   localparam int CREDIT_W = $clog2(OUT_DEPTH + 1);
 
   typedef struct packed {
+    logic              row_t_m1;
     code_t             row_code;
+    logic              col_t_m1;
     code_t             col_code;
     logic [BIDX_W-1:0] beats_m1;      // Br - 1
     logic [LANE_W-1:0] lo_first;      // first information lane of a row's beat 0
@@ -71,31 +73,44 @@ module pz_enc
     logic [ROW_W-1:0]  last_row;      // 32*Bc - 1
   } shape_t;
 
+  // BCH parity positions of a line, m for t = 1 and 2m for t = 2
+  function automatic logic [LANE_W-1:0] parity_len(logic t_m1, code_t code);
+    logic [LANE_W-1:0] m;
+    m = LANE_W'(M_MIN) + LANE_W'(code);
+    return t_m1 ? m << 1 : m;
+  endfunction
+
   // Code lengths are multiples of 32, so the grid drops the whole beats of
   // shortening and the partial beat becomes the leading empty lanes.
   function automatic shape_t block_shape(code_cfg_t row_cfg, code_cfg_t col_cfg);
     shape_t result;
     logic [BIDX_W:0] row_beats;
     logic [ROW_W:0] rows;
+    logic [LANE_W-1:0] row_parity;
+    logic [LANE_W-1:0] col_parity;
     row_beats           = (BIDX_W + 1)'(1) << row_cfg.code;
     row_beats           = row_beats - (BIDX_W + 1)'(row_cfg.short_len[SHORT_W-1:LANE_W]) - 1'b1;
     rows                = (ROW_W + 1)'(1) << (LANE_W + int'(col_cfg.code));
     rows                = rows - ((ROW_W + 1)'(col_cfg.short_len[SHORT_W-1:LANE_W]) << LANE_W);
+    row_parity          = parity_len(row_cfg.t_m1, row_cfg.code);
+    col_parity          = parity_len(col_cfg.t_m1, col_cfg.code);
+    result.row_t_m1     = row_cfg.t_m1;
     result.row_code     = row_cfg.code;
+    result.col_t_m1     = col_cfg.t_m1;
     result.col_code     = col_cfg.code;
     result.beats_m1     = row_beats[BIDX_W-1:0];
     result.lo_first     = row_cfg.short_len[LANE_W-1:0];
-    result.hi_last      = (LANE_W + 1)'(LANES - 1 - M_MIN) - (LANE_W + 1)'(row_cfg.code);
+    result.hi_last      = (LANE_W + 1)'(LANES - 1) - (LANE_W + 1)'(row_parity);
     result.info_row     = col_cfg.short_len[LANE_W-1:0];
     result.last_row     = ROW_W'(rows - 1'b1);
-    result.parity_row   = result.last_row - ROW_W'(M_MIN) - ROW_W'(col_cfg.code);
+    result.parity_row   = result.last_row - ROW_W'(col_parity);
     result.info_end_row = result.parity_row - 1'b1;
     return result;
   endfunction
 
   // information positions of a line, k - s
   function automatic logic [FACTOR_W-1:0] info_len(code_cfg_t code_cfg);
-    return FACTOR_W'(code_k(code_cfg.code) - int'(code_cfg.short_len));
+    return FACTOR_W'(code_k(code_cfg.code, code_cfg.t_m1) - int'(code_cfg.short_len));
   endfunction
 
   // a block of a by b information bits fits one word
@@ -296,7 +311,9 @@ module pz_enc
     logic [LANE_W-1:0] lo;
     logic [LANE_W:0]   hi;
     logic [LANE_W:0]   span;
+    logic              row_t_m1;
     code_t             row_code;
+    logic              col_t_m1;
     code_t             col_code;
   } beat_t;
 
@@ -320,7 +337,9 @@ module pz_enc
     result.lo         = result.row_first ? shape.lo_first : '0;
     result.hi         = result.row_last ? shape.hi_last : (LANE_W + 1)'(LANES);
     result.span       = result.hi - (LANE_W + 1)'(result.lo);
+    result.row_t_m1   = shape.row_t_m1;
     result.row_code   = shape.row_code;
+    result.col_t_m1   = shape.col_t_m1;
     result.col_code   = shape.col_code;
     return result;
   endfunction
@@ -468,7 +487,9 @@ module pz_enc
       .in_sob      (issue_beat_q.sob),
       .in_eob      (issue_beat_q.block_last),
       .in_row_code (issue_beat_q.row_code),
+      .in_row_t_m1 (issue_beat_q.row_t_m1),
       .in_col_code (issue_beat_q.col_code),
+      .in_col_t_m1 (issue_beat_q.col_t_m1),
       .in_offset   (issue_offset_q),
       .in_window   (issue_window_q),
       .out_valid   (path_valid),
@@ -567,9 +588,9 @@ module pz_enc
   assert property (@(posedge clk) disable iff (!rst_n)
       enc_blk_start |-> int'(cfg_blk.enc_row.code) < CODES && int'(cfg_blk.enc_col.code) < CODES
       && int'(cfg_blk.enc_row.short_len) < code_k(
-      cfg_blk.enc_row.code
+      cfg_blk.enc_row.code, cfg_blk.enc_row.t_m1
   ) && int'(cfg_blk.enc_col.short_len) < code_k(
-      cfg_blk.enc_col.code
+      cfg_blk.enc_col.code, cfg_blk.enc_col.t_m1
   ));
 
   // Output framing: every block is T beats, tuser on beat 0 and tlast on
