@@ -61,27 +61,32 @@ module pz_enc_syndrome_chk
     return result;
   endfunction
 
-  // H columns of a row beat's lanes with d beats of the row after it: the
-  // last position holds the overall parity and weighs 0.
+  // H1 (power 1) or H3 (power 3) columns of a row beat's lanes with d beats
+  // of the row after it: the last position holds the overall parity and
+  // weighs 0.
   typedef logic [B_MAX-1:0][LANES-1:0][PAR_W-1:0] lane_columns_t;
 
-  function automatic lane_columns_t lane_columns(int code);
+  function automatic lane_columns_t lane_columns(int code, int power);
     powers_t       table_of_code;
     lane_columns_t result;
+    int            order;
     table_of_code = powers(code);
+    order         = (1 << (M_MIN + code)) - 1;
     for (int d = 0; d < B_MAX; d++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         result[d][lane] = (d == 0 && lane == LANES - 1) ? '0
-                        : table_of_code[LANES*d+LANES-2-lane];
+                        : table_of_code[(power*(LANES*d+LANES-2-lane))%order];
       end
     end
     return result;
   endfunction
 
   lane_columns_t [CODES-1:0] lane_table;
+  lane_columns_t [CODES-1:0] lane_table3;
 
   for (genvar code = 0; code < CODES; code++) begin : g_tables
-    assign lane_table[code] = lane_columns(code);
+    assign lane_table[code]  = lane_columns(code, 1);
+    assign lane_table3[code] = lane_columns(code, 3);
   end
 
   // ===========================================================================
@@ -142,37 +147,50 @@ module pz_enc_syndrome_chk
   // Syndromes
   // ===========================================================================
 
+  // S3 is summed for every line and tested only where the line's code has
+  // t = 2.
   logic [  PAR_W-1:0]              row_syn_q;
+  logic [  PAR_W-1:0]              row_syn3_q;
   logic                            row_par_q;
   logic [COLUMNS-1:0][PAR_W-1:0]   col_syn_q;
+  logic [COLUMNS-1:0][PAR_W-1:0]   col_syn3_q;
   logic [COLUMNS-1:0]              col_par_q;
 
   logic [  PAR_W-1:0]              row_syn;
+  logic [  PAR_W-1:0]              row_syn3;
   logic                            row_par;
   logic [COLUMNS-1:0][PAR_W-1:0]   col_syn;
+  logic [COLUMNS-1:0][PAR_W-1:0]   col_syn3;
   logic [COLUMNS-1:0]              col_par;
   logic                            short_clear;
 
   lane_columns_t               row_columns;
+  lane_columns_t               row_columns3;
   logic [LANES-1:0][PAR_W-1:0] beat_columns;
+  logic [LANES-1:0][PAR_W-1:0] beat_columns3;
   logic [PAR_W-1:0]            col_poly;
   logic                        col_weighed;
 
   always_comb begin
-    row_columns = lane_table[0];
-    col_poly    = poly_of(0);
+    row_columns  = lane_table[0];
+    row_columns3 = lane_table3[0];
+    col_poly     = poly_of(0);
     for (int code = 1; code < CODES; code++) begin
-      if (int'(row_now.code) == code) row_columns = lane_table[code];
+      if (int'(row_now.code) == code) begin
+        row_columns  = lane_table[code];
+        row_columns3 = lane_table3[code];
+      end
       if (int'(col_now.code) == code) col_poly = poly_of(code);
     end
   end
 
-  assign beat_columns = row_columns[beats_left];
-  assign col_weighed  = rows_left != '0;
+  assign beat_columns  = row_columns[beats_left];
+  assign beat_columns3 = row_columns3[beats_left];
+  assign col_weighed   = rows_left != '0;
 
   // A column syndrome is summed by Horner's rule, one row at a time: the sum
-  // so far is multiplied by a and the row's bit added. After row n-2 it is
-  // the syndrome, and the overall parity row n-1 weighs 0.
+  // so far is multiplied by a (a^3 for S3) and the row's bit added. After row
+  // n-2 it is the syndrome, and the overall parity row n-1 weighs 0.
   function automatic logic [PAR_W-1:0] times_alpha(logic [PAR_W-1:0] value,
                                                    logic [PAR_W-1:0] poly, code_t code);
     logic [PAR_W-1:0] result;
@@ -181,10 +199,17 @@ module pz_enc_syndrome_chk
     return result & PAR_W'((1 << (M_MIN + int'(code))) - 1);
   endfunction
 
+  function automatic logic [PAR_W-1:0] times_alpha3(logic [PAR_W-1:0] value,
+                                                    logic [PAR_W-1:0] poly, code_t code);
+    return times_alpha(times_alpha(times_alpha(value, poly, code), poly, code), poly, code);
+  endfunction
+
   always_comb begin
     row_syn     = beat_now == '0 ? '0 : row_syn_q;
+    row_syn3    = beat_now == '0 ? '0 : row_syn3_q;
     row_par     = beat_now == '0 ? 1'b0 : row_par_q;
     col_syn     = tuser ? '0 : col_syn_q;
+    col_syn3    = tuser ? '0 : col_syn3_q;
     col_par     = tuser ? '0 : col_par_q;
     short_clear = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -192,10 +217,13 @@ module pz_enc_syndrome_chk
         if (int'(beat_now) == b && col_weighed) begin
           col_syn[LANES*b+lane] = times_alpha(col_syn[LANES*b+lane], col_poly, col_now.code)
                                   ^ PAR_W'(tdata[lane]);
+          col_syn3[LANES*b+lane] = times_alpha3(col_syn3[LANES*b+lane], col_poly, col_now.code)
+                                   ^ PAR_W'(tdata[lane]);
         end
       end
       if (tdata[lane]) begin
         row_syn ^= beat_columns[lane];
+        row_syn3 ^= beat_columns3[lane];
         row_par ^= 1'b1;
         for (int b = 0; b < B_MAX; b++) begin
           if (int'(beat_now) == b) begin
@@ -213,15 +241,19 @@ module pz_enc_syndrome_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_syn_q <= '0;
-      row_par_q <= 1'b0;
-      col_syn_q <= '0;
-      col_par_q <= '0;
+      row_syn_q  <= '0;
+      row_syn3_q <= '0;
+      row_par_q  <= 1'b0;
+      col_syn_q  <= '0;
+      col_syn3_q <= '0;
+      col_par_q  <= '0;
     end else if (fire) begin
-      row_syn_q <= row_syn;
-      row_par_q <= row_par;
-      col_syn_q <= col_syn;
-      col_par_q <= col_par;
+      row_syn_q  <= row_syn;
+      row_syn3_q <= row_syn3;
+      row_par_q  <= row_par;
+      col_syn_q  <= col_syn;
+      col_syn3_q <= col_syn3;
+      col_par_q  <= col_par;
     end
   end
 
@@ -230,8 +262,8 @@ module pz_enc_syndrome_chk
   logic first_marked;
   logic last_marked;
 
-  assign row_zero     = row_syn == '0 && !row_par;
-  assign columns_zero = col_syn == '0 && col_par == '0;
+  assign row_zero     = row_syn == '0 && !row_par && (!row_now.t_m1 || row_syn3 == '0);
+  assign columns_zero = col_syn == '0 && col_par == '0 && (!col_now.t_m1 || col_syn3 == '0);
   assign first_marked = tuser == !in_block_q;
   assign last_marked  = tlast == block_end;
 

@@ -220,12 +220,16 @@ module tb_enc
   function automatic pz_cfg_t setting(logic [WORD_W-1:0] word);
     pz_cfg_t cfg;
     cfg               = '0;
-    cfg.enc_row.code  = code_t'(word[1:0]);
+    cfg.enc_row.t_m1      = word[2];
+    cfg.enc_row.code      = code_t'(word[1:0]);
     cfg.enc_row.short_len = word[15:8];
-    cfg.enc_col.code  = code_t'(word[17:16]);
+    cfg.enc_col.t_m1      = word[18];
+    cfg.enc_col.code      = code_t'(word[17:16]);
     cfg.enc_col.short_len = word[31:24];
 
     // decoder fields are not the encoder's and carry noise
+    cfg.row.t_m1      = word[18];
+    cfg.col.t_m1      = word[2];
     cfg.row.code      = code_t'(word[17:16]);
     cfg.col.code      = code_t'(word[1:0]);
     cfg.row.short_len = word[31:24];
