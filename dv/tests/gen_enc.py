@@ -32,7 +32,15 @@ open at a reset are the grid of its information so far, so the testbench
 may only see a prefix of them.
 
 ``--n-max 256`` writes the cases of ``enc_256.json`` for an encoder built at
-N_MAX = 256, whose settings also draw the code (256,247).
+N_MAX = 256, whose settings also draw the codes (256,247) and (256,239).
+
+A case draws the single-error-correcting codes of the build unless its
+``codes`` entry is ``all``, which adds the double-error-correcting ones, and
+``pairs`` can keep the code pairs that hold a t = 2 code (``t2``) or one
+code index. Every block's grid is checked against a product code built
+row by row and column by column with the galois library's BCH codes (designed
+distance 3 or 5 on the specification's field polynomial, plus the overall
+parity) before any file is written.
 """
 
 import argparse
@@ -40,12 +48,17 @@ import json
 import sys
 from pathlib import Path
 
+from functools import lru_cache
+
+import galois
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from pzmodel import channel, encoder, grid  # noqa: E402
-from pzmodel.config import LANES, code_k, code_n  # noqa: E402
+from pzmodel import channel, code, encoder, grid  # noqa: E402
+from pzmodel.config import CODES, LANES, code_k, code_m, code_n, code_t  # noqa: E402
+
+galois.GF2.compile("python-calculate")
 
 DRAIN_IDLE = 1200
 
@@ -122,6 +135,15 @@ def source_idle(rng, chance, longest):
 # Cases
 # -----------------------------------------------------------------------------
 
+def pair_kept(spec, row, col):
+    pairs = spec.get("pairs")
+    if pairs is None:
+        return True
+    if pairs == "t2":
+        return code_t(row) == 2 or code_t(col) == 2
+    return int(pairs) in (row, col)
+
+
 def case_b2b(spec, rng, codes):
     """Every code pair at no, some and the most shortening, back to back."""
     plan = Plan(rng, codes, throughput=True)
@@ -141,6 +163,8 @@ def case_b2b(spec, rng, codes):
     settings = []
     for row in codes:
         for col in codes:
+            if not pair_kept(spec, row, col):
+                continue
             for row_level in levels:
                 for col_level in levels:
                     settings.append(encoder.setting(row, level(row, row_level), col,
@@ -220,6 +244,53 @@ CASES = {"b2b": case_b2b, "stalls": case_stalls, "sob": case_sob, "reset": case_
 
 
 # -----------------------------------------------------------------------------
+# Check against galois
+# -----------------------------------------------------------------------------
+
+@lru_cache(maxsize=None)
+def galois_bch(code_index):
+    m = code_m(code_index)
+    field = galois.GF(2**m, irreducible_poly=code.FIELD_POLY[m], compile="python-calculate")
+    bch = galois.BCH(code_n(code_index) - 1, d=2 * code_t(code_index) + 1, extension_field=field)
+    if bch.k != code_k(code_index):
+        raise SystemExit(f"galois gives k = {bch.k} for code {code_index}")
+    return bch
+
+
+def galois_lines(info, code_index, short):
+    """Extended codewords (positions 0 to n-1) of a stack of information lines."""
+    n = code_n(code_index)
+    words = np.zeros((info.shape[0], n), dtype=np.uint8)
+    if info.shape[0]:
+        words[:, short:n - 1] = np.asarray(galois_bch(code_index).encode(galois.GF2(info)))
+        words[:, n - 1] = words[:, :n - 1].sum(axis=1) % 2
+    return words
+
+
+def galois_product(info, cfg):
+    """n1 x n2 product code array of a block, rows first, then columns."""
+    array = np.zeros((cfg.n1, cfg.n2), dtype=np.uint8)
+    lines = info.reshape(cfg.k1 - cfg.s1, cfg.k2 - cfg.s2)
+    array[cfg.s1:cfg.k1] = galois_lines(lines, cfg.row_code, cfg.s2)
+    array[cfg.s1:] = galois_lines(array[cfg.s1:cfg.k1].T, cfg.col_code, cfg.s1).T[cfg.s1:]
+    return array
+
+
+def check_galois(plan):
+    """Every block's grid equals the galois product code of its information."""
+    for index, block in enumerate(plan.model.blocks):
+        cfg = block.cfg
+        ours = grid.grid_to_code(block.grid, cfg)
+        theirs = galois_product(block.info, cfg)
+        if not np.array_equal(ours, theirs):
+            rows, cols = np.nonzero(ours != theirs)
+            raise SystemExit(f"block {index} ({cfg.n2},{cfg.k2}) s2 = {cfg.s2} by "
+                             f"({cfg.n1},{cfg.k1}) s1 = {cfg.s1}: model and galois differ at "
+                             f"row {rows[0]}, position {cols[0]}")
+    return len(plan.model.blocks)
+
+
+# -----------------------------------------------------------------------------
 # Files
 # -----------------------------------------------------------------------------
 
@@ -268,16 +339,18 @@ def main():
 
     default_cases = "enc.json" if args.n_max == 128 else f"enc_{args.n_max}.json"
     cases = Path(args.cases) if args.cases else Path(__file__).parent / "cases" / default_cases
-    codes = tuple(code for code in range(4) if code_n(code) <= args.n_max)
+    built = tuple(code for code in CODES if code_n(code) <= args.n_max)
     specs = json.loads(cases.read_text())
     for name in args.names or list(specs):
         spec = specs[name]
-        plan = CASES[name](spec, channel.generator(spec["seed"]), codes)
+        codes = built if spec.get("codes") == "all" else tuple(c for c in built if code_t(c) == 1)
+        plan = CASES[spec.get("kind", name)](spec, channel.generator(spec["seed"]), codes)
+        checked = check_galois(plan)
         beats = write(plan, Path(args.out), name)
         model = plan.model
         print(f"{args.out}/{name}: {len(plan.items)} items, {len(model.blocks)} blocks, "
               f"{len(beats)} grid beats, {model.errors} errors, {model.discards} discards, "
-              f"{model.epoch} resets")
+              f"{model.epoch} resets, {checked} grids equal to galois")
 
 
 if __name__ == "__main__":
