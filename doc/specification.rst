@@ -1694,10 +1694,11 @@ beat per cycle, with shortened rows and positions as 0. The row code
 of the encoder's build size N_MAX, with 0 <= s <= k - 1.
 
 The encoder can be built at N_MAX = 32, 64, 128 or 256, and then takes every
-code with n <= N_MAX. The link build places it at N_MAX = 128, so codes 0 to
-2 ((32, 26) to (128, 120)) are taken there. At N_MAX = 256 code 3
-((256, 247)) is taken as well. Any other N_MAX stops elaboration with an
-error.
+code with n <= N_MAX, of either t (section 17.1). The link build places it
+at N_MAX = 128, so codes 0 to 2 ((32, 26) to (128, 120)) and 4 to 6
+((32, 21) to (128, 113)) are taken there. At N_MAX = 256 codes 3 and 7
+((256, 247) and (256, 239)) are taken as well. Any other N_MAX stops
+elaboration with an error.
 
 A block starts with the information beat that carries the start-of-block
 marker. In the cycle that beat is accepted the encoder takes the register
@@ -1735,22 +1736,28 @@ n1-1                              column overall parity
 14.2 Row and column parity
 --------------------------
 
-The row parity is the remainder of the row's information polynomial times
-x^m2 divided by the row code's primitive polynomial (section 2.1), with
-position j < n2-1 standing for x^(n2-2-j). A 32-bit parallel LFSR takes one
-grid beat of a row per cycle. Its state is an m2-bit remainder, and a step
-multiplies it by x^32 and adds the beat's 32 positions, each a constant
-element of the field, so a step is a fixed XOR network per code. The
-remainder after the row's last beat is its BCH parity, and position n2-1
-takes the even parity of the row. Networks and polynomials are built only
-for the codes of the build size, so a build at N_MAX = 128 holds no logic
-for m = 8.
+A code's generator is g(x), the field polynomial of section 2.1 for t = 1
+and m1(x)*m3(x) of section 17.1 for t = 2, and its degree d is m or 2m. The
+row parity is the remainder of the row's information polynomial times x^d2
+divided by g(x) of the row code, with position j < n2-1 standing for
+x^(n2-2-j), so position n2-2-e holds the coefficient of x^e. A 32-bit
+parallel LFSR takes one grid beat of a row per cycle. Its state is a d2-bit
+remainder, and a step multiplies it by x^32 and adds the beat's 32
+positions, each a constant remainder, so a step is a fixed XOR network per
+code. The remainder after the row's last beat is its BCH parity, and
+position n2-1 takes the even parity of the row. Networks are built only for
+the codes of the build size, so a build at N_MAX = 128 holds no logic for
+m = 8. The state register is 2m bits wide for the largest m of the build,
+and a t = 1 code uses its low m bits.
 
 Column parity is accumulated for every grid position over the rows s1 to
-k1-1 after their row parity has been inserted. Each position has an m1-bit
-serial LFSR, stepped once per row, and a parity bit. The m1 column BCH
-parity rows are shifted out of these LFSRs, most significant bit first, and
-the overall parity row follows. Because the product code is linear, the
+k1-1 after their row parity has been inserted. Each position has a serial
+LFSR of g(x) of the column code, stepped once per row, and a parity bit. The
+d1 column BCH parity rows (m1 or 2*m1, up to 14 in the link build) are
+shifted out of these LFSRs, most significant bit first, and the overall
+parity row follows. The LFSRs are 2m bits wide for the largest m of the
+build and hold the state left-aligned, so the top bit is the next parity
+row bit for every code. Because the product code is linear, the
 parity rows are row codewords too, and every row and every column of the
 grid has zero syndrome and even parity.
 
@@ -1836,15 +1843,18 @@ are emptied. Ready rises at the first rising edge of ``clk`` at which
 The proof property is that every block leaving the encoder's parity datapath
 has zero syndrome and even parity in every row and every column, with the
 shortened positions at 0 and the grid framing (start-of-block on beat 0,
-``tlast`` on beat T-1). The same properties are checked in simulation on
-every block of the code stream by ``pz_enc_syndrome_chk``, which the encoder
-and link encoder testbenches instantiate. The checker sums each column
-syndrome by Horner's rule, one row at a time. It holds the polynomials of
-codes 0 to 2 only, so the encoder testbench built at N_MAX = 256 leaves it
-out. There every grid beat is compared with the model, whose grids with
-(256, 247) rows or columns are checked against the galois library's BCH
-codewords. The proofs run at N_MAX = 32, so every block is a 32 by 32 grid
-of code 0 with free shortening, one beat per row.
+``tlast`` on beat T-1). For a t = 2 row or column the syndromes are S1, S3
+and the parity, so an LFSR of m1(x) alone, whose lines have S1 = 0, fails
+the check. The same properties are checked in simulation on every block of
+the code stream by ``pz_enc_syndrome_chk``, which the encoder and link
+encoder testbenches instantiate at every build size. The checker sums each
+column's S1 and S3 by Horner's rule, one row at a time (the sum times a, or
+a^3, plus the row's bit), and tests S3 where the line's code has t = 2. In
+the testbenches every grid beat is also compared with the model, whose
+grids are checked against product codes built from the galois library's
+BCH codes before the files are written. The proofs run at N_MAX = 32, so
+every block is a 32 by 32 grid of size 0, (32, 26) or (32, 21) in each
+direction, with free shortening and one beat per row.
 
 The proof is split at the input of the parity datapath (stage 2). The
 whole-encoder run shows that every row entering the datapath is the next row
@@ -1852,25 +1862,33 @@ of its block's grid. In simulation the same rule runs as an assertion of
 ``pz_enc`` (``a_grid_order``) at every code size. The datapath run shows that
 such rows give zero syndromes. Both are unbounded (k-induction). The depth
 is the induction length, which spans the four datapath stages and the issue
-register. The runs are given in the table below, with the time that
-``make formal`` reports. Their elapsed times, one core each on a shared
-machine with a load average of about 50 on eight cores, were 7 s and 65 s.
+register. The runs are given in the table below, with the elapsed time of a
+run of sby alone on one core of a shared machine.
 
-==========  =====================================  ==============  =====  =====  ========
+==========  =====================================  ==============  =====  =====  ======================
 Run         Checked                                Engine          Mode   Depth  Time
-==========  =====================================  ==============  =====  =====  ========
-enc         rows issued to the datapath follow     smtbmc (yices)  prove  6      3 s
+==========  =====================================  ==============  =====  =====  ======================
+enc         rows issued to the datapath follow     smtbmc (yices)  prove  6      9 s
             the grid of the setting offered at
             their block's start, in order, with
             nothing skipped
-enc_path    every row and column of every block,   smtbmc (yices)  prove  6      30 s
+enc_path    every row and column of every block,   smtbmc (yices)  prove  6      not finished in 600 s
             shortened positions and framing at
             the datapath output
-==========  =====================================  ==============  =====  =====  ========
+==========  =====================================  ==============  =====  =====  ======================
 
-In the whole-encoder run the settings, shortenings, input gaps, start
-markers, discards, information bits and sink stalls are free, and ``rst_n``
-is low in the first cycle only. Each block's shape is taken from the
+The datapath run passed in 30 s while every block had t = 1. With each
+block's row and column t free, its base case passes and its induction step
+did not finish within the run's 600 s limit, so the run fails (known
+issues). The harness parameter T_MODE can hold both codes at t = 1 (0) or
+t = 2 (1) instead of leaving them free (2). The t = 2 run did not finish its
+induction step in five minutes either, an abc pdr run of the free harness
+stopped at its 420 s limit, and a bounded run from reset (mode bmc, depth
+40) did not reach that depth in the time it was given.
+
+In the whole-encoder run the settings (t and shortening of each code),
+input gaps, start markers, discards, information bits and sink stalls are
+free, and ``rst_n`` is low in the first cycle only. Each block's shape is taken from the
 sequencer when the block's first row is issued. The harness keeps the setting
 offered at each start beside the buffer entry of the block's marked word and
 then beside the block being walked. It states as properties of its own that
@@ -1884,19 +1902,22 @@ reaches its control, so zero syndromes for every block with a single set
 information bit give zero syndromes for every block. The datapath harness
 therefore sets one information bit per block, at a row and lane held for the
 run, and gives the rows of back-to-back blocks in grid order with free input
-gaps and free row and column shortenings for each block. The harness states
-as properties that the rows and settings of the beats in the datapath follow
-one another, that the checker's column sum after each row equals the
-datapath's column state times a^-m, that the columns set by the picked row's
-codeword hold equal states and every other column is clear, and that the
-column parity rows clear the state from its low end.
+gaps and free row and column codes and shortenings for each block. The
+harness states as properties that the rows and settings of the beats in the
+datapath follow one another, that the checker's column S1 after each row
+equals the datapath's column state at a times a^-d (d = m or 2m), and for a
+t = 2 column that S3 equals the state at a^3 times a^-3d (the two fix all 2m
+state bits), that the columns set by the picked row's codeword hold equal
+states and sums and every other column is clear, and that the column parity
+rows clear the state from its low end.
 
 The following are not covered by the proofs and are checked in simulation
 only, where every grid beat is compared with the reference model:
 
 * the placement of each information bit in its grid position;
 * the output queue and the framing at ``m_axis_code``;
-* codes 1 and 2 and more than one beat per row.
+* sizes 1 and 2 ((64, 57), (64, 51), (128, 120) and (128, 113)) and more
+  than one beat per row.
 
 15 Unit interfaces
 ==================

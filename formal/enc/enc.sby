@@ -19,7 +19,7 @@ timeout 600
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions -DFORMAL -G N_MAX=32 pz_pkg.sv pz_fifo.sv pz_ram_sp.sv pz_enc_path.sv pz_enc.sv --top pz_enc
+read_slang --ignore-assertions -DFORMAL -G N_MAX=32 pz_pkg.sv pz_bch2_pkg.sv pz_fifo.sv pz_ram_sp.sv pz_enc_path.sv pz_enc.sv --top pz_enc
 cd pz_enc
 rename u_path.in_valid u_path_in_valid
 rename u_path.in_kind u_path_in_kind
@@ -32,7 +32,9 @@ rename u_path.in_beat u_path_in_beat
 rename u_path.in_sob u_path_in_sob
 rename u_path.in_eob u_path_in_eob
 rename u_path.in_row_code u_path_in_row_code
+rename u_path.in_row_t_m1 u_path_in_row_t_m1
 rename u_path.in_col_code u_path_in_col_code
+rename u_path.in_col_t_m1 u_path_in_col_t_m1
 rename u_path.in_offset u_path_in_offset
 cd ..
 expose pz_enc/w:u_path_in_* pz_enc/w:active_q pz_enc/w:row_q pz_enc/w:beat_q pz_enc/w:this_q pz_enc/w:shape_q pz_enc/w:word_shape_q pz_enc/w:word_sob_q pz_enc/w:head_q pz_enc/w:count_q pz_enc/w:tail_q pz_enc/w:load
@@ -42,6 +44,7 @@ flatten
 
 [files]
 ../../rtl/pz_pkg.sv
+../../rtl/pz_bch2_pkg.sv
 ../../rtl/pz_fifo.sv
 ../../rtl/pz_ram_sp.sv
 ../../rtl/pz_enc_path.sv

@@ -17,16 +17,17 @@ timeout 600
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -G N_MAX=32 pz_pkg.sv pz_enc_path.sv --top pz_enc_path
+read_slang -DFORMAL -G N_MAX=32 pz_pkg.sv pz_bch2_pkg.sv pz_enc_path.sv --top pz_enc_path
 read_slang -DFORMAL -G N_MAX=32 pz_pkg.sv pz_enc_syndrome_chk.sv --top pz_enc_syndrome_chk
 expose pz_enc_path/w:col_state_q pz_enc_path/w:col_parity_q
-expose pz_enc_syndrome_chk/w:col_syn_q pz_enc_syndrome_chk/w:col_par_q pz_enc_syndrome_chk/w:row_q pz_enc_syndrome_chk/w:in_block_q pz_enc_syndrome_chk/w:beat_q pz_enc_syndrome_chk/w:row_cfg_q pz_enc_syndrome_chk/w:col_cfg_q
-read_slang -DFORMAL pz_pkg.sv fv_enc_path.sv --top fv_enc_path
+expose pz_enc_syndrome_chk/w:col_syn_q pz_enc_syndrome_chk/w:col_syn3_q pz_enc_syndrome_chk/w:col_par_q pz_enc_syndrome_chk/w:row_q pz_enc_syndrome_chk/w:in_block_q pz_enc_syndrome_chk/w:beat_q pz_enc_syndrome_chk/w:row_cfg_q pz_enc_syndrome_chk/w:col_cfg_q
+read_slang -DFORMAL pz_pkg.sv pz_bch2_pkg.sv fv_enc_path.sv --top fv_enc_path
 prep -top fv_enc_path
 flatten
 
 [files]
 ../../rtl/pz_pkg.sv
+../../rtl/pz_bch2_pkg.sv
 ../../rtl/pz_enc_path.sv
 ../../dv/checkers/pz_enc_syndrome_chk.sv
 fv_enc_path.sv

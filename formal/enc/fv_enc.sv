@@ -19,7 +19,6 @@ module fv_enc
   // Grid of a 32 by 32 block
   // ===========================================================================
 
-  localparam int K = 26;
   localparam int ROWS = 32;
   localparam logic [1:0] KIND_ZERO = 2'd0;
   localparam logic [1:0] KIND_INFO = 2'd1;
@@ -29,7 +28,9 @@ module fv_enc
   // The encoder's block shape and beat description at N_MAX = 32, in the
   // field order of the encoder, so that the exposed registers read as these.
   typedef struct packed {
+    logic       row_t_m1;
     logic [1:0] row_code;
+    logic       col_t_m1;
     logic [1:0] col_code;
     logic       beats_m1;
     logic [4:0] lo_first;
@@ -51,25 +52,40 @@ module fv_enc
     logic [4:0] lo;
     logic [5:0] hi;
     logic [5:0] span;
+    logic       row_t_m1;
     logic [1:0] row_code;
+    logic       col_t_m1;
     logic [1:0] col_code;
   } beat_t;
 
-  // a shape that some setting of code 0 gives (Penzance-TPC specification,
-  // sections 3 and 14.1)
+  // k of (32,26) or (32,21)
+  function automatic int k_of(logic t_m1);
+    return code_k(CODE_32, t_m1);
+  endfunction
+
+  // a shape that some setting of size 0 gives (Penzance-TPC specification,
+  // sections 3, 14.1 and 17.1)
   function automatic logic shape_valid(shape_t shape);
+    int row_k;
+    int col_k;
+    row_k = k_of(shape.row_t_m1);
+    col_k = k_of(shape.col_t_m1);
     return shape.row_code == 2'd0 && shape.col_code == 2'd0 && shape.beats_m1 == 1'b0
-           && int'(shape.lo_first) < K && int'(shape.hi_last) == K
-           && int'(shape.info_row) < K && int'(shape.parity_row) == K
-           && int'(shape.info_end_row) == K - 1 && int'(shape.last_row) == ROWS - 1;
+           && int'(shape.lo_first) < row_k && int'(shape.hi_last) == row_k
+           && int'(shape.info_row) < col_k && int'(shape.parity_row) == col_k
+           && int'(shape.info_end_row) == col_k - 1 && int'(shape.last_row) == ROWS - 1;
   endfunction
 
   // row r of a block of that shape, one beat per row
   function automatic beat_t grid_row(shape_t shape, logic [4:0] row);
     beat_t result;
+    int    row_k;
+    int    col_k;
+    row_k = k_of(shape.row_t_m1);
+    col_k = k_of(shape.col_t_m1);
     if (row < shape.info_row) begin
       result.kind = KIND_ZERO;
-    end else if (int'(row) < K) begin
+    end else if (int'(row) < col_k) begin
       result.kind = KIND_INFO;
     end else if (int'(row) < ROWS - 1) begin
       result.kind = KIND_CPAR;
@@ -79,13 +95,15 @@ module fv_enc
     result.row_first  = 1'b1;
     result.row_last   = 1'b1;
     result.block_last = int'(row) == ROWS - 1;
-    result.info_last  = int'(row) == K - 1 && row >= shape.info_row;
+    result.info_last  = int'(row) == col_k - 1 && row >= shape.info_row;
     result.col_first  = row == shape.info_row;
     result.sob        = row == '0;
     result.lo         = shape.lo_first;
-    result.hi         = 6'(K);
-    result.span       = 6'(K) - 6'(shape.lo_first);
+    result.hi         = 6'(row_k);
+    result.span       = 6'(row_k) - 6'(shape.lo_first);
+    result.row_t_m1   = shape.row_t_m1;
     result.row_code   = 2'd0;
+    result.col_t_m1   = shape.col_t_m1;
     result.col_code   = 2'd0;
     return result;
   endfunction
@@ -123,7 +141,9 @@ module fv_enc
   logic                 path_sob;
   logic                 path_eob;
   logic [          1:0] path_row_code;
+  logic                 path_row_t_m1;
   logic [          1:0] path_col_code;
+  logic                 path_col_t_m1;
   logic [          5:0] path_offset;
   logic                 active;
   logic [          4:0] row;
@@ -152,7 +172,9 @@ module fv_enc
       .u_path_in_sob      (path_sob),
       .u_path_in_eob      (path_eob),
       .u_path_in_row_code (path_row_code),
+      .u_path_in_row_t_m1 (path_row_t_m1),
       .u_path_in_col_code (path_col_code),
+      .u_path_in_col_t_m1 (path_col_t_m1),
       .u_path_in_offset   (path_offset),
       .active_q           (active),
       .row_q              (row),
@@ -216,6 +238,7 @@ module fv_enc
                      && path_eob == expected.block_last && path_col_first == expected.col_first
                      && path_row_first && path_row_last && !path_beat
                      && path_row_code == 2'd0 && path_col_code == 2'd0
+                     && path_row_t_m1 == expected.row_t_m1 && path_col_t_m1 == expected.col_t_m1
                      && (path_kind != KIND_INFO
                          || (path_lo == expected.lo && path_hi == expected.hi
                              && int'(path_offset) < LANES));
@@ -261,7 +284,8 @@ module fv_enc
   // shape fields that the shortenings set at N_MAX = 32
   function automatic logic shape_of(shape_t shape, code_cfg_t row_cfg, code_cfg_t col_cfg);
     return shape.lo_first == row_cfg.short_len[LANE_W-1:0]
-           && shape.info_row == col_cfg.short_len[LANE_W-1:0];
+           && shape.info_row == col_cfg.short_len[LANE_W-1:0]
+           && shape.row_t_m1 == row_cfg.t_m1 && shape.col_t_m1 == col_cfg.t_m1;
   endfunction
 
   // ===========================================================================
@@ -287,8 +311,8 @@ module fv_enc
       assume (rst_n);
     end
     assume (enc_row.code == CODE_32 && enc_col.code == CODE_32);
-    assume (int'(enc_row.short_len) < K);
-    assume (int'(enc_col.short_len) < K);
+    assume (int'(enc_row.short_len) < k_of(enc_row.t_m1));
+    assume (int'(enc_col.short_len) < k_of(enc_col.t_m1));
     if (held_q && rst_n) begin
       assume (s_axis_info_tvalid);
       assume (s_axis_info_tdata == held_data_q);

@@ -4,14 +4,19 @@
 
 module fv_enc_path
   import pz_pkg::*;
+  import pz_bch2_pkg::*;
 #(
-    parameter int N_MAX = 32
+    parameter int N_MAX = 32,
+    // 0: both codes t = 1, 1: both t = 2, 2: each code's t free per block
+    parameter int T_MODE = 2
 ) (
     input logic                 clk,
     input logic                 rst_n,
     input logic                 beat_valid,
     input logic [SHORT_W-1:0]   row_short,
     input logic [SHORT_W-1:0]   col_short,
+    input logic                 row_t_m1,
+    input logic                 col_t_m1,
     input logic [        4:0]   pick_row,
     input logic [LANE_W-1:0]    pick_lane
 );
@@ -22,11 +27,11 @@ module fv_enc_path
 
   // One beat is one row at N_MAX = 32. The harness issues the rows of every
   // block in the order and kinds of the grid sequencer, with the information
-  // of a row already at its lanes, so the window needs no rotation.
-  localparam int K = 26;
+  // of a row already at its lanes, so the window needs no rotation. Each
+  // block's row and column codes are (32,26) or (32,21), free at its start.
   localparam int M = 5;
+  localparam int P = 2 * M;  // column state bits
   localparam int ROWS = 32;
-  localparam int PAR_ROW = K;
   localparam int LAST_ROW = ROWS - 1;
   localparam logic [1:0] KIND_ZERO = 2'd0;
   localparam logic [1:0] KIND_INFO = 2'd1;
@@ -41,9 +46,19 @@ module fv_enc_path
   logic [1:0]         kind;
   logic [LANES-1:0]   info;
 
-  // a block's shortenings are taken with its first row
-  assign row_cfg = row_q == '0 ? '{code: CODE_32, short_len: row_short} : row_cfg_q;
-  assign col_cfg = row_q == '0 ? '{code: CODE_32, short_len: col_short} : col_cfg_q;
+  function automatic int k_of(logic t_m1);
+    return code_k(CODE_32, t_m1);
+  endfunction
+
+  function automatic int degree_of(logic t_m1);
+    return t_m1 ? 2 * M : M;
+  endfunction
+
+  // a block's codes and shortenings are taken with its first row
+  assign row_cfg = row_q == '0 ? '{t_m1: row_t_m1, code: CODE_32, short_len: row_short}
+                 : row_cfg_q;
+  assign col_cfg = row_q == '0 ? '{t_m1: col_t_m1, code: CODE_32, short_len: col_short}
+                 : col_cfg_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,7 +75,7 @@ module fv_enc_path
   always_comb begin
     if (int'(row_q) < int'(col_cfg.short_len)) begin
       kind = KIND_ZERO;
-    end else if (int'(row_q) < PAR_ROW) begin
+    end else if (int'(row_q) < k_of(col_cfg.t_m1)) begin
       kind = KIND_INFO;
     end else if (int'(row_q) < LAST_ROW) begin
       kind = KIND_CPAR;
@@ -80,7 +95,7 @@ module fv_enc_path
   logic [LANES-1:0]            out_data;
   logic                        out_sob;
   logic                        out_eob;
-  logic [LANES-1:0][M-1:0]     col_state;
+  logic [LANES-1:0][P-1:0]     col_state;
   logic [LANES-1:0]            col_parity;
 
   pz_enc_path u_dut (
@@ -89,7 +104,7 @@ module fv_enc_path
       .in_valid    (beat_valid),
       .in_kind     (kind),
       .in_lo       (row_cfg.short_len[LANE_W-1:0]),
-      .in_hi       ((LANE_W + 1)'(K)),
+      .in_hi       ((LANE_W + 1)'(k_of(row_cfg.t_m1))),
       .in_row_first(1'b1),
       .in_row_last (1'b1),
       .in_col_first(int'(row_q) == int'(col_cfg.short_len)),
@@ -97,7 +112,9 @@ module fv_enc_path
       .in_sob      (row_q == '0),
       .in_eob      (int'(row_q) == LAST_ROW),
       .in_row_code (CODE_32),
+      .in_row_t_m1 (row_cfg.t_m1),
       .in_col_code (CODE_32),
+      .in_col_t_m1 (col_cfg.t_m1),
       .in_offset   (6'(row_cfg.short_len[LANE_W-1:0])),
       .in_window   ({{LANES{1'b0}}, info}),
 `ifdef FORMAL
@@ -140,6 +157,7 @@ module fv_enc_path
   end
 
   logic [LANES-1:0][M-1:0] check_syndrome_q;
+  logic [LANES-1:0][M-1:0] check_syndrome3_q;
   logic [LANES-1:0]        check_parity_q;
   logic [      4:0]        check_row;
   logic                    check_in_block;
@@ -153,6 +171,7 @@ module fv_enc_path
 `ifdef FORMAL
       // exposed by the proof script
       .col_syn_q  (check_syndrome_q),
+      .col_syn3_q (check_syndrome3_q),
       .col_par_q  (check_parity_q),
       .row_q      (check_row),
       .in_block_q (check_in_block),
@@ -190,8 +209,9 @@ module fv_enc_path
       assume (rst_n);
       assume (pick_row == pick_row_q && pick_lane == pick_lane_q);
     end
-    assume (int'(row_short) < K);
-    assume (int'(col_short) < K);
+    if (T_MODE < 2) assume (row_t_m1 == T_MODE[0] && col_t_m1 == T_MODE[0]);
+    assume (int'(row_short) < k_of(row_t_m1));
+    assume (int'(col_short) < k_of(col_t_m1));
   end
 
   // ===========================================================================
@@ -202,64 +222,82 @@ module fv_enc_path
 
   localparam int ORDER = (1 << M) - 1;
 
-  // a^(e+b) for every exponent e and state bit b
-  typedef logic [ORDER-1:0][M-1:0][M-1:0] power_table_t;
+  typedef logic [ORDER-1:0][M-1:0] powers_t;
 
-  function automatic power_table_t power_table();
-    power_table_t result;
+  function automatic powers_t alpha_powers();
+    powers_t result;
     logic [M-1:0] value;
     logic top;
     value = M'(1);
-    for (int e = 0; e < 2 * ORDER; e++) begin
-      for (int b = 0; b < M; b++) begin
-        if (e - b >= 0 && e - b < ORDER) result[e-b][b] = value;
-      end
-      top   = value[M-1];
-      value = value << 1;
+    for (int e = 0; e < ORDER; e++) begin
+      result[e] = value;
+      top       = value[M-1];
+      value     = value << 1;
       if (top) value = value ^ M'(POLY_M5);
     end
     return result;
   endfunction
 
-  localparam power_table_t POWERS = power_table();
+  localparam powers_t POWERS = alpha_powers();
+
+  function automatic logic [M-1:0] alpha_power(int e);
+    return POWERS[((e%ORDER)+ORDER)%ORDER];
+  endfunction
 
   // The column state after row r is the remainder of the column so far times
-  // x^m, and the checker's Horner sum is that column evaluated at a, so the
-  // sum is the state times a^-m for every row r. The parity rows shift the
-  // state out from the top, so after row r >= K its lowest r - K + 1 bits
-  // are clear.
-  logic                     check_open;
-  logic [4:0]               check_last;
-  logic [M-1:0]             state_weighed;
-  logic                     syndrome_tracks;
-  logic                     parity_tracks;
-  logic                     shifted_clear;
-  logic                     shortened_zero;
-  logic                     state_rows_coded;
+  // x^d (d = m or 2m), held left-aligned, and the checker's Horner sums are
+  // that column evaluated at a and a^3. So S1 is the state at a times a^-d,
+  // and for t = 2 S3 is the state at a^3 times a^-3d, for every row r. The
+  // two together fix all 2m state bits. The parity rows shift the state out
+  // from the top, so after row r the bits below the rows still to come are
+  // clear.
+  logic              check_open;
+  logic [4:0]        check_last;
+  logic [P-1:0]      pick_state;
+  logic [M-1:0]      state_at_alpha;
+  logic [M-1:0]      state_at_cube;
+  logic              syndrome_tracks;
+  logic              parity_tracks;
+  logic              shifted_clear;
+  logic              shortened_zero;
+  logic              state_rows_coded;
 
   // checker sums with the beat of this cycle
   logic [LANES-1:0][M-1:0] check_syndrome;
+  logic [LANES-1:0][M-1:0] check_syndrome3;
   logic [LANES-1:0]        check_parity;
 
   // settings of the block at the checker
   logic [SHORT_W-1:0] block_row_short;
   logic [SHORT_W-1:0] block_col_short;
+  logic               block_row_t_m1;
+  logic               block_col_t_m1;
 
   assign block_row_short = out_valid && out_sob ? row_cfg_delay_q[PATH_LAT-1].short_len
                          : check_row_cfg.short_len;
   assign block_col_short = out_valid && out_sob ? col_cfg_delay_q[PATH_LAT-1].short_len
                          : check_col_cfg.short_len;
+  assign block_row_t_m1  = out_valid && out_sob ? row_cfg_delay_q[PATH_LAT-1].t_m1
+                         : check_row_cfg.t_m1;
+  assign block_col_t_m1  = out_valid && out_sob ? col_cfg_delay_q[PATH_LAT-1].t_m1
+                         : check_col_cfg.t_m1;
 
   assign check_open = out_valid || check_in_block;
   assign check_last = !out_valid ? check_row - 1'b1 : out_sob ? '0 : check_row;
 
+  function automatic logic [M-1:0] times_alpha(logic [M-1:0] value);
+    return {value[M-2:0], 1'b0} ^ (value[M-1] ? M'(POLY_M5) : '0);
+  endfunction
+
   always_comb begin
     for (int c = 0; c < LANES; c++) begin
-      check_syndrome[c] = out_valid && out_sob ? '0 : check_syndrome_q[c];
-      check_parity[c]   = out_valid && out_sob ? 1'b0 : check_parity_q[c];
+      check_syndrome[c]  = out_valid && out_sob ? '0 : check_syndrome_q[c];
+      check_syndrome3[c] = out_valid && out_sob ? '0 : check_syndrome3_q[c];
+      check_parity[c]    = out_valid && out_sob ? 1'b0 : check_parity_q[c];
       if (out_valid && int'(check_last) < LAST_ROW) begin
-        check_syndrome[c] = {check_syndrome[c][M-2:0], 1'b0} ^ (check_syndrome[c][M-1]
-                            ? M'(POLY_M5) : '0) ^ M'(out_data[c]);
+        check_syndrome[c]  = times_alpha(check_syndrome[c]) ^ M'(out_data[c]);
+        check_syndrome3[c] = times_alpha(times_alpha(times_alpha(check_syndrome3[c])))
+                             ^ M'(out_data[c]);
       end
       if (out_valid && out_data[c]) begin
         check_parity[c] = !check_parity[c];
@@ -267,24 +305,37 @@ module fv_enc_path
     end
   end
 
+  // state bit b of the left-aligned state stands for x^(b - P + d)
   always_comb begin
-    state_weighed = '0;
-    for (int b = 0; b < M; b++) begin
-      if (col_state[pick_lane][b]) state_weighed ^= POWERS[ORDER-M][b];
+    int degree;
+    degree         = degree_of(block_col_t_m1);
+    pick_state     = col_state[pick_lane];
+    state_at_alpha = '0;
+    state_at_cube  = '0;
+    for (int b = 0; b < P; b++) begin
+      if (pick_state[b] && b >= P - degree) begin
+        state_at_alpha ^= alpha_power(b - P);
+        state_at_cube ^= alpha_power(3 * (b - P));
+      end
     end
   end
 
   always_comb begin
-    syndrome_tracks = int'(check_last) == LAST_ROW || check_syndrome[pick_lane] == state_weighed;
+    int clear_bits;
+    syndrome_tracks = int'(check_last) == LAST_ROW
+                      || (check_syndrome[pick_lane] == state_at_alpha
+                          && (!block_col_t_m1 || check_syndrome3[pick_lane] == state_at_cube));
     parity_tracks   = int'(check_last) == LAST_ROW || check_parity[pick_lane] == col_parity[pick_lane];
-    shifted_clear   = 1'b1;
-    for (int r = PAR_ROW; r < LAST_ROW; r++) begin
-      if (int'(check_last) == r && (col_state[pick_lane] & M'((1 << (r - PAR_ROW + 1)) - 1)) != '0)
-      begin
-        shifted_clear = 1'b0;
-      end
+    if (int'(check_last) < k_of(block_col_t_m1)) begin
+      clear_bits = P - degree_of(block_col_t_m1);
+    end else begin
+      clear_bits = P - (LAST_ROW - 1 - int'(check_last));
     end
-    shortened_zero = check_syndrome == '0 && check_parity == '0;
+    shifted_clear = 1'b1;
+    for (int b = 0; b < P; b++) begin
+      if (b < clear_bits && pick_state[b]) shifted_clear = 1'b0;
+    end
+    shortened_zero = check_syndrome == '0 && check_syndrome3 == '0 && check_parity == '0;
   end
 
   // Every information row but the picked one is zero, so every column that
@@ -292,25 +343,45 @@ module fv_enc_path
   // column is clear.
   typedef logic [LANES-1:0][LANES-1:0] lane_words_t;
 
-  function automatic lane_words_t unit_codewords();
-    lane_words_t result;
+  // x^e mod g(x) of the row code, degree d
+  function automatic logic [P-1:0] x_power(logic t_m1, int e);
+    logic [P-1:0] r;
+    logic [P-1:0] poly;
+    logic top;
+    int degree;
+    degree = degree_of(t_m1);
+    poly   = t_m1 ? P'(GEN2_M5) : P'(POLY_M5);
+    r      = P'(1);
+    for (int i = 0; i < e; i++) begin
+      top = r[degree-1];
+      r   = (r << 1) & P'((1 << degree) - 1);
+      if (top) r = r ^ poly;
+    end
+    return r;
+  endfunction
+
+  function automatic lane_words_t unit_codewords(logic t_m1);
+    lane_words_t  result;
+    logic [P-1:0] parity;
     result = '0;
-    for (int lane = 0; lane < K; lane++) begin
+    for (int lane = 0; lane < k_of(t_m1); lane++) begin
       result[lane] = LANES'(1) << lane;
-      for (int e = 0; e < M; e++) begin
-        result[lane][LANES-2-e] = POWERS[LANES-2-lane][0][e];
+      parity       = x_power(t_m1, LANES - 2 - lane);
+      for (int e = 0; e < degree_of(t_m1); e++) begin
+        result[lane][LANES-2-e] = parity[e];
       end
       result[lane][LANES-1] = ^result[lane][LANES-2:0];
     end
     return result;
   endfunction
 
-  localparam lane_words_t UNIT_CODEWORDS = unit_codewords();
+  localparam lane_words_t UNIT_CODEWORDS_T1 = unit_codewords(1'b0);
+  localparam lane_words_t UNIT_CODEWORDS_T2 = unit_codewords(1'b1);
 
   logic [LANES-1:0] picked_word;
 
-  assign picked_word = int'(pick_lane) >= int'(block_row_short) && int'(pick_lane) < K
-                       ? UNIT_CODEWORDS[pick_lane] : '0;
+  assign picked_word = int'(pick_lane) < int'(block_row_short) ? '0
+                     : block_row_t_m1 ? UNIT_CODEWORDS_T2[pick_lane] : UNIT_CODEWORDS_T1[pick_lane];
 
   always_comb begin
     state_rows_coded = 1'b1;
@@ -318,6 +389,7 @@ module fv_enc_path
       if (col_state[c] != (picked_word[c] ? col_state[pick_lane] : '0)
           || col_parity[c] != (picked_word[c] && col_parity[pick_lane])
           || check_syndrome[c] != (picked_word[c] ? check_syndrome[pick_lane] : '0)
+          || check_syndrome3[c] != (picked_word[c] ? check_syndrome3[pick_lane] : '0)
           || check_parity[c] != (picked_word[c] && check_parity[pick_lane])) begin
         state_rows_coded = 1'b0;
       end
@@ -347,8 +419,10 @@ module fv_enc_path
         if (row_delay_q[j] != chain_row
             || (row_delay_q[j] != '0
                 && (row_cfg_delay_q[j] != chain_row_cfg || col_cfg_delay_q[j] != chain_col_cfg))
-            || row_cfg_delay_q[j].code != CODE_32 || int'(row_cfg_delay_q[j].short_len) >= K
-            || col_cfg_delay_q[j].code != CODE_32 || int'(col_cfg_delay_q[j].short_len) >= K) begin
+            || row_cfg_delay_q[j].code != CODE_32
+            || int'(row_cfg_delay_q[j].short_len) >= k_of(row_cfg_delay_q[j].t_m1)
+            || col_cfg_delay_q[j].code != CODE_32
+            || int'(col_cfg_delay_q[j].short_len) >= k_of(col_cfg_delay_q[j].t_m1)) begin
           beats_chained = 1'b0;
         end
         chain_row     = row_delay_q[j] + 1'b1;
@@ -365,7 +439,8 @@ module fv_enc_path
   f_check_setting :
   assert property (@(posedge clk)
       !rst_n || !check_in_block || (check_row_cfg.code == CODE_32 && check_col_cfg.code == CODE_32
-      && int'(check_row_cfg.short_len) < K && int'(check_col_cfg.short_len) < K));
+      && int'(check_row_cfg.short_len) < k_of(check_row_cfg.t_m1)
+      && int'(check_col_cfg.short_len) < k_of(check_col_cfg.t_m1)));
 
   f_beats_chained :
   assert property (@(posedge clk) !rst_n || beats_chained);
