@@ -98,6 +98,27 @@ module fv_enc_path
   logic [LANES-1:0][P-1:0]     col_state;
   logic [LANES-1:0]            col_parity;
 
+  // datapath stage registers, exposed by the proof script
+  typedef struct packed {
+    logic             valid;
+    logic [1:0]       kind;
+    logic             row_first;
+    logic             row_last;
+    logic             col_first;
+    logic             beat;
+    logic             sob;
+    logic             eob;
+    logic [2:0]       row_index;
+    logic [2:0]       col_index;
+    logic [LANES-1:0] data;
+  } stage_t;
+
+  stage_t           place;
+  stage_t           term;
+  stage_t           coded;
+  logic [P-1:0]     term_value;
+  logic             term_parity;
+
   pz_enc_path u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -121,6 +142,38 @@ module fv_enc_path
       // exposed by the proof script
       .col_state_q (col_state),
       .col_parity_q(col_parity),
+      .place_valid_q    (place.valid),
+      .place_kind_q     (place.kind),
+      .place_row_first_q(place.row_first),
+      .place_row_last_q (place.row_last),
+      .place_col_first_q(place.col_first),
+      .place_beat_q     (place.beat),
+      .place_sob_q      (place.sob),
+      .place_eob_q      (place.eob),
+      .place_row_index_q(place.row_index),
+      .place_col_index_q(place.col_index),
+      .place_data_q     (place.data),
+      .term_valid_q     (term.valid),
+      .term_kind_q      (term.kind),
+      .term_row_first_q (term.row_first),
+      .term_row_last_q  (term.row_last),
+      .term_col_first_q (term.col_first),
+      .term_beat_q      (term.beat),
+      .term_sob_q       (term.sob),
+      .term_eob_q       (term.eob),
+      .term_row_index_q (term.row_index),
+      .term_col_index_q (term.col_index),
+      .term_data_q      (term.data),
+      .term_q           (term_value),
+      .term_parity_q    (term_parity),
+      .row_valid_q      (coded.valid),
+      .row_kind_q       (coded.kind),
+      .row_col_first_q  (coded.col_first),
+      .row_beat_q       (coded.beat),
+      .row_sob_q        (coded.sob),
+      .row_eob_q        (coded.eob),
+      .row_col_index_q  (coded.col_index),
+      .row_data_q       (coded.data),
 `endif
       .out_valid   (out_valid),
       .out_data    (out_data),
@@ -244,30 +297,150 @@ module fv_enc_path
     return POWERS[((e%ORDER)+ORDER)%ORDER];
   endfunction
 
-  // The column state after row r is the remainder of the column so far times
-  // x^d (d = m or 2m), held left-aligned, and the checker's Horner sums are
-  // that column evaluated at a and a^3. So S1 is the state at a times a^-d,
-  // and for t = 2 S3 is the state at a^3 times a^-3d, for every row r. The
-  // two together fix all 2m state bits. The parity rows shift the state out
-  // from the top, so after row r the bits below the rows still to come are
-  // clear.
-  logic              check_open;
-  logic [4:0]        check_last;
-  logic [P-1:0]      pick_state;
-  logic [M-1:0]      state_at_alpha;
-  logic [M-1:0]      state_at_cube;
-  logic              syndrome_tracks;
-  logic              parity_tracks;
-  logic              shifted_clear;
-  logic              shortened_zero;
-  logic              state_rows_coded;
+  // x^e mod g(x) of a t = 1 or t = 2 code of size 0, degree m or 2m
+  function automatic logic [P-1:0] x_power(logic t_m1, int e);
+    logic [P-1:0] r;
+    logic [P-1:0] poly;
+    logic top;
+    int degree;
+    degree = degree_of(t_m1);
+    poly   = t_m1 ? P'(GEN2_M5) : P'(POLY_M5);
+    r      = P'(1);
+    for (int i = 0; i < e; i++) begin
+      top = r[degree-1];
+      r   = (r << 1) & P'((1 << degree) - 1);
+      if (top) r = r ^ poly;
+    end
+    return r;
+  endfunction
 
-  // checker sums with the beat of this cycle
-  logic [LANES-1:0][M-1:0] check_syndrome;
-  logic [LANES-1:0][M-1:0] check_syndrome3;
-  logic [LANES-1:0]        check_parity;
+  // Codeword of a single information bit at position j: position i < 31
+  // stands for x^(30-i), so the parity of x^(30-j) is its remainder, placed at
+  // positions 30-e, and position 31 is the overall parity. The same words
+  // serve a row (lane j) and a column (row j).
+  typedef logic [LANES-1:0][LANES-1:0] unit_words_t;
 
-  // settings of the block at the checker
+  function automatic unit_words_t unit_codewords(logic t_m1);
+    unit_words_t  result;
+    logic [P-1:0] parity;
+    result = '0;
+    for (int j = 0; j < k_of(t_m1); j++) begin
+      result[j] = LANES'(1) << j;
+      parity    = x_power(t_m1, LANES - 2 - j);
+      for (int e = 0; e < degree_of(t_m1); e++) begin
+        result[j][LANES-2-e] = parity[e];
+      end
+      result[j][LANES-1] = ^result[j][LANES-2:0];
+    end
+    return result;
+  endfunction
+
+  localparam unit_words_t UNIT_T1 = unit_codewords(1'b0);
+  localparam unit_words_t UNIT_T2 = unit_codewords(1'b1);
+
+  // Expected column registers after row r of a block whose only information
+  // bit sits in row p, for a column that the picked row's codeword sets:
+  //   datapath state   x^(r-p+d) mod g(x), held left-aligned, for p <= r < k,
+  //                    then shifted up once per column parity row;
+  //   datapath parity  parity of the column's rows 0 to min(r, 30);
+  //   checker sums     Horner sums at a and a^3 of rows 0 to min(r, 30), and
+  //                    the parity of rows 0 to r.
+  typedef struct packed {
+    logic [P-1:0] state;
+    logic         parity;
+    logic [M-1:0] syndrome;
+    logic [M-1:0] syndrome3;
+    logic         check_parity;
+  } column_t;
+
+  typedef column_t [1:0][ROWS-1:0][ROWS-1:0] column_table_t;
+
+  function automatic column_table_t column_table();
+    column_table_t result;
+    unit_words_t   words;
+    int            degree;
+    int            k;
+    int            weighed;
+    for (int t = 0; t < 2; t++) begin
+      words  = t == 1 ? UNIT_T2 : UNIT_T1;
+      degree = degree_of(t[0]);
+      k      = k_of(t[0]);
+      for (int p = 0; p < ROWS; p++) begin
+        for (int r = 0; r < ROWS; r++) begin
+          result[t][p][r] = '0;
+          if (p < k && r >= p) begin
+            if (r < k) begin
+              result[t][p][r].state = x_power(t[0], r - p + degree) << (P - degree);
+            end else begin
+              result[t][p][r].state = (x_power(t[0], k - 1 - p + degree) << (P - degree))
+                                      << (r - k + 1);
+            end
+          end
+          weighed = r < LAST_ROW ? r : LAST_ROW - 1;
+          for (int i = 0; i <= weighed; i++) begin
+            if (words[p][i]) begin
+              result[t][p][r].parity ^= 1'b1;
+              result[t][p][r].syndrome ^= alpha_power(weighed - i);
+              result[t][p][r].syndrome3 ^= alpha_power(3 * (weighed - i));
+            end
+          end
+          result[t][p][r].check_parity = ^(words[p] & LANES'((64'(1) << (r + 1)) - 1));
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  localparam column_table_t COLUMNS = column_table();
+
+  // LFSR input term of a single bit in lane j, x^(30-j) mod g(x)
+  typedef logic [1:0][LANES-1:0][P-1:0] lane_terms_t;
+
+  function automatic lane_terms_t lane_terms();
+    lane_terms_t result;
+    for (int t = 0; t < 2; t++) begin
+      for (int j = 0; j < LANES - 1; j++) begin
+        result[t][j] = x_power(t[0], LANES - 2 - j);
+      end
+      result[t][LANES-1] = '0;
+    end
+    return result;
+  endfunction
+
+  localparam lane_terms_t LANE_TERMS = lane_terms();
+
+  // Table entries of the picked row and lane, for either t. Each is chosen
+  // by comparing the pick with every constant index, because a variable index
+  // into a large constant becomes a wide shifter in the solver.
+  logic    [1:0][LANES-1:0] row_word;
+  logic    [1:0][LANES-1:0] column_word;
+  logic    [1:0][  P-1:0]   lane_term;
+  column_t [1:0][ROWS-1:0]  column_rows;
+
+  always_comb begin
+    row_word    = '0;
+    column_word = '0;
+    lane_term   = '0;
+    column_rows = '0;
+    for (int i = 0; i < LANES; i++) begin
+      if (int'(pick_lane) == i) begin
+        row_word[0]  = UNIT_T1[i];
+        row_word[1]  = UNIT_T2[i];
+        lane_term[0] = LANE_TERMS[0][i];
+        lane_term[1] = LANE_TERMS[1][i];
+      end
+      if (int'(pick_row) == i) begin
+        column_word[0] = UNIT_T1[i];
+        column_word[1] = UNIT_T2[i];
+        column_rows[0] = COLUMNS[0][i];
+        column_rows[1] = COLUMNS[1][i];
+      end
+    end
+  end
+
+  // rows and settings of the block at the checker, with the beat of this cycle
+  logic               check_open;
+  logic [4:0]         check_last;
   logic [SHORT_W-1:0] block_row_short;
   logic [SHORT_W-1:0] block_col_short;
   logic               block_row_t_m1;
@@ -284,6 +457,11 @@ module fv_enc_path
 
   assign check_open = out_valid || check_in_block;
   assign check_last = !out_valid ? check_row - 1'b1 : out_sob ? '0 : check_row;
+
+  // checker sums with the beat of this cycle
+  logic [LANES-1:0][M-1:0] check_syndrome;
+  logic [LANES-1:0][M-1:0] check_syndrome3;
+  logic [LANES-1:0]        check_parity;
 
   function automatic logic [M-1:0] times_alpha(logic [M-1:0] value);
     return {value[M-2:0], 1'b0} ^ (value[M-1] ? M'(POLY_M5) : '0);
@@ -305,96 +483,120 @@ module fv_enc_path
     end
   end
 
-  // state bit b of the left-aligned state stands for x^(b - P + d)
-  always_comb begin
-    int degree;
-    degree         = degree_of(block_col_t_m1);
-    pick_state     = col_state[pick_lane];
-    state_at_alpha = '0;
-    state_at_cube  = '0;
-    for (int b = 0; b < P; b++) begin
-      if (pick_state[b] && b >= P - degree) begin
-        state_at_alpha ^= alpha_power(b - P);
-        state_at_cube ^= alpha_power(3 * (b - P));
-      end
-    end
-  end
-
-  always_comb begin
-    int clear_bits;
-    syndrome_tracks = int'(check_last) == LAST_ROW
-                      || (check_syndrome[pick_lane] == state_at_alpha
-                          && (!block_col_t_m1 || check_syndrome3[pick_lane] == state_at_cube));
-    parity_tracks   = int'(check_last) == LAST_ROW || check_parity[pick_lane] == col_parity[pick_lane];
-    if (int'(check_last) < k_of(block_col_t_m1)) begin
-      clear_bits = P - degree_of(block_col_t_m1);
-    end else begin
-      clear_bits = P - (LAST_ROW - 1 - int'(check_last));
-    end
-    shifted_clear = 1'b1;
-    for (int b = 0; b < P; b++) begin
-      if (b < clear_bits && pick_state[b]) shifted_clear = 1'b0;
-    end
-    shortened_zero = check_syndrome == '0 && check_syndrome3 == '0 && check_parity == '0;
-  end
-
-  // Every information row but the picked one is zero, so every column that
-  // the picked row's codeword sets holds the same state, and every other
-  // column is clear.
-  typedef logic [LANES-1:0][LANES-1:0] lane_words_t;
-
-  // x^e mod g(x) of the row code, degree d
-  function automatic logic [P-1:0] x_power(logic t_m1, int e);
-    logic [P-1:0] r;
-    logic [P-1:0] poly;
-    logic top;
-    int degree;
-    degree = degree_of(t_m1);
-    poly   = t_m1 ? P'(GEN2_M5) : P'(POLY_M5);
-    r      = P'(1);
-    for (int i = 0; i < e; i++) begin
-      top = r[degree-1];
-      r   = (r << 1) & P'((1 << degree) - 1);
-      if (top) r = r ^ poly;
-    end
-    return r;
-  endfunction
-
-  function automatic lane_words_t unit_codewords(logic t_m1);
-    lane_words_t  result;
-    logic [P-1:0] parity;
-    result = '0;
-    for (int lane = 0; lane < k_of(t_m1); lane++) begin
-      result[lane] = LANES'(1) << lane;
-      parity       = x_power(t_m1, LANES - 2 - lane);
-      for (int e = 0; e < degree_of(t_m1); e++) begin
-        result[lane][LANES-2-e] = parity[e];
-      end
-      result[lane][LANES-1] = ^result[lane][LANES-2:0];
-    end
-    return result;
-  endfunction
-
-  localparam lane_words_t UNIT_CODEWORDS_T1 = unit_codewords(1'b0);
-  localparam lane_words_t UNIT_CODEWORDS_T2 = unit_codewords(1'b1);
-
+  // The block is nonzero only when the picked row is an information row and
+  // the picked lane an information lane. Its columns are then the picked
+  // column codeword where the picked row codeword is set, and clear elsewhere.
+  logic             picked_on;
   logic [LANES-1:0] picked_word;
+  column_t          picked_column;
+  logic             columns_known;
 
-  assign picked_word = int'(pick_lane) < int'(block_row_short) ? '0
-                     : block_row_t_m1 ? UNIT_CODEWORDS_T2[pick_lane] : UNIT_CODEWORDS_T1[pick_lane];
+  assign picked_on = int'(pick_row) >= int'(block_col_short) && int'(pick_row) < k_of(block_col_t_m1)
+                   && int'(pick_lane) >= int'(block_row_short) && int'(pick_lane) < k_of(block_row_t_m1);
+  assign picked_word   = picked_on ? row_word[block_row_t_m1] : '0;
+  assign picked_column = column_rows[block_col_t_m1][check_last];
+
+  // The datapath's column parity keeps the last block's overall parity row
+  // until the next block's first information row clears it.
+  logic parity_kept;
+
+  assign parity_kept = check_open && int'(check_last) >= int'(block_col_short);
 
   always_comb begin
-    state_rows_coded = 1'b1;
+    column_t expected;
+    columns_known = 1'b1;
     for (int c = 0; c < LANES; c++) begin
-      if (col_state[c] != (picked_word[c] ? col_state[pick_lane] : '0)
-          || col_parity[c] != (picked_word[c] && col_parity[pick_lane])
-          || check_syndrome[c] != (picked_word[c] ? check_syndrome[pick_lane] : '0)
-          || check_syndrome3[c] != (picked_word[c] ? check_syndrome3[pick_lane] : '0)
-          || check_parity[c] != (picked_word[c] && check_parity[pick_lane])) begin
-        state_rows_coded = 1'b0;
+      expected = picked_word[c] ? picked_column : '0;
+      if (col_state[c] != expected.state || (parity_kept && col_parity[c] != expected.parity)
+          || check_syndrome[c] != expected.syndrome || check_parity[c] != expected.check_parity
+          || (block_col_t_m1 && check_syndrome3[c] != expected.syndrome3)) begin
+        columns_known = 1'b0;
       end
     end
   end
+
+  // Every beat in a datapath stage holds the grid row of its row and block:
+  // the picked bit in the picked row before the row parity, the picked row
+  // codeword after it, and at the output the row codeword wherever the picked
+  // column codeword is set.
+  function automatic logic on_of(code_cfg_t row_cfg, code_cfg_t col_cfg);
+    return int'(pick_row) >= int'(col_cfg.short_len) && int'(pick_row) < k_of(col_cfg.t_m1)
+           && int'(pick_lane) >= int'(row_cfg.short_len) && int'(pick_lane) < k_of(row_cfg.t_m1);
+  endfunction
+
+  function automatic logic [LANES-1:0] info_of(logic [4:0] row, code_cfg_t row_cfg,
+                                               code_cfg_t col_cfg);
+    return on_of(row_cfg, col_cfg) && row == pick_row ? LANES'(1) << pick_lane : '0;
+  endfunction
+
+  function automatic logic [LANES-1:0] word_of(code_cfg_t row_cfg);
+    return row_word[row_cfg.t_m1];
+  endfunction
+
+  function automatic logic [1:0] kind_of(logic [4:0] row, code_cfg_t col_cfg);
+    if (int'(row) < int'(col_cfg.short_len)) return KIND_ZERO;
+    if (int'(row) < k_of(col_cfg.t_m1)) return KIND_INFO;
+    if (int'(row) < LAST_ROW) return KIND_CPAR;
+    return KIND_COVR;
+  endfunction
+
+  function automatic logic stage_known(stage_t stage, logic [4:0] row, code_cfg_t row_cfg,
+                                       code_cfg_t col_cfg, logic [LANES-1:0] data);
+    return stage.kind == kind_of(row, col_cfg) && stage.row_first && stage.row_last
+           && stage.col_first == (int'(row) == int'(col_cfg.short_len)) && !stage.beat
+           && stage.sob == (row == '0) && stage.eob == (int'(row) == LAST_ROW)
+           && stage.row_index == {row_cfg.t_m1, CODE_32} && stage.col_index == {col_cfg.t_m1, CODE_32}
+           && stage.data == data;
+  endfunction
+
+  // fields that the last stage no longer carries
+  assign coded.row_first = 1'b1;
+  assign coded.row_last  = 1'b1;
+  assign coded.row_index = {row_cfg_delay_q[2].t_m1, CODE_32};
+
+  logic       pipeline_known;
+  logic [4:0] out_row;
+  code_cfg_t  out_row_cfg;
+  code_cfg_t  out_col_cfg;
+  logic       out_on;
+
+  assign out_row     = row_delay_q[3];
+  assign out_row_cfg = row_cfg_delay_q[3];
+  assign out_col_cfg = col_cfg_delay_q[3];
+  assign out_on      = on_of(out_row_cfg, out_col_cfg)
+                       && column_word[out_col_cfg.t_m1][out_row];
+
+  always_comb begin
+    logic [LANES-1:0] term_info;
+    term_info      = info_of(row_delay_q[1], row_cfg_delay_q[1], col_cfg_delay_q[1]);
+    pipeline_known = place.valid == flight_q[0] && term.valid == flight_q[1]
+                     && coded.valid == flight_q[2] && out_valid == flight_q[3];
+    if (flight_q[0]
+        && !stage_known(place, row_delay_q[0], row_cfg_delay_q[0], col_cfg_delay_q[0],
+                        info_of(row_delay_q[0], row_cfg_delay_q[0], col_cfg_delay_q[0]))) begin
+      pipeline_known = 1'b0;
+    end
+    if (flight_q[1]
+        && (!stage_known(term, row_delay_q[1], row_cfg_delay_q[1], col_cfg_delay_q[1], term_info)
+            || term_parity != (term_info != '0)
+            || term_value != (term_info != '0 ? lane_term[row_cfg_delay_q[1].t_m1] : '0))) begin
+      pipeline_known = 1'b0;
+    end
+    if (flight_q[2]
+        && !stage_known(coded, row_delay_q[2], row_cfg_delay_q[2], col_cfg_delay_q[2],
+                        info_of(row_delay_q[2], row_cfg_delay_q[2], col_cfg_delay_q[2]) != '0
+                        ? word_of(row_cfg_delay_q[2]) : '0)) begin
+      pipeline_known = 1'b0;
+    end
+    if (flight_q[3]
+        && (out_sob != (out_row == '0) || out_eob != (int'(out_row) == LAST_ROW)
+            || out_data != (out_on ? word_of(out_row_cfg) : '0))) begin
+      pipeline_known = 1'b0;
+    end
+  end
+
+  f_pipeline_known :
+  assert property (@(posedge clk) !rst_n || pipeline_known);
 
   f_check_one_beat_rows :
   assert property (@(posedge clk) !rst_n || !check_beat);
@@ -448,13 +650,7 @@ module fv_enc_path
   f_check_row :
   assert property (@(posedge clk) !rst_n || check_row == row_q - 5'(in_flight));
 
-  f_column_state :
-  assert property (@(posedge clk)
-      !rst_n || !check_open || int'(check_last) < int'(block_col_short)
-      || (syndrome_tracks && parity_tracks && shifted_clear && state_rows_coded));
-
-  f_shortened_rows :
-  assert property (@(posedge clk)
-      !rst_n || !check_open || int'(check_last) >= int'(block_col_short) || shortened_zero);
+  f_columns_known :
+  assert property (@(posedge clk) !rst_n || columns_known);
 
 endmodule
