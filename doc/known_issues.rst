@@ -21,16 +21,6 @@ a known data corruption or a hang.
        features still to come. The test step is 2,258 s of it, and the link
        top's simulation build alone takes 700 s. The run on eight cores
        was not measured.
-   * - Encoder datapath proof with t = 2 codes
-     - The enc_path proof (k-induction, depth 6) now leaves each block's row
-       and column t free and tests S3 of the t = 2 lines. Its base case
-       passes, and its induction step did not finish within the run's
-       600 s limit, so ``make formal`` fails on it. With both codes held at
-       t = 2 the induction step did not finish in five minutes, an abc pdr
-       run stopped at 420 s, and a bounded run from reset (depth 40) did not
-       reach its depth. The t = 2 parities are checked in simulation only
-       (encoder unit cases t2_b2b, t2_stalls and t2_sob, and the N_MAX = 256
-       cases), against the model and against galois BCH product codes.
    * - Hold margin in layout (make pnr)
      - Every unit meets hold at both corners, but only lat_ctrl keeps the
        margin that the hold repair aims at (20 ps, 40 ps on out_release).

@@ -1861,30 +1861,36 @@ whole-encoder run shows that every row entering the datapath is the next row
 of its block's grid. In simulation the same rule runs as an assertion of
 ``pz_enc`` (``a_grid_order``) at every code size. The datapath run shows that
 such rows give zero syndromes. Both are unbounded (k-induction). The depth
-is the induction length, which spans the four datapath stages and the issue
-register. The runs are given in the table below, with the elapsed time of a
-run of sby alone on one core of a shared machine.
+of the whole-encoder run spans the four datapath stages and the issue
+register. The datapath harness states the contents of every stage register,
+so its induction is over one cycle, which is depth 2 because the clocked
+properties compare the values before each edge. The runs are given in the
+table below, with the processor time that sby reports and the elapsed time
+of a run of sby alone on a shared machine.
 
-==========  =====================================  ==============  =====  =====  ======================
-Run         Checked                                Engine          Mode   Depth  Time
-==========  =====================================  ==============  =====  =====  ======================
-enc         rows issued to the datapath follow     smtbmc (yices)  prove  6      9 s
+==========  =====================================  =================  =====  =====  ===================
+Run         Checked                                Engine             Mode   Depth  Time
+==========  =====================================  =================  =====  =====  ===================
+enc         rows issued to the datapath follow     smtbmc (yices)     prove  6      2 s (4 s elapsed)
             the grid of the setting offered at
             their block's start, in order, with
             nothing skipped
-enc_path    every row and column of every block,   smtbmc (yices)  prove  6      not finished in 600 s
-            shortened positions and framing at
+enc_path    every row and column of every block,   smtbmc (bitwuzla)  prove  2      104 s (171 s
+            shortened positions and framing at                                          elapsed)
             the datapath output
-==========  =====================================  ==============  =====  =====  ======================
+==========  =====================================  =================  =====  =====  ===================
 
-The datapath run passed in 30 s while every block had t = 1. With each
-block's row and column t free, its base case passes and its induction step
-did not finish within the run's 600 s limit, so the run fails (known
-issues). The harness parameter T_MODE can hold both codes at t = 1 (0) or
-t = 2 (1) instead of leaving them free (2). The t = 2 run did not finish its
-induction step in five minutes either, an abc pdr run of the free harness
-stopped at its 420 s limit, and a bounded run from reset (mode bmc, depth
-40) did not reach that depth in the time it was given.
+With yices the datapath run's induction step did not finish within 600 s,
+so it runs on bitwuzla. The harness parameter T_MODE can hold both codes at
+t = 1 (0) or t = 2 (1), and the shipped run leaves each block's row and
+column t free (2), so changes between t = 1 and t = 2 codes on back-to-back
+blocks are covered.
+
+The test of S3 was checked on a copy of the datapath whose t = 2 codes use
+an LFSR of m1(x) alone (generator m1(x), m parity rows and columns). The
+datapath run fails on it, and a bounded run from reset that keeps only the
+checker's properties fails the row property at step 6 on a t = 2 row with
+S1 = 0 and even parity but S3 != 0.
 
 In the whole-encoder run the settings (t and shortening of each code),
 input gaps, start markers, discards, information bits and sink stalls are
@@ -1902,14 +1908,27 @@ reaches its control, so zero syndromes for every block with a single set
 information bit give zero syndromes for every block. The datapath harness
 therefore sets one information bit per block, at a row and lane held for the
 run, and gives the rows of back-to-back blocks in grid order with free input
-gaps and free row and column codes and shortenings for each block. The
-harness states as properties that the rows and settings of the beats in the
-datapath follow one another, that the checker's column S1 after each row
-equals the datapath's column state at a times a^-d (d = m or 2m), and for a
-t = 2 column that S3 equals the state at a^3 times a^-3d (the two fix all 2m
-state bits), that the columns set by the picked row's codeword hold equal
-states and sums and every other column is clear, and that the column parity
-rows clear the state from its low end.
+gaps and free row and column codes and shortenings for each block. Every
+register of such a block is then a known function of the picked row and
+lane, the block's codes and shortenings and the last row that left the
+datapath, and the harness states it as a property:
+
+* each beat in a datapath stage carries its row's kind, framing and code
+  indices, and its data is the picked bit before the row parity, the picked
+  row codeword after it, and at the output the row codeword wherever the
+  picked column codeword is set;
+* each column state set by the picked row codeword is x^(r-p+d) mod g(x),
+  held left-aligned, after information row r of a block whose bit is in row
+  p (d = m or 2m), and is shifted up once per column parity row;
+* the checker's column S1, S3 and parity and the datapath's column parity
+  are those of the picked column codeword's rows up to the last row;
+* every other column is clear.
+
+The datapath's column parity keeps the last block's overall parity until
+the next block's first information row, so it is not stated over the
+shortened rows. The harness builds the expected values as constant tables
+from the generators and fields of sections 2.1 and 17.1, not from the
+datapath.
 
 The following are not covered by the proofs and are checked in simulation
 only, where every grid beat is compared with the reference model:
