@@ -6,19 +6,19 @@ module fv_enc_path
   import pz_pkg::*;
   import pz_bch2_pkg::*;
 #(
-    parameter int N_MAX = 32,
+    parameter int N_MAX  = 32,
     // 0: both codes t = 1, 1: both t = 2, 2: each code's t free per block
     parameter int T_MODE = 2
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 beat_valid,
-    input logic [SHORT_W-1:0]   row_short,
-    input logic [SHORT_W-1:0]   col_short,
-    input logic                 row_t_m1,
-    input logic                 col_t_m1,
-    input logic [        4:0]   pick_row,
-    input logic [LANE_W-1:0]    pick_lane
+    input logic               clk,
+    input logic               rst_n,
+    input logic               beat_valid,
+    input logic [SHORT_W-1:0] row_short,
+    input logic [SHORT_W-1:0] col_short,
+    input logic               row_t_m1,
+    input logic               col_t_m1,
+    input logic [        4:0] pick_row,
+    input logic [ LANE_W-1:0] pick_lane
 );
 
   // ===========================================================================
@@ -38,16 +38,28 @@ module fv_enc_path
   localparam logic [1:0] KIND_CPAR = 2'd2;
   localparam logic [1:0] KIND_COVR = 2'd3;
 
-  logic [4:0]         row_q;
-  code_cfg_t          row_cfg_q;
-  code_cfg_t          col_cfg_q;
-  code_cfg_t          row_cfg;
-  code_cfg_t          col_cfg;
-  logic [1:0]         kind;
-  logic [LANES-1:0]   info;
+  logic      [      4:0] row_q;
+  code_cfg_t             row_cfg_q;
+  code_cfg_t             col_cfg_q;
+  code_cfg_t             row_cfg;
+  code_cfg_t             col_cfg;
+  logic      [      1:0] kind;
+  logic      [LANES-1:0] info;
 
   function automatic int k_of(logic t_m1);
     return code_k(CODE_32, t_m1);
+  endfunction
+
+  function automatic logic setting_valid(code_cfg_t cfg);
+    return cfg.code == CODE_32 && int'(cfg.short_len) < k_of(cfg.t_m1);
+  endfunction
+
+  // The block is nonzero only when the picked row is an information row and
+  // the picked lane an information lane.
+  function automatic logic on_of(code_cfg_t row_setting, code_cfg_t col_setting);
+    return int'(pick_row) >= int'(col_setting.short_len) &&
+        int'(pick_row) < k_of(col_setting.t_m1) && int'(pick_lane) >= int'(row_setting.short_len) &&
+        int'(pick_lane) < k_of(row_setting.t_m1);
   endfunction
 
   function automatic int degree_of(logic t_m1);
@@ -55,10 +67,12 @@ module fv_enc_path
   endfunction
 
   // a block's codes and shortenings are taken with its first row
-  assign row_cfg = row_q == '0 ? '{t_m1: row_t_m1, code: CODE_32, short_len: row_short}
-                 : row_cfg_q;
-  assign col_cfg = row_q == '0 ? '{t_m1: col_t_m1, code: CODE_32, short_len: col_short}
-                 : col_cfg_q;
+  assign row_cfg = row_q == '0 ?
+      '{t_m1: row_t_m1, code: CODE_32, short_len: row_short}
+      : row_cfg_q;
+  assign col_cfg = row_q == '0 ?
+      '{t_m1: col_t_m1, code: CODE_32, short_len: col_short}
+      : col_cfg_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,12 +105,12 @@ module fv_enc_path
   // Unit under proof
   // ===========================================================================
 
-  logic                        out_valid;
-  logic [LANES-1:0]            out_data;
-  logic                        out_sob;
-  logic                        out_eob;
-  logic [LANES-1:0][P-1:0]     col_state;
-  logic [LANES-1:0]            col_parity;
+  logic                    out_valid;
+  logic [LANES-1:0]        out_data;
+  logic                    out_sob;
+  logic                    out_eob;
+  logic [LANES-1:0][P-1:0] col_state;
+  logic [LANES-1:0]        col_parity;
 
   // datapath stage registers, exposed by the proof script
   typedef struct packed {
@@ -113,35 +127,35 @@ module fv_enc_path
     logic [LANES-1:0] data;
   } stage_t;
 
-  stage_t           place;
-  stage_t           term;
-  stage_t           coded;
-  logic [P-1:0]     term_value;
-  logic             term_parity;
+  stage_t         place;
+  stage_t         term;
+  stage_t         coded;
+  logic   [P-1:0] term_value;
+  logic           term_parity;
 
   pz_enc_path u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (beat_valid),
-      .in_kind     (kind),
-      .in_lo       (row_cfg.short_len[LANE_W-1:0]),
-      .in_hi       ((LANE_W + 1)'(k_of(row_cfg.t_m1))),
-      .in_row_first(1'b1),
-      .in_row_last (1'b1),
-      .in_col_first(int'(row_q) == int'(col_cfg.short_len)),
-      .in_beat     (1'b0),
-      .in_sob      (row_q == '0),
-      .in_eob      (int'(row_q) == LAST_ROW),
-      .in_row_code (CODE_32),
-      .in_row_t_m1 (row_cfg.t_m1),
-      .in_col_code (CODE_32),
-      .in_col_t_m1 (col_cfg.t_m1),
-      .in_offset   (6'(row_cfg.short_len[LANE_W-1:0])),
-      .in_window   ({{LANES{1'b0}}, info}),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (beat_valid),
+      .in_kind          (kind),
+      .in_lo            (row_cfg.short_len[LANE_W-1:0]),
+      .in_hi            ((LANE_W + 1)'(k_of(row_cfg.t_m1))),
+      .in_row_first     (1'b1),
+      .in_row_last      (1'b1),
+      .in_col_first     (int'(row_q) == int'(col_cfg.short_len)),
+      .in_beat          (1'b0),
+      .in_sob           (row_q == '0),
+      .in_eob           (int'(row_q) == LAST_ROW),
+      .in_row_code      (CODE_32),
+      .in_row_t_m1      (row_cfg.t_m1),
+      .in_col_code      (CODE_32),
+      .in_col_t_m1      (col_cfg.t_m1),
+      .in_offset        (6'(row_cfg.short_len[LANE_W-1:0])),
+      .in_window        ({{LANES{1'b0}}, info}),
 `ifdef FORMAL
       // exposed by the proof script
-      .col_state_q (col_state),
-      .col_parity_q(col_parity),
+      .col_state_q      (col_state),
+      .col_parity_q     (col_parity),
       .place_valid_q    (place.valid),
       .place_kind_q     (place.kind),
       .place_row_first_q(place.row_first),
@@ -175,10 +189,10 @@ module fv_enc_path
       .row_col_index_q  (coded.col_index),
       .row_data_q       (coded.data),
 `endif
-      .out_valid   (out_valid),
-      .out_data    (out_data),
-      .out_sob     (out_sob),
-      .out_eob     (out_eob)
+      .out_valid        (out_valid),
+      .out_data         (out_data),
+      .out_sob          (out_sob),
+      .out_eob          (out_eob)
   );
 
   // ===========================================================================
@@ -189,11 +203,11 @@ module fv_enc_path
   // with their rows and settings
   localparam int PATH_LAT = 4;
 
-  logic      [PATH_LAT-1:0] flight_q;
-  logic      [         2:0] in_flight;
+  logic      [PATH_LAT-1:0]      flight_q;
+  logic      [         2:0]      in_flight;
   logic      [PATH_LAT-1:0][4:0] row_delay_q;
-  code_cfg_t [PATH_LAT-1:0] row_cfg_delay_q;
-  code_cfg_t [PATH_LAT-1:0] col_cfg_delay_q;
+  code_cfg_t [PATH_LAT-1:0]      row_cfg_delay_q;
+  code_cfg_t [PATH_LAT-1:0]      col_cfg_delay_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,36 +223,36 @@ module fv_enc_path
     col_cfg_delay_q <= {col_cfg_delay_q[PATH_LAT-2:0], col_cfg};
   end
 
-  logic [LANES-1:0][M-1:0] check_syndrome_q;
-  logic [LANES-1:0][M-1:0] check_syndrome3_q;
-  logic [LANES-1:0]        check_parity_q;
-  logic [      4:0]        check_row;
-  logic                    check_in_block;
-  logic                    check_beat;
-  code_cfg_t               check_row_cfg;
-  code_cfg_t               check_col_cfg;
+  logic      [LANES-1:0][M-1:0] check_syndrome_q;
+  logic      [LANES-1:0][M-1:0] check_syndrome3_q;
+  logic      [LANES-1:0]        check_parity_q;
+  logic      [      4:0]        check_row;
+  logic                         check_in_block;
+  logic                         check_beat;
+  code_cfg_t                    check_row_cfg;
+  code_cfg_t                    check_col_cfg;
 
   pz_enc_syndrome_chk u_check (
-      .clk        (clk),
-      .rst_n      (rst_n),
+      .clk       (clk),
+      .rst_n     (rst_n),
 `ifdef FORMAL
       // exposed by the proof script
-      .col_syn_q  (check_syndrome_q),
-      .col_syn3_q (check_syndrome3_q),
-      .col_par_q  (check_parity_q),
-      .row_q      (check_row),
-      .in_block_q (check_in_block),
-      .beat_q     (check_beat),
-      .row_cfg_q  (check_row_cfg),
-      .col_cfg_q  (check_col_cfg),
+      .col_syn_q (check_syndrome_q),
+      .col_syn3_q(check_syndrome3_q),
+      .col_par_q (check_parity_q),
+      .row_q     (check_row),
+      .in_block_q(check_in_block),
+      .beat_q    (check_beat),
+      .row_cfg_q (check_row_cfg),
+      .col_cfg_q (check_col_cfg),
 `endif
-      .tvalid     (out_valid),
-      .tready     (1'b1),
-      .tdata      (out_data),
-      .tuser      (out_sob),
-      .tlast      (out_eob),
-      .row_cfg    (row_cfg_delay_q[PATH_LAT-1]),
-      .col_cfg    (col_cfg_delay_q[PATH_LAT-1])
+      .tvalid    (out_valid),
+      .tready    (1'b1),
+      .tdata     (out_data),
+      .tuser     (out_sob),
+      .tlast     (out_eob),
+      .row_cfg   (row_cfg_delay_q[PATH_LAT-1]),
+      .col_cfg   (col_cfg_delay_q[PATH_LAT-1])
   );
 
   // ===========================================================================
@@ -246,7 +260,7 @@ module fv_enc_path
   // ===========================================================================
 
   logic              init = 1'b1;
-  logic [4:0]        pick_row_q;
+  logic [       4:0] pick_row_q;
   logic [LANE_W-1:0] pick_lane_q;
 
   always_ff @(posedge clk) begin
@@ -321,7 +335,7 @@ module fv_enc_path
   typedef logic [LANES-1:0][LANES-1:0] unit_words_t;
 
   function automatic unit_words_t unit_codewords(logic t_m1);
-    unit_words_t  result;
+    unit_words_t result;
     logic [P-1:0] parity;
     result = '0;
     for (int j = 0; j < k_of(t_m1); j++) begin
@@ -372,8 +386,8 @@ module fv_enc_path
             if (r < k) begin
               result[t][p][r].state = x_power(t[0], r - p + degree) << (P - degree);
             end else begin
-              result[t][p][r].state = (x_power(t[0], k - 1 - p + degree) << (P - degree))
-                                      << (r - k + 1);
+              result[t][p][r].state = (x_power(t[0], k - 1 - p + degree) << (P - degree)) <<
+                  (r - k + 1);
             end
           end
           weighed = r < LAST_ROW ? r : LAST_ROW - 1;
@@ -439,22 +453,13 @@ module fv_enc_path
   end
 
   // rows and settings of the block at the checker, with the beat of this cycle
-  logic               check_open;
-  logic [4:0]         check_last;
-  logic [SHORT_W-1:0] block_row_short;
-  logic [SHORT_W-1:0] block_col_short;
-  logic               block_row_t_m1;
-  logic               block_col_t_m1;
+  logic            check_open;
+  logic      [4:0] check_last;
+  code_cfg_t       block_row_cfg;
+  code_cfg_t       block_col_cfg;
 
-  assign block_row_short = out_valid && out_sob ? row_cfg_delay_q[PATH_LAT-1].short_len
-                         : check_row_cfg.short_len;
-  assign block_col_short = out_valid && out_sob ? col_cfg_delay_q[PATH_LAT-1].short_len
-                         : check_col_cfg.short_len;
-  assign block_row_t_m1  = out_valid && out_sob ? row_cfg_delay_q[PATH_LAT-1].t_m1
-                         : check_row_cfg.t_m1;
-  assign block_col_t_m1  = out_valid && out_sob ? col_cfg_delay_q[PATH_LAT-1].t_m1
-                         : check_col_cfg.t_m1;
-
+  assign block_row_cfg = out_valid && out_sob ? row_cfg_delay_q[PATH_LAT-1] : check_row_cfg;
+  assign block_col_cfg = out_valid && out_sob ? col_cfg_delay_q[PATH_LAT-1] : check_col_cfg;
   assign check_open = out_valid || check_in_block;
   assign check_last = !out_valid ? check_row - 1'b1 : out_sob ? '0 : check_row;
 
@@ -473,9 +478,9 @@ module fv_enc_path
       check_syndrome3[c] = out_valid && out_sob ? '0 : check_syndrome3_q[c];
       check_parity[c]    = out_valid && out_sob ? 1'b0 : check_parity_q[c];
       if (out_valid && int'(check_last) < LAST_ROW) begin
-        check_syndrome[c]  = times_alpha(check_syndrome[c]) ^ M'(out_data[c]);
-        check_syndrome3[c] = times_alpha(times_alpha(times_alpha(check_syndrome3[c])))
-                             ^ M'(out_data[c]);
+        check_syndrome[c] = times_alpha(check_syndrome[c]) ^ M'(out_data[c]);
+        check_syndrome3[c] = times_alpha(times_alpha(times_alpha(check_syndrome3[c]))) ^
+            M'(out_data[c]);
       end
       if (out_valid && out_data[c]) begin
         check_parity[c] = !check_parity[c];
@@ -483,24 +488,22 @@ module fv_enc_path
     end
   end
 
-  // The block is nonzero only when the picked row is an information row and
-  // the picked lane an information lane. Its columns are then the picked
-  // column codeword where the picked row codeword is set, and clear elsewhere.
-  logic             picked_on;
-  logic [LANES-1:0] picked_word;
-  column_t          picked_column;
-  logic             columns_known;
+  // The columns of a nonzero block are the picked column codeword where the
+  // picked row codeword is set, and clear elsewhere.
+  logic                picked_on;
+  logic    [LANES-1:0] picked_word;
+  column_t             picked_column;
+  logic                columns_known;
 
-  assign picked_on = int'(pick_row) >= int'(block_col_short) && int'(pick_row) < k_of(block_col_t_m1)
-                   && int'(pick_lane) >= int'(block_row_short) && int'(pick_lane) < k_of(block_row_t_m1);
-  assign picked_word   = picked_on ? row_word[block_row_t_m1] : '0;
-  assign picked_column = column_rows[block_col_t_m1][check_last];
+  assign picked_on = on_of(block_row_cfg, block_col_cfg);
+  assign picked_word = picked_on ? row_word[block_row_cfg.t_m1] : '0;
+  assign picked_column = column_rows[block_col_cfg.t_m1][check_last];
 
   // The datapath's column parity keeps the last block's overall parity row
   // until the next block's first information row clears it.
   logic parity_kept;
 
-  assign parity_kept = check_open && int'(check_last) >= int'(block_col_short);
+  assign parity_kept = check_open && int'(check_last) >= int'(block_col_cfg.short_len);
 
   always_comb begin
     column_t expected;
@@ -509,7 +512,7 @@ module fv_enc_path
       expected = picked_word[c] ? picked_column : '0;
       if (col_state[c] != expected.state || (parity_kept && col_parity[c] != expected.parity)
           || check_syndrome[c] != expected.syndrome || check_parity[c] != expected.check_parity
-          || (block_col_t_m1 && check_syndrome3[c] != expected.syndrome3)) begin
+          || (block_col_cfg.t_m1 && check_syndrome3[c] != expected.syndrome3)) begin
         columns_known = 1'b0;
       end
     end
@@ -519,34 +522,29 @@ module fv_enc_path
   // the picked bit in the picked row before the row parity, the picked row
   // codeword after it, and at the output the row codeword wherever the picked
   // column codeword is set.
-  function automatic logic on_of(code_cfg_t row_cfg, code_cfg_t col_cfg);
-    return int'(pick_row) >= int'(col_cfg.short_len) && int'(pick_row) < k_of(col_cfg.t_m1)
-           && int'(pick_lane) >= int'(row_cfg.short_len) && int'(pick_lane) < k_of(row_cfg.t_m1);
+  function automatic logic [LANES-1:0] info_of(logic [4:0] row, code_cfg_t row_setting,
+                                               code_cfg_t col_setting);
+    return on_of(row_setting, col_setting) && row == pick_row ? LANES'(1) << pick_lane : '0;
   endfunction
 
-  function automatic logic [LANES-1:0] info_of(logic [4:0] row, code_cfg_t row_cfg,
-                                               code_cfg_t col_cfg);
-    return on_of(row_cfg, col_cfg) && row == pick_row ? LANES'(1) << pick_lane : '0;
+  function automatic logic [LANES-1:0] word_of(code_cfg_t row_setting);
+    return row_word[row_setting.t_m1];
   endfunction
 
-  function automatic logic [LANES-1:0] word_of(code_cfg_t row_cfg);
-    return row_word[row_cfg.t_m1];
-  endfunction
-
-  function automatic logic [1:0] kind_of(logic [4:0] row, code_cfg_t col_cfg);
-    if (int'(row) < int'(col_cfg.short_len)) return KIND_ZERO;
-    if (int'(row) < k_of(col_cfg.t_m1)) return KIND_INFO;
+  function automatic logic [1:0] kind_of(logic [4:0] row, code_cfg_t col_setting);
+    if (int'(row) < int'(col_setting.short_len)) return KIND_ZERO;
+    if (int'(row) < k_of(col_setting.t_m1)) return KIND_INFO;
     if (int'(row) < LAST_ROW) return KIND_CPAR;
     return KIND_COVR;
   endfunction
 
-  function automatic logic stage_known(stage_t stage, logic [4:0] row, code_cfg_t row_cfg,
-                                       code_cfg_t col_cfg, logic [LANES-1:0] data);
-    return stage.kind == kind_of(row, col_cfg) && stage.row_first && stage.row_last
-           && stage.col_first == (int'(row) == int'(col_cfg.short_len)) && !stage.beat
-           && stage.sob == (row == '0) && stage.eob == (int'(row) == LAST_ROW)
-           && stage.row_index == {row_cfg.t_m1, CODE_32} && stage.col_index == {col_cfg.t_m1, CODE_32}
-           && stage.data == data;
+  function automatic logic stage_known(stage_t stage, logic [4:0] row, code_cfg_t row_setting,
+                                       code_cfg_t col_setting, logic [LANES-1:0] data);
+    return stage.kind == kind_of(row, col_setting) && stage.row_first && stage.row_last &&
+        stage.col_first == (int'(row) == int'(col_setting.short_len)) && !stage.beat &&
+        stage.sob == (row == '0) && stage.eob == (int'(row) == LAST_ROW) &&
+        stage.row_index == {row_setting.t_m1, CODE_32} &&
+        stage.col_index == {col_setting.t_m1, CODE_32} && stage.data == data;
   endfunction
 
   // fields that the last stage no longer carries
@@ -554,46 +552,52 @@ module fv_enc_path
   assign coded.row_last  = 1'b1;
   assign coded.row_index = {row_cfg_delay_q[2].t_m1, CODE_32};
 
-  logic       pipeline_known;
-  logic [4:0] out_row;
-  code_cfg_t  out_row_cfg;
-  code_cfg_t  out_col_cfg;
-  logic       out_on;
+  logic                  pipeline_known;
+  logic      [LANES-1:0] place_info;
+  logic      [LANES-1:0] term_info;
+  logic      [LANES-1:0] coded_word;
+  logic      [LANES-1:0] out_word;
+  logic      [      4:0] out_row;
+  code_cfg_t             out_row_cfg;
+  code_cfg_t             out_col_cfg;
+  logic                  place_known;
+  logic                  term_known;
+  logic                  coded_known;
+  logic                  out_known;
 
   assign out_row     = row_delay_q[3];
   assign out_row_cfg = row_cfg_delay_q[3];
   assign out_col_cfg = col_cfg_delay_q[3];
-  assign out_on      = on_of(out_row_cfg, out_col_cfg)
-                       && column_word[out_col_cfg.t_m1][out_row];
 
   always_comb begin
-    logic [LANES-1:0] term_info;
-    term_info      = info_of(row_delay_q[1], row_cfg_delay_q[1], col_cfg_delay_q[1]);
-    pipeline_known = place.valid == flight_q[0] && term.valid == flight_q[1]
-                     && coded.valid == flight_q[2] && out_valid == flight_q[3];
-    if (flight_q[0]
-        && !stage_known(place, row_delay_q[0], row_cfg_delay_q[0], col_cfg_delay_q[0],
-                        info_of(row_delay_q[0], row_cfg_delay_q[0], col_cfg_delay_q[0]))) begin
-      pipeline_known = 1'b0;
+    place_info = info_of(row_delay_q[0], row_cfg_delay_q[0], col_cfg_delay_q[0]);
+    term_info  = info_of(row_delay_q[1], row_cfg_delay_q[1], col_cfg_delay_q[1]);
+    coded_word = '0;
+    if (info_of(row_delay_q[2], row_cfg_delay_q[2], col_cfg_delay_q[2]) != '0) begin
+      coded_word = word_of(row_cfg_delay_q[2]);
     end
-    if (flight_q[1]
-        && (!stage_known(term, row_delay_q[1], row_cfg_delay_q[1], col_cfg_delay_q[1], term_info)
-            || term_parity != (term_info != '0)
-            || term_value != (term_info != '0 ? lane_term[row_cfg_delay_q[1].t_m1] : '0))) begin
-      pipeline_known = 1'b0;
+    out_word = '0;
+    if (on_of(out_row_cfg, out_col_cfg) && column_word[out_col_cfg.t_m1][out_row]) begin
+      out_word = word_of(out_row_cfg);
     end
-    if (flight_q[2]
-        && !stage_known(coded, row_delay_q[2], row_cfg_delay_q[2], col_cfg_delay_q[2],
-                        info_of(row_delay_q[2], row_cfg_delay_q[2], col_cfg_delay_q[2]) != '0
-                        ? word_of(row_cfg_delay_q[2]) : '0)) begin
-      pipeline_known = 1'b0;
-    end
-    if (flight_q[3]
-        && (out_sob != (out_row == '0) || out_eob != (int'(out_row) == LAST_ROW)
-            || out_data != (out_on ? word_of(out_row_cfg) : '0))) begin
-      pipeline_known = 1'b0;
-    end
+
+    place_known =
+        stage_known(place, row_delay_q[0], row_cfg_delay_q[0], col_cfg_delay_q[0], place_info);
+    term_known =
+        stage_known(term, row_delay_q[1], row_cfg_delay_q[1], col_cfg_delay_q[1], term_info);
+    if (term_parity != (term_info != '0)) term_known = 1'b0;
+    if (term_info != '0 && term_value != lane_term[row_cfg_delay_q[1].t_m1]) term_known = 1'b0;
+    if (term_info == '0 && term_value != '0) term_known = 1'b0;
+    coded_known =
+        stage_known(coded, row_delay_q[2], row_cfg_delay_q[2], col_cfg_delay_q[2], coded_word);
+    out_known = out_sob == (out_row == '0) && out_eob == (int'(out_row) == LAST_ROW)
+                && out_data == out_word;
   end
+
+  assign pipeline_known = place.valid == flight_q[0] && term.valid == flight_q[1]
+                          && coded.valid == flight_q[2] && out_valid == flight_q[3]
+                          && (!flight_q[0] || place_known) && (!flight_q[1] || term_known)
+                          && (!flight_q[2] || coded_known) && (!flight_q[3] || out_known);
 
   f_pipeline_known :
   assert property (@(posedge clk) !rst_n || pipeline_known);
@@ -606,10 +610,10 @@ module fv_enc_path
 
   // Every beat in the datapath is the row after the one ahead of it, and
   // carries the settings of that row's block unless it starts a block.
-  logic      beats_chained;
-  logic [4:0] chain_row;
-  code_cfg_t chain_row_cfg;
-  code_cfg_t chain_col_cfg;
+  logic            beats_chained;
+  logic      [4:0] chain_row;
+  code_cfg_t       chain_row_cfg;
+  code_cfg_t       chain_col_cfg;
 
   always_comb begin
     beats_chained = 1'b1;
@@ -620,11 +624,10 @@ module fv_enc_path
       if (flight_q[j]) begin
         if (row_delay_q[j] != chain_row
             || (row_delay_q[j] != '0
-                && (row_cfg_delay_q[j] != chain_row_cfg || col_cfg_delay_q[j] != chain_col_cfg))
-            || row_cfg_delay_q[j].code != CODE_32
-            || int'(row_cfg_delay_q[j].short_len) >= k_of(row_cfg_delay_q[j].t_m1)
-            || col_cfg_delay_q[j].code != CODE_32
-            || int'(col_cfg_delay_q[j].short_len) >= k_of(col_cfg_delay_q[j].t_m1)) begin
+                && (row_cfg_delay_q[j] != chain_row_cfg || col_cfg_delay_q[j] != chain_col_cfg))) begin
+          beats_chained = 1'b0;
+        end
+        if (!setting_valid(row_cfg_delay_q[j]) || !setting_valid(col_cfg_delay_q[j])) begin
           beats_chained = 1'b0;
         end
         chain_row     = row_delay_q[j] + 1'b1;
@@ -638,11 +641,12 @@ module fv_enc_path
     end
   end
 
+  logic check_setting_valid;
+
+  assign check_setting_valid = setting_valid(check_row_cfg) && setting_valid(check_col_cfg);
+
   f_check_setting :
-  assert property (@(posedge clk)
-      !rst_n || !check_in_block || (check_row_cfg.code == CODE_32 && check_col_cfg.code == CODE_32
-      && int'(check_row_cfg.short_len) < k_of(check_row_cfg.t_m1)
-      && int'(check_col_cfg.short_len) < k_of(check_col_cfg.t_m1)));
+  assert property (@(posedge clk) !rst_n || !check_in_block || check_setting_valid);
 
   f_beats_chained :
   assert property (@(posedge clk) !rst_n || beats_chained);
