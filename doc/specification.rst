@@ -1875,7 +1875,7 @@ enc         rows issued to the datapath follow     smtbmc (yices)     prove  6  
             the grid of the setting offered at
             their block's start, in order, with
             nothing skipped
-enc_path    every row and column of every block,   smtbmc (bitwuzla)  prove  2      104 s (171 s
+enc_path    every row and column of every block,   smtbmc (bitwuzla)  prove  2      111 s (291 s
             shortened positions and framing at                                          elapsed)
             the datapath output
 ==========  =====================================  =================  =====  =====  ===================
@@ -1888,9 +1888,12 @@ blocks are covered.
 
 The test of S3 was checked on a copy of the datapath whose t = 2 codes use
 an LFSR of m1(x) alone (generator m1(x), m parity rows and columns). The
-datapath run fails on it, and a bounded run from reset that keeps only the
+datapath run fails on it. A bounded run from reset that keeps only the
 checker's properties fails the row property at step 6 on a t = 2 row with
-S1 = 0 and even parity but S3 != 0.
+S1 = 0 and even parity but S3 != 0. With the rows held at t = 1 and the
+columns at t = 2 (bit in row 0 and lane 0, no shortening), the same run
+fails the column property at the block's last row, again with S1 = 0 and
+even parity but S3 != 0.
 
 In the whole-encoder run the settings (t and shortening of each code),
 input gaps, start markers, discards, information bits and sink stalls are

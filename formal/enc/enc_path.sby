@@ -9,8 +9,8 @@
 # state and checker sum, so the proof is an induction over one cycle: the
 # assertions are clocked and compare the values before each edge, which makes
 # depth 2 a one-cycle step. With yices the step did not finish in 600 s, and
-# bitwuzla closes it in about 110 s of CPU time (230 s elapsed on a loaded
-# machine).
+# bitwuzla closes it in about 110 s of processor time (290 s elapsed on a
+# loaded machine).
 
 [options]
 mode prove
