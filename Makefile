@@ -197,7 +197,7 @@ FORMAL_JOBS   ?= $(NPROC)
 # Every task of a proof file runs on its own, so that the runs below, which
 # take minutes, start first and the short ones fill the cores at the end.
 FORMAL_FIRST  := comb_unit tmem_write_n256 comb_store_write_n256 comb_store_write_n128 \
-                 lat_pack tmem_read_addr_n256 lat_pass comb_store_addr_n256 \
+                 lat_pack tmem_read_addr_n256 lat_pass enc_path comb_store_addr_n256 \
                  comb_store_data_n32 lat_store lat_release_ram_queue tmem_read_data_n32
 
 formal:
