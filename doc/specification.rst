@@ -1880,8 +1880,9 @@ enc_path    every row and column of every block,   smtbmc (bitwuzla)  prove  2  
             the datapath output
 ==========  =====================================  =================  =====  =====  ===================
 
-With yices the datapath run's induction step did not finish within 600 s,
-so it runs on bitwuzla. The harness parameter T_MODE can hold both codes at
+The datapath run's induction step did not finish within 600 s with yices
+or within 400 s with boolector, and abc pdr had not closed the harness after
+300 s, so it runs on bitwuzla. The harness parameter T_MODE can hold both codes at
 t = 1 (0) or t = 2 (1), and the shipped run leaves each block's row and
 column t free (2), so changes between t = 1 and t = 2 codes on back-to-back
 blocks are covered.
