@@ -1882,14 +1882,14 @@ enc_path    every row and column of every block,   smtbmc (bitwuzla)  prove  2  
 
 The datapath run's induction step did not finish within 600 s with yices
 or within 400 s with boolector, and abc pdr had not closed the harness after
-300 s, so it runs on bitwuzla. The harness parameter T_MODE can hold both codes at
-t = 1 (0) or t = 2 (1), and the shipped run leaves each block's row and
-column t free (2), so changes between t = 1 and t = 2 codes on back-to-back
-blocks are covered.
+300 s, so it runs on bitwuzla. The harness parameter T_MODE can hold both
+codes at t = 1 (0) or t = 2 (1), and the shipped run leaves each block's row
+and column t free (2), so changes between t = 1 and t = 2 codes on
+back-to-back blocks are covered.
 
 The test of S3 was checked on a copy of the datapath whose t = 2 codes use
-an LFSR of m1(x) alone (generator m1(x), m parity rows and columns). The
-datapath run fails on it. A bounded run from reset that keeps only the
+an LFSR of m1(x) alone (m parity bits in each t = 2 row and m column parity
+rows). The datapath run fails on it. A bounded run from reset that keeps only the
 checker's properties fails the row property at step 6 on a t = 2 row with
 S1 = 0 and even parity but S3 != 0. With the rows held at t = 1 and the
 columns at t = 2 (bit in row 0 and lane 0, no shortening), the same run
