@@ -607,18 +607,18 @@ module pz_rel
 
   // Slots of a valid candidate name distinct positions off the valid LRPs,
   // because the pattern decoder folds a correction on an LRP into lrp_flip.
-  function automatic logic slots_apart(input logic [LRPS-1:0] lrp_valid,
-                                       input logic [LRPS-1:0][POS_W-1:0] lrp_pos,
-                                       input cand_t [PATTERNS-1:0] cand);
+  function automatic logic slots_apart(input logic [LRPS-1:0] set_valid,
+                                       input logic [LRPS-1:0][POS_W-1:0] set_pos,
+                                       input cand_t [PATTERNS-1:0] cands);
     for (int t = 0; t < PATTERNS; t++) begin
       for (int i = 0; i < CORR_SLOTS; i++) begin
-        if (cand[t].valid && cand[t].extra[i]) begin
+        if (cands[t].valid && cands[t].extra[i]) begin
           for (int j = 0; j < LRPS; j++) begin
-            if (lrp_valid[j] && lrp_pos[j] == cand[t].extra_pos[i]) begin
+            if (set_valid[j] && set_pos[j] == cands[t].extra_pos[i]) begin
               return 1'b0;
             end
           end
-          if (i > 0 && cand[t].extra[0] && cand[t].extra_pos[0] == cand[t].extra_pos[i]) begin
+          if (i > 0 && cands[t].extra[0] && cands[t].extra_pos[0] == cands[t].extra_pos[i]) begin
             return 1'b0;
           end
         end
