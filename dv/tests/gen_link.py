@@ -55,7 +55,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from pzmodel import channel, decoder, encoder, engine, grid, timing  # noqa: E402
 from pzmodel.config import (HI_RESET, L_LINK, P_MAX, PATTERN_FIELD, R_MAX,  # noqa: E402
                             BlockConfig, code_k)
-from pzmodel.config import LINK, LINK_NB, LinkBuild  # noqa: E402
+from pzmodel.config import ID_LINK, LINK, LINK_NB, LinkBuild  # noqa: E402
 from pzmodel import comb as comb_model  # noqa: E402
 
 # -----------------------------------------------------------------------------
@@ -77,7 +77,7 @@ IRQ_ENC_DONE, IRQ_ENC_ERROR, IRQ_ENC_DISCARD = 64, 128, 256
 IRQ_COMB_MISS, IRQ_NOT_KEPT = 512, 1024
 IRQ_ALL = 0x7FF
 STATUS_ENC_ERROR = 8
-ID_VALUE = 0x00010002
+ID_VALUE = ID_LINK
 
 RESET_DECODE = PATTERN_FIELD[16] | 4 << 8
 
@@ -129,14 +129,14 @@ class Registers:
             word = self.shadow[HI + 4 * index]
             hi.append((word & 0x1F, word >> 8 & 0x3F, word >> 16 & 0x3F))
         patterns = {value: key for key, value in PATTERN_FIELD.items()}.get(decode & 3)
-        return dict(row_code=code & 3, row_short=code >> 8 & 0xFF, col_code=code >> 16 & 3,
+        return dict(row_code=code & 7, row_short=code >> 8 & 0xFF, col_code=code >> 16 & 7,
                     col_short=code >> 24 & 0xFF, patterns=patterns, rule=decode >> 4 & 1,
                     comb_rule=decode >> 5 & 1, hi=tuple(hi), const_delay=bool(decode >> 16 & 1),
                     total=self.shadow[TOTAL] & 0xFFFFF)
 
     def write(self, addr, value):
         if addr == CTRL and value & ENC_COMMIT:
-            codes = (self.enc_shadow & 3, self.enc_shadow >> 16 & 3)
+            codes = (self.enc_shadow & 7, self.enc_shadow >> 16 & 7)
             if encoder.word_valid(self.enc_shadow) and set(codes) <= set(self.build.codes):
                 self.enc_pending = self.enc_shadow
             else:

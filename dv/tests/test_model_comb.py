@@ -105,18 +105,18 @@ def test_request_and_status_fields():
 
 
 def test_timing_and_reset_values():
-    assert LinkBuild(128).l_comb == 10 and L_LINK == 4564
-    assert (LinkBuild(64).l_link, LinkBuild(32).l_link) == (1392, 570)
+    assert LinkBuild(128).l_comb == 10 and L_LINK == 4596
+    assert (LinkBuild(64).l_link, LinkBuild(32).l_link) == (1424, 602)
     assert terminal.TERM_L_COMB == 14
-    assert terminal.RESET_TOTAL == 4564
-    assert TermConfig().natural == 3115
-    assert (ID_LINK, ID_TERM) == (0x00010002, 0x00020002)
+    assert terminal.RESET_TOTAL == 4596
+    assert TermConfig().natural == 3119
+    assert (ID_LINK, ID_TERM) == (0x00010003, 0x00020003)
     # P_MAX range of the terminal commit check follows the new natural latency
-    cfg = TermConfig(const_delay=True, total=3115 + terminal.TERM_P_MAX)
-    assert cfg.total_in_range and not cfg.with_(total=3114).total_in_range
-    assert not cfg.with_(total=3116 + terminal.TERM_P_MAX).total_in_range
+    cfg = TermConfig(const_delay=True, total=3119 + terminal.TERM_P_MAX)
+    assert cfg.total_in_range and not cfg.with_(total=3118).total_in_range
+    assert not cfg.with_(total=3120 + terminal.TERM_P_MAX).total_in_range
     # the first last-half-iteration beat of a link block
-    assert LinkBuild(128).last_stage_start == 2 + 10 + 7 * (28 + 520) + 28
+    assert LinkBuild(128).last_stage_start == 2 + 10 + 7 * (32 + 520) + 32
     registers = terminal.Registers()
     registers.write(terminal.DECODE, terminal.RESET_DECODE | 1 << 5)
     assert registers.fields()["comb_rule"] == COMB_MEAN
@@ -323,7 +323,7 @@ def test_shortened_lanes_through_a_combined_block():
                        cfg=cfg)
     kept, retry = session.entries
     assert kept.kept
-    assert kept.take == LinkBuild(64).last_stage_start == 2 + 8 + 7 * (26 + 136) + 26
+    assert kept.take == LinkBuild(64).last_stage_start == 2 + 8 + 7 * (30 + 136) + 30
     empty = grid.empty_mask(cfg)
     assert retry.outcome == OUTCOME_COMBINED
     for rule_values in (kept.r_used, retry.r_used, session.store.data[retry.index]):
@@ -393,7 +393,7 @@ def test_terminal_exhaustion_refusal_and_combining():
     entries = session.entries
     assert [entry.index for entry in entries[:5]] == [0, 1, 2, 3, None]
     assert session.not_kept == [(entries[4].last + 8, 4)]
-    assert entries[0].take == entries[0].block.start + 2 + 14 + 7 * cfg.interleave * 32 + 32
+    assert entries[0].take == entries[0].block.start + 2 + 14 + 7 * cfg.interleave * 32 + 36
     assert entries[5].outcome == OUTCOME_REFUSED
     assert session.misses == [(entries[5].block.end, 5)]
     assert entries[6].outcome == OUTCOME_COMBINED and entries[6].read_index == 2

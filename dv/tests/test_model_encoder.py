@@ -3,7 +3,8 @@
 # =============================================================================
 """Every row and column of an encoded grid is compared with the galois BCH
 encoder of its code, built on the specification's polynomial as in the
-component code test."""
+component code test: designed distance 3 for the t = 1 codes and 5 for the
+t = 2 codes, with the overall even parity appended."""
 
 import importlib.util
 import json
@@ -18,21 +19,23 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from pzmodel import channel, code, decoder, encoder, grid  # noqa: E402
-from pzmodel.config import LANES, code_k, code_m, code_n  # noqa: E402
+from pzmodel.config import LANES, code_k, code_m, code_n, code_t, held_codes  # noqa: E402
 
 galois.GF2.compile("python-calculate")
 
 PAIRS = [(row, col) for row in encoder.ENC_CODES for col in encoder.ENC_CODES]
 
 # pairs that only an encoder built at N_MAX = 256 takes
-PAIRS_256 = [(row, col) for row in range(4) for col in range(4) if 3 in (row, col)]
+PAIRS_256 = [(row, col) for row in held_codes(256) for col in held_codes(256)
+             if code_n(row) == 256 or code_n(col) == 256]
 
 
 @lru_cache(maxsize=None)
 def reference(code_index):
     m = code_m(code_index)
     field = galois.GF(2**m, irreducible_poly=code.FIELD_POLY[m], compile="python-calculate")
-    return galois.BCH(code_n(code_index) - 1, d=3, extension_field=field)
+    return galois.BCH(code_n(code_index) - 1, d=2 * code_t(code_index) + 1,
+                      extension_field=field)
 
 
 def shortenings(code_index):
@@ -78,6 +81,7 @@ def check_grid(bits, info, cfg):
 
     # parity rows are row codewords too
     parity_rows = array[cfg.k1:, cfg.s2:cfg.k2]
+    assert len(parity_rows) == code_t(cfg.col_code) * code_m(cfg.col_code) + 1
     assert (array[cfg.k1:] == galois_line(parity_rows, cfg.row_code, cfg.s2)).all()
 
     # shortened rows and positions go out as zero
@@ -163,6 +167,11 @@ def test_setting_words():
     assert not encoder.word_valid(0 | 26 << 24)
     assert not encoder.word_valid(3)
     assert not encoder.word_valid(3 << 16)
+    assert not encoder.word_valid(7) and not encoder.word_valid(7 << 16)
+    assert encoder.word_valid(6 | 112 << 8 | 4 << 16 | 20 << 24)
+    assert not encoder.word_valid(6 | 113 << 8) and not encoder.word_valid(4 << 16 | 21 << 24)
+    cfg = encoder.setting(6, 112, 4, 20)
+    assert encoder.word_setting(encoder.setting_word(cfg)) == cfg
     cfg = encoder.setting(1, 56, 2, 64)
     assert encoder.word_setting(encoder.setting_word(cfg)) == cfg
 

@@ -30,7 +30,7 @@ def shapes():
 # -----------------------------------------------------------------------------
 
 def test_build_constants():
-    assert (TERM_T_MAX, TERM_L_ENG, TERM_L_TP) == (2048, 32, 2056)
+    assert (TERM_T_MAX, TERM_L_ENG, TERM_L_TP) == (2048, 36, 2056)
     assert terminal.interleave(32) == 3
     assert all(terminal.interleave(t) == 2 for t in shapes() if t > 32)
 
@@ -41,19 +41,19 @@ def test_turnaround_and_transpose_capacity():
         assert k * t - TERM_L_ENG >= t + 8
         # last read of a pass's data after its first write, against two words a bank slot
         assert k * t - TERM_L_ENG + t < 2 * TERM_TP_DEPTH
-    assert (2 * 2048 - 32 + 2048) / 2 == 3056 < TERM_TP_DEPTH
+    assert (2 * 2048 - 36 + 2048) / 2 == 3054 < TERM_TP_DEPTH
 
 
 def test_natural_latency_hand_worked():
-    assert SMALLEST.natural == 2 + 14 + 96 + 32 + 2056 + TERM_OUT_LAT
-    assert LARGEST.natural == 2 + 14 + 15 * 2 * 2048 + 32 + 2056 + TERM_OUT_LAT
+    assert SMALLEST.natural == 2 + 14 + 96 + 36 + 2056 + TERM_OUT_LAT
+    assert LARGEST.natural == 2 + 14 + 15 * 2 * 2048 + 36 + 2056 + TERM_OUT_LAT
     assert LARGEST.natural - SMALLEST.natural == 61344 < TERM_P_MAX
-    assert TermConfig(row_code=2, col_code=2).natural == 9272 + TERM_OUT_LAT
-    assert TermConfig().natural == 2776 + TERM_OUT_LAT == 3115
+    assert TermConfig(row_code=2, col_code=2).natural == 9276 + TERM_OUT_LAT
+    assert TermConfig().natural == 2780 + TERM_OUT_LAT == 3119
     # (128,120) rows over (64,57) columns at three iterations: T = 256, K = 2
     cfg = TermConfig(row_code=2, col_code=1, iterations=3)
     assert (cfg.block_time, cfg.interleave) == (256, 2)
-    assert cfg.natural == 2 + 14 + 5 * 512 + 32 + 2056 + TERM_OUT_LAT
+    assert cfg.natural == 2 + 14 + 5 * 512 + 36 + 2056 + TERM_OUT_LAT
     # shortening changes T: (256,247) rows at s2 = 246 take one beat
     short = TermConfig(row_code=3, col_code=3, row_short=246, col_short=code_k(3) - 1)
     assert (short.br, short.bc, short.block_time, short.interleave) == (1, 1, 32, 3)
@@ -65,8 +65,8 @@ def test_pass_times():
     t, k = cfg.block_time, cfg.interleave
     assert (t, k) == (512, 2)
     assert [times.engine(p) for p in range(4)] == [116 + p * 1024 for p in range(4)]
-    assert times.write(0) == 148 and times.read(1) == 116 + 1024 - 12
-    assert times.final == 116 + 3 * 1024 + 32
+    assert times.write(0) == 152 and times.read(1) == 116 + 1024 - 12
+    assert times.final == 116 + 3 * 1024 + 36
     assert times.natural_due == 100 + cfg.natural
 
 
@@ -387,30 +387,30 @@ def shapes_n64():
 
 
 def test_n64_build_constants():
-    assert (N64.b_max, N64.t_max, N64.l_comb, N64.l_eng, N64.l_tp) == (2, 128, 8, 26, 136)
-    assert (N64.tp_rd_lat, N64.out_lat, N64.p_max, N64.codes) == (6, 86, 65536, (0, 1))
+    assert (N64.b_max, N64.t_max, N64.l_comb, N64.l_eng, N64.l_tp) == (2, 128, 8, 30, 136)
+    assert (N64.tp_rd_lat, N64.out_lat, N64.p_max, N64.codes) == (6, 86, 65536, (0, 1, 4, 5))
     assert [N64.interleave(t) for t in shapes_n64()] == [3, 2, 2]
     for t in shapes_n64():
         assert N64.interleave(t) * t - N64.l_eng >= t + 8
 
 
 def test_n64_natural_latency_hand_worked():
-    assert TermConfig(n_max=64, iterations=1).natural == 2 + 8 + 96 + 26 + 136 + 86 == 354
-    assert TermConfig(n_max=64).natural == 2 + 8 + 7 * 96 + 26 + 136 + 86 == 930
+    assert TermConfig(n_max=64, iterations=1).natural == 2 + 8 + 96 + 30 + 136 + 86 == 358
+    assert TermConfig(n_max=64).natural == 2 + 8 + 7 * 96 + 30 + 136 + 86 == 934
     largest = TermConfig(n_max=64, row_code=1, col_code=1, iterations=8)
-    assert largest.natural == 2 + 8 + 15 * 256 + 26 + 136 + 86 == 4098
+    assert largest.natural == 2 + 8 + 15 * 256 + 30 + 136 + 86 == 4102
     # (64,57) rows over (32,26) columns: T = 64, K = 2
     mixed = TermConfig(n_max=64, row_code=1, iterations=2)
     assert (mixed.block_time, mixed.interleave) == (64, 2)
-    assert mixed.natural == 2 + 8 + 3 * 128 + 26 + 136 + 86
+    assert mixed.natural == 2 + 8 + 3 * 128 + 30 + 136 + 86
 
 
 def test_n64_pass_times():
     cfg = TermConfig(n_max=64, row_code=1, col_code=1, iterations=2)
     times = PassTimes(100, cfg)
     assert [times.engine(p) for p in range(4)] == [110 + p * 256 for p in range(4)]
-    assert times.write(0) == 136 and times.read(1) == 110 + 256 - 6
-    assert times.final == 110 + 3 * 256 + 26
+    assert times.write(0) == 140 and times.read(1) == 110 + 256 - 6
+    assert times.final == 110 + 3 * 256 + 30
     assert times.natural_due == 100 + cfg.natural
 
 

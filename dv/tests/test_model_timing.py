@@ -29,19 +29,20 @@ def trace(pieces, length=None):
 
 
 def test_latency_constant():
-    assert L_LINK == 2 + 10 + 8 * 28 + 8 * 520 + 168 == 4564
+    assert L_LINK == 2 + 10 + 8 * 32 + 8 * 520 + 168 == 4596
 
 
 def test_build_sizes():
     full, reduced, smallest = LinkBuild(128), LinkBuild(64), LinkBuild(32)
     assert (full.b_max, full.t_max, full.l_eng, full.l_tp, full.l_comb, full.l_link) == (
-        4, 512, 28, 520, 10, 4564)
+        4, 512, 32, 520, 10, 4596)
     assert (reduced.b_max, reduced.t_max, reduced.l_eng, reduced.l_tp, reduced.l_comb) == (
-        2, 128, 26, 136, 8)
-    assert reduced.l_link == 2 + 8 + 8 * 26 + 8 * 136 + 86 == 1392
-    assert smallest.l_link == 2 + 7 + 8 * 25 + 8 * 40 + 41 == 570
-    assert full.codes == (0, 1, 2) and reduced.codes == (0, 1) and smallest.codes == (0,)
-    assert BlockConfig(n_max=64).latency == BlockConfig(n_max=64).total == 1392
+        2, 128, 30, 136, 8)
+    assert reduced.l_link == 2 + 8 + 8 * 30 + 8 * 136 + 86 == 1424
+    assert smallest.l_link == 2 + 7 + 8 * 29 + 8 * 40 + 41 == 602
+    assert full.codes == (0, 1, 2, 4, 5, 6) and reduced.codes == (0, 1, 4, 5)
+    assert smallest.codes == (0, 4) and full.codes_t1 == (0, 1, 2) and full.codes_t2 == (4, 5, 6)
+    assert BlockConfig(n_max=64).latency == BlockConfig(n_max=64).total == 1424
     assert BlockConfig(n_max=64, const_delay=True, total=2000).latency == 2000
     with pytest.raises(ValueError):
         LinkBuild(96)

@@ -45,22 +45,27 @@ PATTERN_FIELD = {4: 0, 8: 1, 16: 2}
 
 LINK_N_MAX = 128
 L_FMT      = 2
+ENG_PIPE   = 28
 P_MAX      = 1024
 FIFO_DEPTH = 64
 HALF_ITERATIONS = 8
 LINK_NB    = 8
 COMB_EXTRA = 6
 
-# ID register, build in [31:16] and version 2 in [15:0]
-ID_LINK = 0x00010002
-ID_TERM = 0x00020002
+# ID register, build in [31:16] and version 3 in [15:0]
+ID_LINK = 0x00010003
+ID_TERM = 0x00020003
 
-# L_OUT of each build size, the largest packing lead of its codes plus ten
-LINK_OUT_LATENCY = {
+# L_OUT of each size, the largest packing lead of its codes plus ten. The
+# output stage is one unit in both builds, so the terminal build takes the
+# value of its own N_MAX from the same table.
+OUT_LATENCY = {
     32:  41,
     64:  86,
     128: 168,
+    256: 339,
 }
+LINK_OUT_LATENCY = {n_max: OUT_LATENCY[n_max] for n_max in (32, 64, 128)}
 
 
 @dataclass(frozen=True)
@@ -83,7 +88,7 @@ class LinkBuild:
 
     @property
     def l_eng(self):
-        return self.b_max + 24
+        return self.b_max + ENG_PIPE
 
     @property
     def l_tp(self):
@@ -118,8 +123,18 @@ class LinkBuild:
 
     @property
     def codes(self):
+        """Code indices of either t up to N_MAX, the codes a commit accepts."""
+        return held_codes(self.n_max)
+
+    @property
+    def codes_t1(self):
         """Single-error-correcting code indices up to N_MAX."""
-        return tuple(code for code in range(4) if code_n(code) <= self.n_max)
+        return tuple(code for code in CODES_T1 if code_n(code) <= self.n_max)
+
+    @property
+    def codes_t2(self):
+        """Double-error-correcting code indices up to N_MAX."""
+        return tuple(code for code in CODES_T2 if code_n(code) <= self.n_max)
 
 
 LINK   = LinkBuild()
@@ -160,6 +175,11 @@ CODES    = CODES_T1 + CODES_T2
 
 def code_index(m, t):
     return 4 * (t - 1) + m - 5
+
+
+def held_codes(n_max):
+    """Codes of either t that a top of ``n_max`` holds, t = 1 first."""
+    return tuple(code for code in CODES if code_n(code) <= n_max)
 
 
 def code_n(code):

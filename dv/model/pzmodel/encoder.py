@@ -28,9 +28,10 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import code, grid
-from .config import LANES, BlockConfig, code_k
+from .config import LANES, BlockConfig, code_k, held_codes
 
-ENC_CODES = (0, 1, 2)
+# codes of either t with n <= 128, the link build's encoder
+ENC_CODES = held_codes(128)
 LAST_LANE_MASK = (1 << LANES) - 1
 
 
@@ -49,12 +50,13 @@ def setting_word(cfg):
 
 
 def word_setting(word):
-    return setting(word & 3, word >> 8 & 0xFF, word >> 16 & 3, word >> 24 & 0xFF)
+    return setting(word & 7, word >> 8 & 0xFF, word >> 16 & 7, word >> 24 & 0xFF)
 
 
 def word_valid(word):
-    """ENC_COMMIT check of the link build: codes up to (128,120), s <= k-1."""
-    row, s2, col, s1 = word & 3, word >> 8 & 0xFF, word >> 16 & 3, word >> 24 & 0xFF
+    """ENC_COMMIT check of the link build: codes of either t up to n = 128,
+    s <= k-1."""
+    row, s2, col, s1 = word & 7, word >> 8 & 0xFF, word >> 16 & 7, word >> 24 & 0xFF
     return (row in ENC_CODES and col in ENC_CODES
             and s2 <= code_k(row) - 1 and s1 <= code_k(col) - 1)
 

@@ -29,8 +29,8 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import code, decoder, grid, timing
-from .config import (COMB_EXTRA, HI_RESET, LANES, LINK_OUT_LATENCY, PATTERN_FIELD, BlockConfig,
-                     LinkBuild, code_k, code_n)
+from .config import (COMB_EXTRA, ENG_PIPE, HI_RESET, LANES, OUT_LATENCY, PATTERN_FIELD,
+                     BlockConfig, LinkBuild, code_k, held_codes)
 
 # -----------------------------------------------------------------------------
 # Build constants
@@ -41,11 +41,11 @@ TERM_B_MAX     = TERM_N_MAX // LANES
 TERM_T_MAX     = LANES * TERM_B_MAX * TERM_B_MAX
 TERM_L_FMT     = 2
 TERM_L_COMB    = TERM_B_MAX + COMB_EXTRA
-TERM_L_ENG     = TERM_B_MAX + 24
+TERM_L_ENG     = TERM_B_MAX + ENG_PIPE
 TERM_L_TP      = TERM_T_MAX + 8
 TERM_TP_RD_LAT = 12
 TERM_TP_DEPTH  = 3072
-TERM_OUT_LAT   = 339
+TERM_OUT_LAT   = OUT_LATENCY[TERM_N_MAX]
 TERM_P_MAX     = 65536
 TERM_HI        = 16
 ITERATIONS_MAX = 8
@@ -59,7 +59,7 @@ HI_TERM_RESET = HI_RESET + (HI_RESET[-1],) * (TERM_HI - len(HI_RESET))
 
 # L_OUT_T of each size; the output stage is the link build's unit, so the
 # leads depend on N_MAX alone
-TERM_OUT_LATENCY = {**LINK_OUT_LATENCY, TERM_N_MAX: TERM_OUT_LAT}
+TERM_OUT_LATENCY = OUT_LATENCY
 
 
 @dataclass(frozen=True)
@@ -86,7 +86,7 @@ class TermBuild:
 
     @property
     def l_eng(self):
-        return self.b_max + 24
+        return self.b_max + ENG_PIPE
 
     @property
     def l_tp(self):
@@ -110,8 +110,8 @@ class TermBuild:
 
     @property
     def codes(self):
-        """Code indices up to N_MAX."""
-        return tuple(code for code in range(4) if code_n(code) <= self.n_max)
+        """Code indices of either t up to N_MAX."""
+        return held_codes(self.n_max)
 
 
 TERM = TermBuild()
@@ -303,8 +303,8 @@ class Registers:
             word = self.shadow[HI + 4 * index]
             hi.append((word & 0x1F, word >> 8 & 0x3F, word >> 16 & 0x3F))
         patterns = {value: key for key, value in PATTERN_FIELD.items()}.get(decode & 3)
-        return dict(row_code=code_value & 3, row_short=code_value >> 8 & 0xFF,
-                    col_code=code_value >> 16 & 3, col_short=code_value >> 24 & 0xFF,
+        return dict(row_code=code_value & 7, row_short=code_value >> 8 & 0xFF,
+                    col_code=code_value >> 16 & 7, col_short=code_value >> 24 & 0xFF,
                     patterns=patterns, rule=decode >> 4 & 1, comb_rule=decode >> 5 & 1,
                     iterations=decode >> 8 & 0xF,
                     const_delay=bool(decode >> 16 & 1), total=self.shadow[TOTAL] & 0xFFFFF,
