@@ -17,8 +17,8 @@ module pz_encoder_cover
   function automatic int info_beats(pz_cfg_t cfg);
     int rows;
     int columns;
-    rows    = code_k(cfg.enc_col.code) - int'(cfg.enc_col.short_len);
-    columns = code_k(cfg.enc_row.code) - int'(cfg.enc_row.short_len);
+    rows    = code_k(cfg.enc_col.code, cfg.enc_col.t_m1) - int'(cfg.enc_col.short_len);
+    columns = code_k(cfg.enc_row.code, cfg.enc_row.t_m1) - int'(cfg.enc_row.short_len);
     return (rows * columns + LANES - 1) / LANES;
   endfunction
 

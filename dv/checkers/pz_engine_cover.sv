@@ -135,7 +135,7 @@ module pz_engine_cover
   c_max_shortening :
   cover property (@(posedge clk) disable iff (!rst_n)
       in_valid && in_req.sol && !in_req.ctx.void_line
-      && int'(in_req.ctx.short_len) == code_k(in_req.ctx.code) - 1);
+      && int'(in_req.ctx.short_len) == code_k(in_req.ctx.code, in_req.ctx.t_m1) - 1);
 
   c_saturated_line :
   cover property (@(posedge clk) disable iff (!rst_n) saturated_line);

@@ -26,8 +26,8 @@ module pz_output_cover
   function automatic int frame_beats(blk_cfg_t cfg);
     int rows;
     int columns;
-    rows    = code_k(cfg.col.code) - int'(cfg.col.short_len);
-    columns = code_k(cfg.row.code) - int'(cfg.row.short_len);
+    rows    = code_k(cfg.col.code, cfg.col.t_m1) - int'(cfg.col.short_len);
+    columns = code_k(cfg.row.code, cfg.row.t_m1) - int'(cfg.row.short_len);
     return (rows * columns + LANES - 1) / LANES;
   endfunction
 
