@@ -19,8 +19,9 @@ module tb_link_top
   localparam int STIM_FIELDS = 14;
   localparam int EXP_FIELDS  = 5;
   localparam int ENC_FIELDS  = 4;
-  localparam int CODE_FIELDS = 6;
+  localparam int CODE_FIELDS = 7;
   localparam int L_ENC       = 8;  // start accepted by an idle encoder to its first grid beat
+  localparam int INFO_WORDS  = 3;  // words of the encoder's input buffer
   localparam logic [31:0] UNPLANNED = 32'hFFFF_FFFF;
 
   // ===========================================================================
@@ -183,6 +184,7 @@ module tb_link_top
     logic              loop;
     logic              follow;
     logic [31:0]       setting;
+    logic              parity;
   } code_beat_t;
 
   typedef struct {
@@ -250,7 +252,7 @@ module tb_link_top
     file = $fopen({path, ".encexp"}, "r");
     if (file == 0) $fatal(1, "tb_link_top: cannot open %s.encexp", path);
     forever begin
-      count = $fscanf(file, "%h %h %h %h %h %h\n", f[0], f[1], f[2], f[3], f[4], f[5]);
+      count = $fscanf(file, "%h %h %h %h %h %h %h\n", f[0], f[1], f[2], f[3], f[4], f[5], f[6]);
       if (count <= 0) break;
       if (count != CODE_FIELDS) $fatal(1, "tb_link_top: encoder beat line holds %0d fields", count);
       code.data   = f[0];
@@ -259,6 +261,7 @@ module tb_link_top
       code.loop   = f[3][0];
       code.follow = f[4][0];
       code.setting = f[5];
+      code.parity = f[6][0];
       code_expected.push_back(code);
     end
     $fclose(file);
@@ -309,6 +312,10 @@ module tb_link_top
   int    loop_used;
   int    idle_start;
   int    idle_starts;
+  bit    info_accept[int];
+  bit    info_waiting[int];
+  int    parity_first;
+  int    parity_windows;
 
   task automatic fail(string text);
     errors++;
@@ -349,6 +356,8 @@ module tb_link_top
   task automatic check_info();
     info_beat_t beat;
     if (info_beats.size() == 0 || !s_axis_info_tvalid) return;
+    info_waiting[cycle] = 1'b1;
+    if (s_axis_info_tready === 1'b1) info_accept[cycle] = 1'b1;
     beat = info_beats[0];
     if (s_axis_info_tready === 1'b1) begin
       if (beat.accept != UNPLANNED) begin
@@ -383,9 +392,11 @@ module tb_link_top
   task automatic check_code();
     code_beat_t beat;
     if (code_expected.size() != 0) begin
-      chk_row = '{code: code_t'(code_expected[0].setting[1:0]),
+      chk_row = '{t_m1: code_expected[0].setting[2],
+                  code: code_t'(code_expected[0].setting[1:0]),
                   short_len: code_expected[0].setting[15:8]};
-      chk_col = '{code: code_t'(code_expected[0].setting[17:16]),
+      chk_col = '{t_m1: code_expected[0].setting[18],
+                  code: code_t'(code_expected[0].setting[17:16]),
                   short_len: code_expected[0].setting[31:24]};
     end
     if (m_axis_code_tvalid !== 1'b1 || m_axis_code_tready !== 1'b1) return;
@@ -405,8 +416,34 @@ module tb_link_top
                      beat.last));
     end
     if (beat.loop) loop_beats.push_back(m_axis_code_tdata);
+    if (beat.parity) check_parity_window(beat.last);
     code_beats++;
     code_last = cycle;
+    checks++;
+  endtask
+
+  // While a block's column parity rows leave, the encoder takes no information
+  // bits, so a source that is waiting gets at most the buffer's three words in.
+  // The window leaves two cycles at its start and ten at its end for the
+  // pipeline between the grid sequencer and m_axis_code.
+  task automatic check_parity_window(logic last);
+    int taken;
+    if (parity_first < 0) parity_first = cycle;
+    if (!last) return;
+    taken = 0;
+    for (int c = parity_first + 2; c <= cycle - 10; c++) begin
+      if (!info_waiting.exists(c)) begin
+        fail($sformatf("no information beat waits in cycle %0d of a parity window", c));
+        break;
+      end
+      if (info_accept.exists(c)) taken++;
+    end
+    if (taken > INFO_WORDS) begin
+      fail($sformatf("%0d information beats accepted while the column parity rows of cycles %0d to %0d left",
+                     taken, parity_first, cycle));
+    end
+    parity_first = -1;
+    parity_windows++;
     checks++;
   endtask
 
@@ -576,6 +613,8 @@ module tb_link_top
     info_taken    = 1'b0;
     code_last     = -2;
     idle_start    = -1;
+    parity_first  = -1;
+    parity_windows = 0;
     chk_row       = '0;
     chk_col       = '0;
     first_in      = -1;
@@ -621,6 +660,7 @@ module tb_link_top
     $display("tb_link_top: %0d soft fields checked", soft_fields);
     $display("tb_link_top: %0d encoder beats checked, %0d loopback beats, %0d idle starts",
              code_beats, loop_used, idle_starts);
+    $display("tb_link_top: %0d encoder parity windows checked", parity_windows);
     if (transfers == 0 || apb_checks == 0) $fatal(1, "tb_link_top: the case checked nothing");
     if (errors != 0) $fatal(1, "tb_link_top: %0d errors", errors);
     $display("PASS %s checks=%0d", NAME, checks);
