@@ -27,10 +27,13 @@ when that is not planned.
 
 ``<case>.encexp`` holds one line per expected ``m_axis_code`` beat:
 
-    data tuser tlast loop next setting
+    data tuser tlast loop next setting parity
 
 ``loop`` keeps the beat for loopback, ``next`` asks for it in the cycle
 after the beat before it and ``setting`` is the ENC_CODE word of its block.
+``parity`` marks the column parity beats of a block whose successor's
+information is already waiting, so the testbench checks that the encoder
+takes at most three of its words while these beats leave.
 
 ``<case>.exp`` holds one line per expected m_axis transfer:
 
@@ -52,10 +55,10 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from pzmodel import channel, decoder, encoder, engine, grid, timing  # noqa: E402
+from pzmodel import channel, code, decoder, encoder, engine, grid, timing  # noqa: E402
 from pzmodel.config import (HI_RESET, L_LINK, P_MAX, PATTERN_FIELD, R_MAX,  # noqa: E402
                             BlockConfig, code_k)
-from pzmodel.config import ID_LINK, LINK, LINK_NB, LinkBuild  # noqa: E402
+from pzmodel.config import ID_LINK, LINK, LINK_NB, LinkBuild, code_t  # noqa: E402
 from pzmodel import comb as comb_model  # noqa: E402
 
 # -----------------------------------------------------------------------------
@@ -286,13 +289,15 @@ class Trace:
 
     # Encoder stream
     def enc_block(self, not_before, setting, accept=None, window=64, loop=False, sent=None,
-                  steady=False, joined=False, kept=None):
+                  steady=False, joined=False, kept=None, parity_window=False):
         """One encoder block from ``not_before``.
 
         ``accept`` plans the cycle in which its start is accepted. Without it
         the start falls somewhere in the ``window`` cycles from ``not_before``,
         where no encoder commit may land. ``kept`` is the number of grid beats
-        that leave before a reset cuts the block.
+        that leave before a reset cuts the block. ``parity_window`` marks the
+        block's column parity beats, during which the next block's information,
+        already waiting, may enter only the encoder's three-word buffer.
         """
         info = self.rng.integers(0, 2, setting.info_bits, dtype=np.uint8)
         words = encoder.pack_words(info)
@@ -304,7 +309,8 @@ class Trace:
             self.enc_items.append(dict(not_before=not_before, sob=index == 0, data=words[index],
                                        accept=accept if index == 0 else None, window=window))
         self.enc_plan.append(dict(setting=setting, loop=loop, steady=steady, joined=joined,
-                                  info=info, truncated=sent < len(words), kept=kept))
+                                  info=info, truncated=sent < len(words), kept=kept,
+                                  parity_window=parity_window))
         self.grow(not_before)
         return len(self.enc_plan) - 1
 
@@ -685,10 +691,12 @@ def solve_encoder(trace, settings, result):
             raise SystemExit("encoder block framing does not follow the plan")
         beats = block.beats if plan["kept"] is None else block.beats[:plan["kept"]]
         result.enc_done += block.epoch == model.epoch and plan["kept"] is None
+        parity = parity_window_beats(block.cfg) & plan["parity_window"]
         for index, beat in enumerate(beats):
             follow = plan["steady"] and index > 0 or plan["joined"] and index == 0
             result.enc_beats.append((beat.data, int(beat.first), int(beat.last), int(plan["loop"]),
-                                     int(follow), encoder.setting_word(block.cfg)))
+                                     int(follow), encoder.setting_word(block.cfg),
+                                     int(parity[index])))
     looped = [index for index, plan in enumerate(trace.enc_plan) if plan["loop"]]
     if [trace.loops[start][0] for start in sorted(trace.loops)] != looped:
         raise SystemExit("loopback blocks do not take the encoder blocks in order")
@@ -1972,6 +1980,284 @@ def check_comb_mixed(trace, result):
         raise SystemExit("the second pass does not mix codes and rules")
 
 
+# -----------------------------------------------------------------------------
+# Double-error-correcting lines
+# -----------------------------------------------------------------------------
+
+# Line cases that a t = 2 case must reach in the engines, with what each means
+T2_LINE_CASES = {
+    "on_flipped_lrp":  "a correction of a valid pattern lands on an LRP that it flips",
+    "shortened":       "a located position lies below s, so the pattern is rejected",
+    "s1_zero_s3":      "a pattern with S1 = 0 and S3 != 0, rejected",
+    "trace_one":       "a pattern whose c has trace 1, rejected",
+    "single_even":     "a valid pattern with one located error and even parity (X, then n-1)",
+    "pair":            "a valid pattern with two located errors",
+    "pair_odd":        "two located errors with odd parity, rejected",
+    "same_codeword":   "two valid patterns with the same flip set",
+    "tied_lrp":        "the fourth and fifth smallest reliabilities are equal",
+    "no_codeword":     "no pattern yields a codeword",
+    "saturated":       "R' at 63 and W at 31 in magnitude on every unshortened position",
+}
+
+
+def pattern_flips(detail, pattern):
+    return {int(detail.lrp_pos[i]) for i in range(4) if pattern >> i & 1}
+
+
+def classify_t2_line(ctx, detail, rp, w_out, counts, axis):
+    """Adds the cases of ``T2_LINE_CASES`` that one decoded t = 2 line reaches."""
+    tab = code.tables(ctx.code)
+    seen = set()
+    sets = []
+    for pattern in range(ctx.patterns):
+        flips = pattern_flips(detail, pattern)
+        s1, s3 = int(detail.s), int(detail.s3)
+        for g in flips:
+            s1 ^= int(tab.h[ctx.offset + g])
+            s3 ^= int(tab.h3[ctx.offset + g])
+        parity = (int(detail.q) + len(flips)) & 1
+        if s1 == 0 and s3 != 0:
+            seen.add("s1_zero_s3")
+        if s1 != 0:
+            c = int(code.multiply(s3, tab.inv_cube[s1], tab)) ^ 1
+            if c != 0 and tab.trace_one[c]:
+                seen.add("trace_one")
+            if c != 0 and not tab.trace_one[c] and parity:
+                seen.add("pair_odd")
+        located, first, second = (int(v) for v in code.locate_t2(s1, s3, parity, ctx.code))
+        positions = [value for value in (first, second) if value >= 0]
+        if located and any(value < ctx.short for value in positions):
+            seen.add("shortened")
+        if not detail.cand_valid[pattern]:
+            continue
+        grid_positions = {value - ctx.offset for value in positions}
+        if grid_positions & flips:
+            seen.add("on_flipped_lrp")
+        if s1 != 0 and len(positions) == 2:
+            seen.add("single_even" if second == tab.n - 1 else "pair")
+        sets.append(frozenset(flips ^ grid_positions))
+    if len(set(sets)) < len(sets):
+        seen.add("same_codeword")
+    if not sets:
+        seen.add("no_codeword")
+    live = np.arange(ctx.width) + ctx.offset >= ctx.short
+    mags = np.sort(np.abs(rp[live]))
+    if len(mags) > 4 and mags[3] == mags[4]:
+        seen.add("tied_lrp")
+    if np.all(np.abs(rp[live]) == engine.SOFT_MAX) and np.all(np.abs(w_out[live]) == 31):
+        seen.add("saturated")
+    for name in seen:
+        counts[(name, axis)] = counts.get((name, axis), 0) + 1
+
+
+def t2_line_cases(r_grid, cfg, counts, half_iterations):
+    """Runs one block through its half-iterations and counts the t = 2 line cases."""
+    r = grid.format_input(np.asarray(r_grid)[None], cfg)
+    w = None
+    for stage in range(1, half_iterations + 1):
+        contexts = grid.stage_contexts(cfg, stage)
+        r_lines = grid.to_lines(r, stage)[0]
+        w_lines = np.zeros_like(r_lines) if w is None else grid.to_lines(w, stage)[0]
+        out_w, _, details = engine.decode_lines(list(r_lines), list(w_lines), contexts,
+                                                detail=True)
+        axis = "row" if grid.stage_is_row(stage) else "column"
+        for ctx, detail, line_w in zip(contexts, details, out_w):
+            if detail is not None and code_t(ctx.code) == 2:
+                classify_t2_line(ctx, detail, detail.rp, line_w, counts, axis)
+        w, _ = decoder.half_iteration(r, w, cfg, stage)
+
+
+def check_t2_lines(counts, required):
+    """Every required case must be reached on the axes named, else the case is too weak."""
+    missing = []
+    for name, axes in required.items():
+        for axis in axes:
+            if counts.get((name, axis), 0) == 0:
+                missing.append(f"{name} ({axis})")
+    report = ", ".join(f"{name}/{axis} {count}" for (name, axis), count in sorted(counts.items()))
+    print(f"t = 2 line cases: {report}")
+    if missing:
+        raise SystemExit("t = 2 line cases not reached: " + ", ".join(missing))
+
+
+def t2_config(trace, entry, rng, hi_range=None):
+    """Configuration of one entry [row, col, s2, s1] of a t = 2 case, "max" for k - 1."""
+    row, col, s2, s1 = entry
+    s2 = code_k(row) - 1 if s2 == "max" else s2
+    s1 = code_k(col) - 1 if s1 == "max" else s1
+    hi = random_hi(rng, **hi_range) if hi_range else HI_RESET
+    return BlockConfig(row_code=row, col_code=col, row_short=s2, col_short=s1,
+                       patterns=int(rng.choice([4, 8, 16])), rule=int(rng.integers(0, 2)), hi=hi,
+                       n_max=trace.build.n_max)
+
+
+def case_t2_codes(trace, spec, rng):
+    """Back-to-back blocks over every t = 2 code of the build, mixed t in a block,
+    changes between t = 1 and t = 2 codes and the most shortening, one commit
+    before each block."""
+    cycle = opening(trace)
+    start = cycle + 60
+    configs = [t2_config(trace, entry, rng, spec["hi"]) for entry in spec["blocks"]]
+    snrs = spec["snr_db"]
+    for index, cfg in enumerate(configs):
+        setup = trace.writes_from(start - 30, trace.config_writes(cfg) + [(CTRL, COMMIT)])
+        if setup > start:
+            raise SystemExit("register writes do not fit in one block time")
+        start = trace.block(start, cfg, snr_ebn0(cfg, snrs[index % len(snrs)]))
+    trace.t2_configs = configs
+    return start
+
+
+def check_t2_codes(trace, result):
+    configs = trace.t2_configs
+    t2 = trace.build.codes_t2
+    rows = {cfg.row_code for cfg in configs}
+    cols = {cfg.col_code for cfg in configs}
+    if not set(t2) <= rows or not set(t2) <= cols:
+        raise SystemExit("a t = 2 code of the build is missing as row or column code")
+    kinds = [(code_t(cfg.row_code), code_t(cfg.col_code)) for cfg in configs]
+    if (1, 2) not in kinds or (2, 1) not in kinds:
+        raise SystemExit("mixed t in one block is missing in one direction")
+    moves = set(zip(kinds, kinds[1:]))
+    if ((1, 1), (2, 2)) not in moves or ((2, 2), (1, 1)) not in moves:
+        raise SystemExit("no change between a t = 1 block and a t = 2 block in both directions")
+    for code_index in t2:
+        shorts = {cfg.s2 for cfg in configs if cfg.row_code == code_index}
+        shorts |= {cfg.s1 for cfg in configs if cfg.col_code == code_index}
+        if code_k(code_index) - 1 not in shorts:
+            raise SystemExit(f"code {code_index} never runs at its most shortening")
+    starts = sorted(trace.starts)
+    for a, b in zip(starts, starts[1:]):
+        if b - a != trace.starts[a][0].block_time:
+            raise SystemExit(f"blocks at {a} and {b} are not back to back")
+    for frame in result.frames:
+        if frame.first != frame.block.start + trace.build.l_link or frame.cut:
+            raise SystemExit(f"frame of block {frame.block.seq} is not released at t0 + L_LINK")
+        if frame.cycles != list(range(frame.first, frame.first + frame.beats)):
+            raise SystemExit(f"frame of block {frame.block.seq} has a gap")
+    corrected = sum(1 for block in result.decoded.values() if block.corrected > 0)
+    if corrected < len(configs) // 2:
+        raise SystemExit(f"only {corrected} of {len(configs)} blocks have corrections")
+
+
+def case_t2_lines(trace, spec, rng):
+    """Back-to-back t = 2 blocks whose lines reach every case of the double-error
+    locator, ties, lines with no codeword and saturation, in rows and columns."""
+    cycle = opening(trace)
+    start = cycle + 60
+    counts = {}
+    for group in spec["groups"]:
+        for _ in range(group["blocks"]):
+            cfg = t2_config(trace, group["codes"], rng)
+            cfg = cfg.with_(patterns=group.get("patterns", cfg.patterns),
+                            rule=group.get("rule", cfg.rule))
+            if "hi" in group:
+                cfg = cfg.with_(hi=tuple(tuple(values) for values in group["hi"]))
+            setup = trace.writes_from(start - 30, trace.config_writes(cfg) + [(CTRL, COMMIT)])
+            if setup > start:
+                raise SystemExit("register writes do not fit in one block time")
+            block_start = start
+            start = trace.block(start, cfg, snr_ebn0(cfg, group["snr_db"]))
+            t2_line_cases(trace.starts[block_start][1], cfg, counts, 8)
+    check_t2_lines(counts, spec["required"])
+    return start
+
+
+def parity_window_beats(setting):
+    """Grid beats of a block that fall in its column parity rows."""
+    rows = np.arange(setting.block_time) // setting.br + grid.row_offset(setting)
+    return rows >= setting.k1
+
+
+def case_t2_enc(trace, spec, rng):
+    """Aborts of t = 2 blocks followed directly by good blocks and an overrun, then
+    the encoder at t = 2 settings, looped into the decoder, with back-to-back
+    blocks whose column parity rows must hold the information input."""
+    cycle = opening(trace)
+    start = cycle + 60
+    ebn0 = spec["ebn0_db"]
+
+    # aborts, each followed directly by a good block of another code, whose
+    # code is written and committed while the cut block runs
+    trace.t2_aborts = 0
+    for entry, good, sent, mode in spec["aborts"]:
+        cut = t2_config(trace, entry, rng)
+        follow = t2_config(trace, good, rng)
+        setup = trace.writes_from(start - 30, trace.config_writes(cut) + [(CTRL, COMMIT)])
+        if setup > start:
+            raise SystemExit("register writes do not fit in one block time")
+        at = start + sent + (mode == "gap")
+        setup = trace.writes_from(start + 2, [(CODE, code_word(follow)),
+                                              (DECODE, decode_word(follow))])
+        if setup > at - 2:
+            raise SystemExit("abort case writes do not fit")
+        trace.apb_write(at - 2, CTRL, COMMIT)
+        trace.block(start, cut, ebn0, sent=sent)
+        start = trace.block(at, follow, ebn0) + 40
+        trace.t2_aborts += 1
+
+    # an overrun: frames of one t = 2 configuration back to back, one of them cut
+    over = t2_config(trace, spec["overrun"]["codes"], rng)
+    setup = trace.writes_from(start - 30, trace.config_writes(over) + [(CTRL, COMMIT)])
+    if setup > start:
+        raise SystemExit("register writes do not fit in one block time")
+    starts = [start + over.block_time * index for index in range(spec["overrun"]["blocks"])]
+    for block_start in starts:
+        trace.block(block_start, over, ebn0)
+    pushes = pushes_of(trace, over.frame_beats, starts)
+    target = spec["overrun"]["target_beat"]
+    trace.stall(pushes[target - 64], pushes[target])
+    trace.t2_cut = (starts[target // over.frame_beats], target % over.frame_beats)
+    cycle = starts[-1] + over.block_time + 40
+
+    # encoder blocks, each looped into the decoder
+    trace.loop_clean = {}
+    for values, snr in spec["loops"]:
+        setting = enc_setting(values)
+        cfg = decoder_config(setting)
+        setup = trace.writes_from(cycle, trace.config_writes(cfg) + [
+            (CTRL, COMMIT), (ENC_CODE, encoder.setting_word(setting)), (CTRL, ENC_COMMIT)])
+        at = setup + 4
+        index = trace.enc_block(at, setting, accept=at if prompt_start(setting) else None,
+                                loop=True, steady=True)
+        loop_start = at + setting.block_time + ENC_SETTLE
+        trace.loop_clean[loop_start] = snr is None
+        cycle = trace.loop_block(loop_start, cfg, index, None if snr is None else snr_ebn0(cfg, snr))
+
+    # back-to-back encoder blocks with the sink ready, the source always valid
+    for values in spec["runs"]:
+        run = enc_setting(values)
+        cycle = trace.writes_from(cycle, [(ENC_CODE, encoder.setting_word(run)),
+                                          (CTRL, ENC_COMMIT)]) + 12
+        window = 3 * run.block_time + ENC_SETTLE
+        trace.enc_block(cycle, run, accept=cycle if prompt_start(run) else None, steady=True,
+                        parity_window=True)
+        trace.enc_block(cycle, run, window=window, steady=True, joined=True,
+                        parity_window=True)
+        trace.enc_block(cycle, run, window=window, steady=True, joined=True)
+        cycle += window
+    return cycle
+
+
+def check_t2_enc(trace, result):
+    cuts = {(frame.block.start, frame.kept) for frame in result.frames if frame.cut}
+    if cuts != {trace.t2_cut}:
+        raise SystemExit(f"overrun {trace.t2_cut} not met by the model: {sorted(cuts)}")
+    if result.counters[ABORTS] != trace.t2_aborts:
+        raise SystemExit("the planned aborts are not all counted")
+    windows = sum(1 for beat in result.enc_beats if beat[6])
+    if windows == 0:
+        raise SystemExit("no column parity row is checked for a held input")
+    decoded = [result.decoded.get(start) for start in sorted(trace.loops)]
+    if any(block is None for block in decoded):
+        raise SystemExit("a loopback block gave no frame")
+    for block, start in zip(decoded, sorted(trace.loops)):
+        info = result.enc_model.blocks[trace.loops[start][0]].info
+        if trace.loop_clean[start] and (block.corrected or not block.passed
+                                        or not (block.info.reshape(-1) == info).all()):
+            raise SystemExit(f"noise-free loopback block at {start} is not decoded clean")
+
+
 def header_matches(a, b):
     return comb_model.header(a) == comb_model.header(b)
 
@@ -1986,6 +2272,8 @@ CHECKS = {"backpressure": check_backpressure, "mixed": check_mixed,
           "enc_dr14": check_enc_dr14, "reset_traffic": check_reset_traffic}
 CASES["soft"] = case_soft
 CHECKS["soft"] = check_soft
+CASES.update({"t2_codes": case_t2_codes, "t2_lines": case_t2_lines, "t2_enc": case_t2_enc})
+CHECKS.update({"t2_codes": check_t2_codes, "t2_enc": check_t2_enc})
 CASES.update({"comb_rules": case_comb_rules, "comb_exhaust": case_comb_exhaust,
               "comb_miss": case_comb_miss, "comb_abort": case_comb_abort,
               "comb_release": case_comb_release, "comb_overrun": case_comb_overrun,
@@ -2033,8 +2321,8 @@ def write(trace, result, folder, name):
             out.write(f"{item['not_before']:x} {int(item['sob']):x} {item['data']:08x} "
                       f"{accept:08x}\n")
     with open(folder / f"{name}.encexp", "w") as out:
-        for data, first, last, loop, follow, word in result.enc_beats:
-            out.write(f"{data:08x} {first:x} {last:x} {loop:x} {follow:x} {word:08x}\n")
+        for data, first, last, loop, follow, word, parity in result.enc_beats:
+            out.write(f"{data:08x} {first:x} {last:x} {loop:x} {follow:x} {word:08x} {parity:x}\n")
 
 
 def build(name, spec, size=LINK):
