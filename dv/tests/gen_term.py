@@ -47,7 +47,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from pzmodel import channel, comb, decoder, grid, terminal  # noqa: E402
 from pzmodel.config import LANES, code_k  # noqa: E402
 from pzmodel.config import ID_TERM  # noqa: E402
-from gen_link import check_margins, comb_values  # noqa: E402
+from gen_link import check_margins, check_t2_lines, comb_values, t2_line_cases  # noqa: E402
 from pzmodel.terminal import (TERM_N_MAX, TERM_NB, TERM_OUT_LAT, TERM_P_MAX,  # noqa: E402
                               TermBuild, TermConfig)
 
@@ -76,7 +76,7 @@ OPEN_RESET = 5
 # that changed a field of the natural latency or the total.
 COMMIT_SETTLE = 8
 RESET_TOTAL = terminal.RESET_TOTAL
-CHECKED = {CODE: 0xFF03FF03, DECODE: 0x10F00, TOTAL: 0xFFFFF}
+CHECKED = {CODE: 0xFF07FF07, DECODE: 0x10F00, TOTAL: 0xFFFFF}
 
 
 def package_out_lat():
@@ -797,6 +797,72 @@ def case_parity(bench, spec, rng):
     return bench.cycle
 
 
+# Double-error-correcting codes
+def case_t2_lines(bench, spec, rng):
+    """Groups of low-SNR t = 2 blocks whose rows and columns must reach every case
+    of the double-error locator, ties, lines with no codeword and saturation."""
+    opening(bench)
+    counts = {}
+    for group in spec["groups"]:
+        cfg = make_config(group, group["iterations"], rng, bench.n_max)
+        cfg = cfg.with_(patterns=group.get("patterns", cfg.patterns),
+                        rule=group.get("rule", cfg.rule))
+        if "hi" in group:
+            cfg = cfg.with_(hi=tuple(tuple(values) for values in group["hi"]))
+        started = run_group(bench, cfg, group["blocks"], group["snr_db"], measure=False)
+        for block in started:
+            t2_line_cases(bench.grids[block.tag], cfg, counts, cfg.passes)
+        bench.report.append((cfg, group["blocks"]))
+    check_t2_lines(counts, spec["required"])
+    return bench.cycle
+
+
+def case_t2_errors(bench, spec, rng):
+    """Aborts of t = 2 blocks, each followed directly by a good block, then
+    frames of a t = 2 code cut by the sink."""
+    opening(bench)
+    cfg = make_config(spec["abort_config"], spec["abort_config"]["iterations"], rng, bench.n_max)
+    bench.run_to(bench.commit(cfg))
+    bench.open_window(cfg, measure=False)
+    for where, gap in spec["aborts"]:
+        sent = {"first": 1, "middle": cfg.block_time // 2 + 3, "last": cfg.block_time - 1}[where]
+        # a good block in flight keeps the slot grid anchored
+        bench.offer(cfg, spec["ebn0_db"])
+        bench.offer(cfg, spec["ebn0_db"], sent=sent, gap=gap)
+        bench.offer(cfg, spec["ebn0_db"])
+        bench.drain_queue()
+        bench.aborts_planned += 1
+    bench.close_window()
+    bench.report.append((cfg, 3 * len(spec["aborts"])))
+
+    cut = make_config(spec["overrun_config"], spec["overrun_config"]["iterations"], rng,
+                      bench.n_max)
+    bench.run_to(bench.commit(cut))
+    bench.open_window(cut, measure=False, latency=False)
+    group = [bench.offer(cut, spec["ebn0_db"]) for _ in range(spec["overrun_blocks"])]
+    bench.drain_queue()
+    beats = cut.frame_beats
+    for index, where in spec["cuts"]:
+        beat = {"first": 0, "middle": beats // 2, "last": beats - 1}[where]
+        find_cut(bench, group[index], beat)
+        bench.plan.append((group[index].start, beat))
+    bench.close_window()
+    bench.report.append((cut, len(group)))
+    return bench.cycle
+
+
+def check_t2_errors(bench, result):
+    aborted = [block for block in bench.term.blocks if block.aborted]
+    if len(aborted) != bench.aborts_planned:
+        raise SystemExit(f"{len(aborted)} aborts for {bench.aborts_planned} planned")
+    cuts = {(frame.block.start, frame.kept) for frame in result.frames if frame.cut}
+    if cuts != set(bench.plan):
+        raise SystemExit(f"cuts {sorted(cuts)} are not the planned {sorted(bench.plan)}")
+    for frame in result.frames:
+        if not frame.cut and frame.first != frame.block.start + frame.block.cfg.latency:
+            raise SystemExit(f"block at {frame.block.start} leaves at {frame.first}")
+
+
 # Soft combining
 COMBINED, MISSED, REFUSED = comb.OUTCOME_COMBINED, comb.OUTCOME_MISSED, comb.OUTCOME_REFUSED
 SETTLE = 200    # cycles after a kept block's frame starts before its retransmission
@@ -1018,7 +1084,7 @@ CASES = {"b2b": case_b2b, "parity": case_parity, "changes": case_changes, "const
          "reset": case_reset, "commit_race": case_commit_race, "drain_cut": case_drain_cut,
          "comb_rules": case_comb_rules, "comb_exhaust": case_comb_exhaust,
          "comb_refused": case_comb_refused, "comb_abort": case_comb_abort,
-         "comb_reset": case_comb_reset}
+         "comb_reset": case_comb_reset, "t2_lines": case_t2_lines, "t2_errors": case_t2_errors}
 
 
 # -----------------------------------------------------------------------------
@@ -1059,6 +1125,8 @@ def check_drain_cut(bench, result):
 def check_case(kind, bench, result):
     if kind == "drain_cut":
         check_drain_cut(bench, result)
+    elif kind == "t2_errors":
+        check_t2_errors(bench, result)
     elif kind != "backpressure":
         check_frames(bench, result)
     if kind == "abort":
@@ -1124,6 +1192,7 @@ def build(name, spec, n_max=TERM_N_MAX):
     bench.report = []
     bench.plan = []
     bench.drains = []
+    bench.aborts_planned = 0
     bench.comb_plan = []
     bench.comb_values_planned = {}
     bench.combined_passes = 0
