@@ -2173,8 +2173,8 @@ def case_t2_enc(trace, spec, rng):
     """Aborts of t = 2 blocks followed directly by good blocks and an overrun, then
     the encoder at t = 2 settings, looped into the decoder, with back-to-back
     blocks whose column parity rows must hold the information input."""
-    cycle = opening(trace)
-    start = cycle + 60
+    opening_end = opening(trace)
+    start = opening_end + 60
     ebn0 = spec["ebn0_db"]
 
     # aborts, each followed directly by a good block of another code, whose
@@ -2210,6 +2210,23 @@ def case_t2_enc(trace, spec, rng):
     trace.t2_cut = (starts[target // over.frame_beats], target % over.frame_beats)
     cycle = starts[-1] + over.block_time + 40
 
+    # back-to-back encoder blocks alongside, the sink ready and the source
+    # always valid, so the second block's input waits through the first one's
+    # column parity rows
+    enc_at = opening_end
+    for values in spec["runs"]:
+        run = enc_setting(values)
+        while not (trace.free(enc_at) and trace.free(enc_at + 2)):
+            enc_at += 1
+        enc_at = trace.writes_from(enc_at, [(ENC_CODE, encoder.setting_word(run)),
+                                            (CTRL, ENC_COMMIT)]) + 12
+        window = 2 * run.block_time + ENC_SETTLE
+        trace.enc_block(enc_at, run, accept=enc_at if prompt_start(run) else None, steady=True,
+                        parity_window=True)
+        trace.enc_block(enc_at, run, window=window, steady=True, joined=True)
+        enc_at += window
+    cycle = max(cycle, enc_at)
+
     # encoder blocks, each looped into the decoder
     trace.loop_clean = {}
     for values, snr in spec["loops"]:
@@ -2223,19 +2240,6 @@ def case_t2_enc(trace, spec, rng):
         loop_start = at + setting.block_time + ENC_SETTLE
         trace.loop_clean[loop_start] = snr is None
         cycle = trace.loop_block(loop_start, cfg, index, None if snr is None else snr_ebn0(cfg, snr))
-
-    # back-to-back encoder blocks with the sink ready, the source always valid
-    for values in spec["runs"]:
-        run = enc_setting(values)
-        cycle = trace.writes_from(cycle, [(ENC_CODE, encoder.setting_word(run)),
-                                          (CTRL, ENC_COMMIT)]) + 12
-        window = 3 * run.block_time + ENC_SETTLE
-        trace.enc_block(cycle, run, accept=cycle if prompt_start(run) else None, steady=True,
-                        parity_window=True)
-        trace.enc_block(cycle, run, window=window, steady=True, joined=True,
-                        parity_window=True)
-        trace.enc_block(cycle, run, window=window, steady=True, joined=True)
-        cycle += window
     return cycle
 
 
