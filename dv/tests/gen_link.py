@@ -1025,7 +1025,7 @@ def case_mixed(trace, spec, rng):
     """Back-to-back blocks that change code, shortening and parameters each time."""
     cycle = opening(trace)
     first = cycle + 60
-    codes = trace.build.codes
+    codes = trace.build.codes_t1
     pairs = [(row, col) for row in codes for col in codes]
     order = euler_order(pairs)
 
@@ -1066,7 +1066,7 @@ def case_mixed(trace, spec, rng):
 
 def check_mixed(trace, result):
     configs = trace.mixed_configs
-    codes = trace.build.codes
+    codes = trace.build.codes_t1
     shapes = {(cfg.row_code, cfg.col_code) for cfg in configs}
     moves = {((a.row_code, a.col_code), (b.row_code, b.col_code))
              for a, b in zip(configs, configs[1:])}
