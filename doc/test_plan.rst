@@ -256,6 +256,95 @@ eight buffers (comb), N_MAX = 256 with four (comb_term) and N_MAX = 64
 with eight (comb_64). At N_MAX = 64 the store's row group is one bit
 wide, a width that neither shipped size uses.
 
+2.4 Double-error-correcting components
+--------------------------------------
+
+The t = 2 codes are run at both tops against the model, which decodes t = 2
+lines by the case table of the Penzance-TPC specification, section 17.3. The
+model's component hard decoder, its encoder and its generator polynomials
+are checked against the galois library's BCH codes of designed distance 5
+with the parity rule of section 17.5, and its line decoder against a
+brute-force Chase search, in the model tests.
+
+The cases ``t2_lines`` of both tops decode every block of the case in the
+model as well and follow each line of a t = 2 code through every
+half-iteration. They fail to generate unless the rows and the columns of
+the case reach each line case of the table below, and they print how many
+lines reached each. Saturation is sought in columns only, because its
+parameters act from the second half-iteration.
+
+=================  ==========================================================
+Line case          Reached when
+=================  ==========================================================
+on_flipped_lrp     a correction of a valid pattern falls on an LRP that the
+                   pattern flips, so the flip is removed
+shortened          the case table locates a position below s, and the pattern
+                   is rejected
+s1_zero_s3         a pattern has S1 = 0 and S3 not 0, and is rejected
+trace_one          a pattern's c has trace 1, and it is rejected
+single_even        a valid pattern locates one error with even parity, so
+                   position n-1 is corrected after it
+pair               a valid pattern locates two errors
+pair_odd           two errors are located with odd parity, and the pattern is
+                   rejected
+same_codeword      two valid patterns of a line have the same flip set
+tied_lrp           the fourth and fifth smallest reliabilities of a line are
+                   equal, so the lower position is chosen
+no_codeword        no pattern of a line yields a codeword
+saturated          every unshortened position of a line has R' at 63 in
+                   magnitude and leaves with W at 31 in magnitude
+=================  ==========================================================
+
+The tests and what each reaches are listed below. Every block of every test
+is checked to the cycle and bit by bit, with its status word and tag, and
+the link top's soft fields.
+
+===============  ================================================================
+Test             Stimulus
+===============  ================================================================
+link_t2_codes    29 back-to-back blocks, one commit before each: every t = 2 code
+                 of the link build as row and as column code, t = 1 rows with
+                 t = 2 columns and the reverse, t = 1 blocks directly before and
+                 after t = 2 blocks, and s = k - 1 of each t = 2 code. Input ready
+                 is checked high in every cycle, and every frame leaves at
+                 t0 + L_LINK with no gap
+link_t2_lines    low-SNR blocks of (32,21), (64,51) and (128,113) with and
+                 without shortening, at 4, 8 and 16 patterns and both rules, and
+                 clean (32,21) blocks with the saturating parameters of
+                 link_saturation, reaching every line case above
+link_t2_enc      aborts of t = 2 blocks by a gap and by a start-of-block, each
+                 followed directly by a good block of another code, a frame of
+                 (64,51)^2 cut in its middle, encoder blocks of t = 2 and mixed
+                 settings looped into the decoder with and without noise, and
+                 back-to-back encoder blocks whose column parity rows must hold
+                 the waiting information input
+term_t2_codes    configuration changes, each after the drain, over every code of
+                 the terminal build, (256,239) included, with mixed t, changes
+                 between t = 1 and t = 2 and s = k - 1 of t = 2 codes. Every frame
+                 leaves at its own L_TERM
+term_t2_lines    low-SNR blocks of (256,239), (128,113), (64,51) and (32,21) at
+                 1 and 2 iterations, and clean (32,21) blocks with the saturating
+                 parameters, reaching every line case above
+term_t2_errors   aborts at the first, a middle and the last beat of (64,51) by
+                 (128,113) blocks, each followed directly by a good block, and
+                 frames of (64,51)^2 cut in the middle and dropped at the first
+                 beat
+===============  ================================================================
+
+A COMMIT that names a code larger than the top's N_MAX, of either t, or a
+t = 2 shortening of k is refused in ``link_const_delay``, ``link64_const_delay``,
+``link32_const_delay`` and ``term64_const_delay``, and an ENC_COMMIT of the
+same in ``link_enc_dr14``.
+
+The link testbench checks the encoder's input against the column parity
+rows. For a block whose successor's information is already waiting, it takes
+the cycles in which the block's column parity beats leave ``m_axis_code``,
+less two at the start and ten at the end for the encoder's pipeline. The
+information source must be valid in each of these cycles, and at most three
+information beats, the encoder's buffer, may be accepted in them. A block
+of (128,120) rows over (128,113) columns gives a window of 48 cycles, and
+one of (128,113) rows shortened by 64 over (64,51) columns a window of 14.
+
 3 Line and branch coverage
 ==========================
 
