@@ -437,3 +437,18 @@ def test_n64_throughput_and_latency(rows, cols, iterations):
     assert len(starts) == blocks and starts[k] - starts[0] == period
     for frame in term.release().frames:
         assert frame.first == frame.block.start + cfg.natural
+
+
+def test_code_fields_of_either_t():
+    registers = terminal.Registers()
+    registers.write(terminal.CODE, 7 | 238 << 8 | 4 << 16 | 20 << 24)
+    fields = registers.fields()
+    assert (fields["row_code"], fields["row_short"], fields["col_code"], fields["col_short"]) == (
+        7, 238, 4, 20)
+    assert registers.check(fields)
+    assert not registers.check(dict(fields, row_short=239))
+    assert not registers.check(dict(fields, col_short=21))
+    reduced = terminal.Registers(64)
+    assert reduced.check(dict(fields, row_code=5, row_short=50))
+    assert not reduced.check(dict(fields, row_code=6, row_short=0))
+    assert not reduced.check(dict(fields, row_code=7, row_short=0))
