@@ -58,7 +58,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from pzmodel import channel, code, decoder, encoder, engine, grid, timing  # noqa: E402
 from pzmodel.config import (HI_RESET, L_LINK, P_MAX, PATTERN_FIELD, R_MAX,  # noqa: E402
                             BlockConfig, code_k)
-from pzmodel.config import ID_LINK, LINK, LINK_NB, LinkBuild, code_t  # noqa: E402
+from pzmodel.config import HALF_ITERATIONS, ID_LINK, LINK, LINK_NB, LinkBuild, code_t  # noqa: E402
 from pzmodel import comb as comb_model  # noqa: E402
 
 # -----------------------------------------------------------------------------
@@ -2093,18 +2093,33 @@ def t2_config(trace, entry, rng, hi_range=None):
 
 def case_t2_codes(trace, spec, rng):
     """Back-to-back blocks over every t = 2 code of the build, mixed t in a block,
-    changes between t = 1 and t = 2 codes and the most shortening, one commit
-    before each block."""
+    changes between t = 1 and t = 2 codes and the most shortening, then low-SNR
+    and saturating t = 2 blocks, one commit before each block. Every line of a
+    t = 2 code is followed through the half-iterations, and the case fails
+    unless rows and columns reach every line case that it requires."""
     cycle = opening(trace)
     start = cycle + 60
-    configs = [t2_config(trace, entry, rng, spec["hi"]) for entry in spec["blocks"]]
     snrs = spec["snr_db"]
-    for index, cfg in enumerate(configs):
+    plan = [(t2_config(trace, entry, rng, spec["hi"]), snrs[index % len(snrs)])
+            for index, entry in enumerate(spec["blocks"])]
+    for group in spec["groups"]:
+        for _ in range(group["blocks"]):
+            cfg = t2_config(trace, group["codes"], rng)
+            cfg = cfg.with_(patterns=group.get("patterns", cfg.patterns),
+                            rule=group.get("rule", cfg.rule))
+            if "hi" in group:
+                cfg = cfg.with_(hi=tuple(tuple(values) for values in group["hi"]))
+            plan.append((cfg, group["snr_db"]))
+    counts = {}
+    for cfg, snr in plan:
         setup = trace.writes_from(start - 30, trace.config_writes(cfg) + [(CTRL, COMMIT)])
         if setup > start:
             raise SystemExit("register writes do not fit in one block time")
-        start = trace.block(start, cfg, snr_ebn0(cfg, snrs[index % len(snrs)]))
-    trace.t2_configs = configs
+        block_start = start
+        start = trace.block(start, cfg, snr_ebn0(cfg, snr))
+        t2_line_cases(trace.starts[block_start][1], cfg, counts, HALF_ITERATIONS)
+    check_t2_lines(counts, spec["required"])
+    trace.t2_configs = [cfg for cfg, _ in plan]
     return start
 
 
@@ -2138,29 +2153,6 @@ def check_t2_codes(trace, result):
     corrected = sum(1 for block in result.decoded.values() if block.corrected > 0)
     if corrected < len(configs) // 2:
         raise SystemExit(f"only {corrected} of {len(configs)} blocks have corrections")
-
-
-def case_t2_lines(trace, spec, rng):
-    """Back-to-back t = 2 blocks whose lines reach every case of the double-error
-    locator, ties, lines with no codeword and saturation, in rows and columns."""
-    cycle = opening(trace)
-    start = cycle + 60
-    counts = {}
-    for group in spec["groups"]:
-        for _ in range(group["blocks"]):
-            cfg = t2_config(trace, group["codes"], rng)
-            cfg = cfg.with_(patterns=group.get("patterns", cfg.patterns),
-                            rule=group.get("rule", cfg.rule))
-            if "hi" in group:
-                cfg = cfg.with_(hi=tuple(tuple(values) for values in group["hi"]))
-            setup = trace.writes_from(start - 30, trace.config_writes(cfg) + [(CTRL, COMMIT)])
-            if setup > start:
-                raise SystemExit("register writes do not fit in one block time")
-            block_start = start
-            start = trace.block(start, cfg, snr_ebn0(cfg, group["snr_db"]))
-            t2_line_cases(trace.starts[block_start][1], cfg, counts, 8)
-    check_t2_lines(counts, spec["required"])
-    return start
 
 
 def parity_window_beats(setting):
@@ -2276,7 +2268,7 @@ CHECKS = {"backpressure": check_backpressure, "mixed": check_mixed,
           "enc_dr14": check_enc_dr14, "reset_traffic": check_reset_traffic}
 CASES["soft"] = case_soft
 CHECKS["soft"] = check_soft
-CASES.update({"t2_codes": case_t2_codes, "t2_lines": case_t2_lines, "t2_enc": case_t2_enc})
+CASES.update({"t2_codes": case_t2_codes, "t2_enc": case_t2_enc})
 CHECKS.update({"t2_codes": check_t2_codes, "t2_enc": check_t2_enc})
 CASES.update({"comb_rules": case_comb_rules, "comb_exhaust": case_comb_exhaust,
               "comb_miss": case_comb_miss, "comb_abort": case_comb_abort,
