@@ -266,9 +266,9 @@ are checked against the galois library's BCH codes of designed distance 5
 with the parity rule of section 17.5, and its line decoder against a
 brute-force Chase search, in the model tests.
 
-The cases ``t2_lines`` of both tops decode every block of the case in the
-model as well and follow each line of a t = 2 code through every
-half-iteration. They fail to generate unless the rows and the columns of
+The link case ``t2_codes`` and the terminal case ``t2_lines`` decode every
+block of the case in the model as well and follow each line of a t = 2 code
+through every half-iteration. They fail to generate unless the rows and the columns of
 the case reach each line case of the table below, and they print how many
 lines reached each. Saturation is sought in columns only, because its
 parameters act from the second half-iteration.
@@ -302,16 +302,17 @@ the link top's soft fields.
 ===============  ================================================================
 Test             Stimulus
 ===============  ================================================================
-link_t2_codes    29 back-to-back blocks, one commit before each: every t = 2 code
-                 of the link build as row and as column code, t = 1 rows with
-                 t = 2 columns and the reverse, t = 1 blocks directly before and
-                 after t = 2 blocks, and s = k - 1 of each t = 2 code. Input ready
-                 is checked high in every cycle, and every frame leaves at
-                 t0 + L_LINK with no gap
-link_t2_lines    low-SNR blocks of (32,21), (64,51) and (128,113) with and
-                 without shortening, at 4, 8 and 16 patterns and both rules, and
-                 clean (32,21) blocks with the saturating parameters of
-                 link_saturation, reaching every line case above
+link_t2_codes    42 back-to-back blocks, one commit before each. The first 29
+                 run every t = 2 code of the link build as row and as column
+                 code, t = 1 rows with t = 2 columns and the reverse, t = 1
+                 blocks directly before and after t = 2 blocks, and s = k - 1 of
+                 each t = 2 code. Low-SNR blocks of (32,21), (64,51) and
+                 (128,113) with and without shortening, at 4, 8 and 16 patterns
+                 and both rules, and clean (32,21) blocks with the saturating
+                 parameters of link_saturation follow, and the lines of all of
+                 them reach every line case above. Input ready is checked high
+                 in every cycle, and every frame leaves at t0 + L_LINK with no
+                 gap
 link_t2_enc      aborts of t = 2 blocks by a gap and by a start-of-block, each
                  followed directly by a good block of another code, a frame of
                  (64,51)^2 cut in its middle, encoder blocks of t = 2 and mixed
