@@ -266,9 +266,9 @@ are checked against the galois library's BCH codes of designed distance 5
 with the parity rule of section 17.5, and its line decoder against a
 brute-force Chase search, in the model tests.
 
-The link case ``t2_codes`` and the terminal case ``t2_lines`` decode every
-block of the case in the model as well and follow each line of a t = 2 code
-through every half-iteration. They fail to generate unless the rows and the columns of
+The cases ``t2_codes`` of both tops decode every block of the case in the
+model as well and follow each line of a t = 2 code through every
+half-iteration. They fail to generate unless the rows and the columns of
 the case reach each line case of the table below, and they print how many
 lines reached each. Saturation is sought in columns only, because its
 parameters act from the second half-iteration.
@@ -319,13 +319,14 @@ link_t2_enc      aborts of t = 2 blocks by a gap and by a start-of-block, each
                  settings looped into the decoder with and without noise, and
                  back-to-back encoder blocks whose column parity rows must hold
                  the waiting information input
-term_t2_codes    configuration changes, each after the drain, over every code of
-                 the terminal build, (256,239) included, with mixed t, changes
-                 between t = 1 and t = 2 and s = k - 1 of t = 2 codes. Every frame
-                 leaves at its own L_TERM
-term_t2_lines    low-SNR blocks of (256,239), (128,113), (64,51) and (32,21) at
-                 1 and 2 iterations, and clean (32,21) blocks with the saturating
-                 parameters, reaching every line case above
+term_t2_codes    seven configurations, each committed after the drain: every
+                 t = 2 code of the terminal build unshortened and at s = k - 1,
+                 (256,239) columns of 256 positions among them, t = 1 rows with
+                 t = 2 columns and the reverse, a t = 2 block directly before and
+                 after a t = 1 block, low-SNR groups at 4, 8 and 16 patterns,
+                 both rules and 1 and 2 iterations, and clean (32,21) blocks with
+                 the saturating parameters. The lines of all of them reach every
+                 line case above, and every frame leaves at its own L_TERM
 term_t2_errors   aborts at the first, a middle and the last beat of (64,51) by
                  (128,113) blocks, each followed directly by a good block, and
                  frames of (64,51)^2 cut in the middle and dropped at the first

@@ -45,7 +45,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from pzmodel import channel, comb, decoder, grid, terminal  # noqa: E402
-from pzmodel.config import LANES, code_k  # noqa: E402
+from pzmodel.config import LANES, code_k, code_t  # noqa: E402
 from pzmodel.config import ID_TERM  # noqa: E402
 from gen_link import check_margins, check_t2_lines, comb_values, t2_line_cases  # noqa: E402
 from pzmodel.terminal import (TERM_N_MAX, TERM_NB, TERM_OUT_LAT, TERM_P_MAX,  # noqa: E402
@@ -798,9 +798,12 @@ def case_parity(bench, spec, rng):
 
 
 # Double-error-correcting codes
-def case_t2_lines(bench, spec, rng):
-    """Groups of low-SNR t = 2 blocks whose rows and columns must reach every case
-    of the double-error locator, ties, lines with no codeword and saturation."""
+def case_t2_codes(bench, spec, rng):
+    """Groups of blocks over every t = 2 code, each committed after the drain:
+    mixed t, changes between t = 1 and t = 2, the most shortening, low SNR and
+    saturating parameters. Every line of a t = 2 code is followed through the
+    passes, and the case fails unless rows and columns reach every line case
+    that it requires."""
     opening(bench)
     counts = {}
     for group in spec["groups"]:
@@ -809,12 +812,32 @@ def case_t2_lines(bench, spec, rng):
                         rule=group.get("rule", cfg.rule))
         if "hi" in group:
             cfg = cfg.with_(hi=tuple(tuple(values) for values in group["hi"]))
-        started = run_group(bench, cfg, group["blocks"], group["snr_db"], measure=False)
+        blocks = group.get("blocks", 2)
+        started = run_group(bench, cfg, blocks, group["snr_db"], measure=False)
         for block in started:
             t2_line_cases(bench.grids[block.tag], cfg, counts, cfg.passes)
-        bench.report.append((cfg, group["blocks"]))
+        bench.report.append((cfg, blocks))
     check_t2_lines(counts, spec["required"])
     return bench.cycle
+
+
+def check_t2_codes(bench, result):
+    configs = [cfg for cfg, _ in bench.report]
+    t2 = TermBuild(bench.n_max).codes[len(TermBuild(bench.n_max).codes) // 2:]
+    if not set(t2) <= {cfg.row_code for cfg in configs} & {cfg.col_code for cfg in configs}:
+        raise SystemExit("a t = 2 code of the build is missing as row or column code")
+    kinds = [(code_t(cfg.row_code), code_t(cfg.col_code)) for cfg in configs]
+    if (1, 2) not in kinds or (2, 1) not in kinds:
+        raise SystemExit("mixed t in one block is missing in one direction")
+    moves = set(zip(kinds, kinds[1:]))
+    if ((1, 1), (2, 2)) not in moves or ((2, 2), (1, 1)) not in moves:
+        raise SystemExit("no change between t = 1 and t = 2 blocks in both directions")
+    for code_index in t2:
+        shorts = {cfg.s2 for cfg in configs if cfg.row_code == code_index}
+        shorts |= {cfg.s1 for cfg in configs if cfg.col_code == code_index}
+        if code_k(code_index) - 1 not in shorts or 0 not in shorts:
+            raise SystemExit(f"code {code_index} never runs unshortened and at its most shortening")
+    check_frames(bench, result)
 
 
 def case_t2_errors(bench, spec, rng):
@@ -1084,7 +1107,7 @@ CASES = {"b2b": case_b2b, "parity": case_parity, "changes": case_changes, "const
          "reset": case_reset, "commit_race": case_commit_race, "drain_cut": case_drain_cut,
          "comb_rules": case_comb_rules, "comb_exhaust": case_comb_exhaust,
          "comb_refused": case_comb_refused, "comb_abort": case_comb_abort,
-         "comb_reset": case_comb_reset, "t2_lines": case_t2_lines, "t2_errors": case_t2_errors}
+         "comb_reset": case_comb_reset, "t2_codes": case_t2_codes, "t2_errors": case_t2_errors}
 
 
 # -----------------------------------------------------------------------------
@@ -1127,6 +1150,8 @@ def check_case(kind, bench, result):
         check_drain_cut(bench, result)
     elif kind == "t2_errors":
         check_t2_errors(bench, result)
+    elif kind == "t2_codes":
+        check_t2_codes(bench, result)
     elif kind != "backpressure":
         check_frames(bench, result)
     if kind == "abort":
