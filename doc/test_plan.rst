@@ -266,9 +266,9 @@ are checked against the galois library's BCH codes of designed distance 5
 with the parity rule of section 17.5, and its line decoder against a
 brute-force Chase search, in the model tests.
 
-The cases ``t2_codes`` of both tops decode every block of the case in the
-model as well and follow each line of a t = 2 code through every
-half-iteration. They fail to generate unless the rows and the columns of
+The link case ``t2`` and the terminal case ``t2_codes`` decode every block of
+the case in the model as well and follow each line of a t = 2 code through
+every half-iteration. They fail to generate unless the rows and the columns of
 the case reach each line case of the table below, and they print how many
 lines reached each. Saturation is sought in columns only, because its
 parameters act from the second half-iteration.
@@ -302,7 +302,7 @@ the link top's soft fields.
 ===============  ================================================================
 Test             Stimulus
 ===============  ================================================================
-link_t2_codes    42 back-to-back blocks, one commit before each. The first 29
+link_t2          42 back-to-back blocks, one commit before each. The first 29
                  run every t = 2 code of the link build as row and as column
                  code, t = 1 rows with t = 2 columns and the reverse, t = 1
                  blocks directly before and after t = 2 blocks, and s = k - 1 of
@@ -311,14 +311,14 @@ link_t2_codes    42 back-to-back blocks, one commit before each. The first 29
                  and both rules, and clean (32,21) blocks with the saturating
                  parameters of link_saturation follow, and the lines of all of
                  them reach every line case above. Input ready is checked high
-                 in every cycle, and every frame leaves at t0 + L_LINK with no
-                 gap
-link_t2_enc      aborts of t = 2 blocks by a gap and by a start-of-block, each
-                 followed directly by a good block of another code, a frame of
-                 (64,51)^2 cut in its middle, encoder blocks of t = 2 and mixed
-                 settings looped into the decoder with and without noise, and
-                 back-to-back encoder blocks whose column parity rows must hold
-                 the waiting information input
+                 in every cycle, and each of these frames leaves at t0 + L_LINK
+                 with no gap. Then aborts of t = 2 blocks by a gap and by a
+                 start-of-block, each followed directly by a good block of
+                 another code, a frame of (64,51)^2 cut in its middle, and
+                 encoder blocks of t = 2 and mixed settings looped into the
+                 decoder with and without noise. Back-to-back encoder blocks run
+                 alongside, and their column parity rows must hold the waiting
+                 information input
 term_t2_codes    seven configurations, each committed after the drain: every
                  t = 2 code of the terminal build unshortened and at s = k - 1,
                  (256,239) columns of 256 positions among them, t = 1 rows with
@@ -333,10 +333,10 @@ term_t2_errors   aborts at the first, a middle and the last beat of (64,51) by
                  beat
 ===============  ================================================================
 
-A COMMIT that names a code larger than the top's N_MAX, of either t, or a
-t = 2 shortening of k is refused in ``link_const_delay``, ``link64_const_delay``,
-``link32_const_delay`` and ``term64_const_delay``, and an ENC_COMMIT of the
-same in ``link_enc_dr14``.
+A COMMIT that names a code larger than the top's N_MAX, of either t, is
+refused in ``link_const_delay``, ``link64_const_delay``, ``link32_const_delay``
+and ``term64_const_delay``, and one with a t = 2 shortening of k in the three
+link cases. ``link_enc_dr14`` refuses an ENC_COMMIT of both kinds.
 
 The link testbench checks the encoder's input against the column parity
 rows. For a block whose successor's information is already waiting, it takes

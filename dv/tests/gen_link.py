@@ -2091,14 +2091,12 @@ def t2_config(trace, entry, rng, hi_range=None):
                        n_max=trace.build.n_max)
 
 
-def case_t2_codes(trace, spec, rng):
+def send_t2_blocks(trace, spec, rng, start):
     """Back-to-back blocks over every t = 2 code of the build, mixed t in a block,
     changes between t = 1 and t = 2 codes and the most shortening, then low-SNR
     and saturating t = 2 blocks, one commit before each block. Every line of a
     t = 2 code is followed through the half-iterations, and the case fails
     unless rows and columns reach every line case that it requires."""
-    cycle = opening(trace)
-    start = cycle + 60
     snrs = spec["snr_db"]
     plan = [(t2_config(trace, entry, rng, spec["hi"]), snrs[index % len(snrs)])
             for index, entry in enumerate(spec["blocks"])]
@@ -2111,66 +2109,23 @@ def case_t2_codes(trace, spec, rng):
                 cfg = cfg.with_(hi=tuple(tuple(values) for values in group["hi"]))
             plan.append((cfg, group["snr_db"]))
     counts = {}
+    trace.t2_run = []
     for cfg, snr in plan:
         setup = trace.writes_from(start - 30, trace.config_writes(cfg) + [(CTRL, COMMIT)])
         if setup > start:
             raise SystemExit("register writes do not fit in one block time")
-        block_start = start
+        trace.t2_run.append((start, cfg))
         start = trace.block(start, cfg, snr_ebn0(cfg, snr))
-        t2_line_cases(trace.starts[block_start][1], cfg, counts, HALF_ITERATIONS)
+        t2_line_cases(trace.starts[trace.t2_run[-1][0]][1], cfg, counts, HALF_ITERATIONS)
     check_t2_lines(counts, spec["required"])
-    trace.t2_configs = [cfg for cfg, _ in plan]
     return start
 
 
-def check_t2_codes(trace, result):
-    configs = trace.t2_configs
-    t2 = trace.build.codes_t2
-    rows = {cfg.row_code for cfg in configs}
-    cols = {cfg.col_code for cfg in configs}
-    if not set(t2) <= rows or not set(t2) <= cols:
-        raise SystemExit("a t = 2 code of the build is missing as row or column code")
-    kinds = [(code_t(cfg.row_code), code_t(cfg.col_code)) for cfg in configs]
-    if (1, 2) not in kinds or (2, 1) not in kinds:
-        raise SystemExit("mixed t in one block is missing in one direction")
-    moves = set(zip(kinds, kinds[1:]))
-    if ((1, 1), (2, 2)) not in moves or ((2, 2), (1, 1)) not in moves:
-        raise SystemExit("no change between a t = 1 block and a t = 2 block in both directions")
-    for code_index in t2:
-        shorts = {cfg.s2 for cfg in configs if cfg.row_code == code_index}
-        shorts |= {cfg.s1 for cfg in configs if cfg.col_code == code_index}
-        if code_k(code_index) - 1 not in shorts:
-            raise SystemExit(f"code {code_index} never runs at its most shortening")
-    starts = sorted(trace.starts)
-    for a, b in zip(starts, starts[1:]):
-        if b - a != trace.starts[a][0].block_time:
-            raise SystemExit(f"blocks at {a} and {b} are not back to back")
-    for frame in result.frames:
-        if frame.first != frame.block.start + trace.build.l_link or frame.cut:
-            raise SystemExit(f"frame of block {frame.block.seq} is not released at t0 + L_LINK")
-        if frame.cycles != list(range(frame.first, frame.first + frame.beats)):
-            raise SystemExit(f"frame of block {frame.block.seq} has a gap")
-    corrected = sum(1 for block in result.decoded.values() if block.corrected > 0)
-    if corrected < len(configs) // 2:
-        raise SystemExit(f"only {corrected} of {len(configs)} blocks have corrections")
-
-
-def parity_window_beats(setting):
-    """Grid beats of a block that fall in its column parity rows."""
-    rows = np.arange(setting.block_time) // setting.br + grid.row_offset(setting)
-    return rows >= setting.k1
-
-
-def case_t2_enc(trace, spec, rng):
-    """Aborts of t = 2 blocks followed directly by good blocks and an overrun, then
-    the encoder at t = 2 settings, looped into the decoder, with back-to-back
-    blocks whose column parity rows must hold the information input."""
-    opening_end = opening(trace)
-    start = opening_end + 60
+def send_t2_errors(trace, spec, rng, start):
+    """Aborts of t = 2 blocks, each followed directly by a good block of another
+    code whose code is written and committed while the cut block runs, then
+    frames of one t = 2 configuration back to back, one of them cut."""
     ebn0 = spec["ebn0_db"]
-
-    # aborts, each followed directly by a good block of another code, whose
-    # code is written and committed while the cut block runs
     trace.t2_aborts = 0
     for entry, good, sent, mode in spec["aborts"]:
         cut = t2_config(trace, entry, rng)
@@ -2188,7 +2143,6 @@ def case_t2_enc(trace, spec, rng):
         start = trace.block(at, follow, ebn0) + 40
         trace.t2_aborts += 1
 
-    # an overrun: frames of one t = 2 configuration back to back, one of them cut
     over = t2_config(trace, spec["overrun"]["codes"], rng)
     setup = trace.writes_from(start - 30, trace.config_writes(over) + [(CTRL, COMMIT)])
     if setup > start:
@@ -2200,26 +2154,29 @@ def case_t2_enc(trace, spec, rng):
     target = spec["overrun"]["target_beat"]
     trace.stall(pushes[target - 64], pushes[target])
     trace.t2_cut = (starts[target // over.frame_beats], target % over.frame_beats)
-    cycle = starts[-1] + over.block_time + 40
+    return starts[-1] + over.block_time + 40
 
-    # back-to-back encoder blocks alongside, the sink ready and the source
-    # always valid, so the second block's input waits through the first one's
-    # column parity rows
-    enc_at = opening_end
+
+def send_t2_runs(trace, spec, cycle):
+    """Back-to-back encoder blocks with the sink ready and the source always
+    valid, so the second block's input waits through the first one's column
+    parity rows. Their register writes take the first free APB cycles."""
     for values in spec["runs"]:
         run = enc_setting(values)
-        while not (trace.free(enc_at) and trace.free(enc_at + 2)):
-            enc_at += 1
-        enc_at = trace.writes_from(enc_at, [(ENC_CODE, encoder.setting_word(run)),
-                                            (CTRL, ENC_COMMIT)]) + 12
+        while not (trace.free(cycle) and trace.free(cycle + 2)):
+            cycle += 1
+        cycle = trace.writes_from(cycle, [(ENC_CODE, encoder.setting_word(run)),
+                                          (CTRL, ENC_COMMIT)]) + 12
         window = 2 * run.block_time + ENC_SETTLE
-        trace.enc_block(enc_at, run, accept=enc_at if prompt_start(run) else None, steady=True,
+        trace.enc_block(cycle, run, accept=cycle if prompt_start(run) else None, steady=True,
                         parity_window=True)
-        trace.enc_block(enc_at, run, window=window, steady=True, joined=True)
-        enc_at += window
-    cycle = max(cycle, enc_at)
+        trace.enc_block(cycle, run, window=window, steady=True, joined=True)
+        cycle += window
+    return cycle
 
-    # encoder blocks, each looped into the decoder
+
+def send_t2_loops(trace, spec, cycle):
+    """Encoder blocks of t = 2 and mixed settings, each looped into the decoder."""
     trace.loop_clean = {}
     for values, snr in spec["loops"]:
         setting = enc_setting(values)
@@ -2235,19 +2192,68 @@ def case_t2_enc(trace, spec, rng):
     return cycle
 
 
-def check_t2_enc(trace, result):
+def case_t2(trace, spec, rng):
+    """The double-error-correcting codes at the link top in one run, so that the
+    cases share one natural latency: back-to-back blocks of every t = 2 code,
+    aborts and an overrun of t = 2 blocks, and the encoder at t = 2 settings,
+    whose back-to-back blocks run alongside the decoder blocks."""
+    opening_end = opening(trace)
+    start = send_t2_blocks(trace, spec, rng, opening_end + 60)
+    start = send_t2_errors(trace, spec, rng, start + 40)
+    cycle = max(start, send_t2_runs(trace, spec, opening_end))
+    return send_t2_loops(trace, spec, cycle)
+
+
+def parity_window_beats(setting):
+    """Grid beats of a block that fall in its column parity rows."""
+    rows = np.arange(setting.block_time) // setting.br + grid.row_offset(setting)
+    return rows >= setting.k1
+
+
+def check_t2(trace, result):
+    configs = [cfg for _, cfg in trace.t2_run]
+    t2 = trace.build.codes_t2
+    rows = {cfg.row_code for cfg in configs}
+    cols = {cfg.col_code for cfg in configs}
+    if not set(t2) <= rows or not set(t2) <= cols:
+        raise SystemExit("a t = 2 code of the build is missing as row or column code")
+    kinds = [(code_t(cfg.row_code), code_t(cfg.col_code)) for cfg in configs]
+    if (1, 2) not in kinds or (2, 1) not in kinds:
+        raise SystemExit("mixed t in one block is missing in one direction")
+    moves = set(zip(kinds, kinds[1:]))
+    if ((1, 1), (2, 2)) not in moves or ((2, 2), (1, 1)) not in moves:
+        raise SystemExit("no change between a t = 1 block and a t = 2 block in both directions")
+    for code_index in t2:
+        shorts = {cfg.s2 for cfg in configs if cfg.row_code == code_index}
+        shorts |= {cfg.s1 for cfg in configs if cfg.col_code == code_index}
+        if code_k(code_index) - 1 not in shorts:
+            raise SystemExit(f"code {code_index} never runs at its most shortening")
+    for (a, cfg), (b, _) in zip(trace.t2_run, trace.t2_run[1:]):
+        if b - a != cfg.block_time:
+            raise SystemExit(f"blocks at {a} and {b} are not back to back")
+    run = {start for start, _ in trace.t2_run}
+    for frame in result.frames:
+        if frame.block.start not in run and frame.block.start not in trace.loops:
+            continue
+        if frame.cut or frame.first != frame.block.start + trace.build.l_link:
+            raise SystemExit(f"frame of block {frame.block.seq} is not released at t0 + L_LINK")
+        if frame.cycles != list(range(frame.first, frame.first + frame.beats)):
+            raise SystemExit(f"frame of block {frame.block.seq} has a gap")
+    corrected = sum(1 for start in run if result.decoded[start].corrected > 0)
+    if corrected < len(run) // 2:
+        raise SystemExit(f"only {corrected} of {len(run)} blocks have corrections")
+
     cuts = {(frame.block.start, frame.kept) for frame in result.frames if frame.cut}
     if cuts != {trace.t2_cut}:
         raise SystemExit(f"overrun {trace.t2_cut} not met by the model: {sorted(cuts)}")
     if result.counters[ABORTS] != trace.t2_aborts:
         raise SystemExit("the planned aborts are not all counted")
-    windows = sum(1 for beat in result.enc_beats if beat[6])
-    if windows == 0:
+    if not any(beat[6] for beat in result.enc_beats):
         raise SystemExit("no column parity row is checked for a held input")
-    decoded = [result.decoded.get(start) for start in sorted(trace.loops)]
-    if any(block is None for block in decoded):
-        raise SystemExit("a loopback block gave no frame")
-    for block, start in zip(decoded, sorted(trace.loops)):
+    for start in sorted(trace.loops):
+        block = result.decoded.get(start)
+        if block is None:
+            raise SystemExit(f"loopback block at {start} gave no frame")
         info = result.enc_model.blocks[trace.loops[start][0]].info
         if trace.loop_clean[start] and (block.corrected or not block.passed
                                         or not (block.info.reshape(-1) == info).all()):
@@ -2268,8 +2274,8 @@ CHECKS = {"backpressure": check_backpressure, "mixed": check_mixed,
           "enc_dr14": check_enc_dr14, "reset_traffic": check_reset_traffic}
 CASES["soft"] = case_soft
 CHECKS["soft"] = check_soft
-CASES.update({"t2_codes": case_t2_codes, "t2_enc": case_t2_enc})
-CHECKS.update({"t2_codes": check_t2_codes, "t2_enc": check_t2_enc})
+CASES["t2"] = case_t2
+CHECKS["t2"] = check_t2
 CASES.update({"comb_rules": case_comb_rules, "comb_exhaust": case_comb_exhaust,
               "comb_miss": case_comb_miss, "comb_abort": case_comb_abort,
               "comb_release": case_comb_release, "comb_overrun": case_comb_overrun,
