@@ -105,16 +105,16 @@ def test_request_and_status_fields():
 
 
 def test_timing_and_reset_values():
-    assert LinkBuild(128).l_comb == 10 and L_LINK == 4596
-    assert (LinkBuild(64).l_link, LinkBuild(32).l_link) == (1424, 602)
+    assert LinkBuild(128).l_comb == 10 and L_LINK == 4622
+    assert (LinkBuild(64).l_link, LinkBuild(32).l_link) == (1434, 602)
     assert terminal.TERM_L_COMB == 14
-    assert terminal.RESET_TOTAL == 4596
-    assert TermConfig().natural == 3119
+    assert terminal.RESET_TOTAL == 4622
+    assert TermConfig().natural == 3180
     assert (ID_LINK, ID_TERM) == (0x00010003, 0x00020003)
     # P_MAX range of the terminal commit check follows the new natural latency
-    cfg = TermConfig(const_delay=True, total=3119 + terminal.TERM_P_MAX)
-    assert cfg.total_in_range and not cfg.with_(total=3118).total_in_range
-    assert not cfg.with_(total=3120 + terminal.TERM_P_MAX).total_in_range
+    cfg = TermConfig(const_delay=True, total=3180 + terminal.TERM_P_MAX)
+    assert cfg.total_in_range and not cfg.with_(total=3179).total_in_range
+    assert not cfg.with_(total=3181 + terminal.TERM_P_MAX).total_in_range
     # the first last-half-iteration beat of a link block
     assert LinkBuild(128).last_stage_start == 2 + 10 + 7 * (32 + 520) + 32
     registers = terminal.Registers()

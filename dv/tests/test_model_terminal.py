@@ -49,7 +49,7 @@ def test_natural_latency_hand_worked():
     assert LARGEST.natural == 2 + 14 + 15 * 2 * 2048 + 36 + 2056 + TERM_OUT_LAT
     assert LARGEST.natural - SMALLEST.natural == 61344 < TERM_P_MAX
     assert TermConfig(row_code=2, col_code=2).natural == 9276 + TERM_OUT_LAT
-    assert TermConfig().natural == 2780 + TERM_OUT_LAT == 3119
+    assert TermConfig().natural == 2780 + TERM_OUT_LAT == 3180
     # (128,120) rows over (64,57) columns at three iterations: T = 256, K = 2
     cfg = TermConfig(row_code=2, col_code=1, iterations=3)
     assert (cfg.block_time, cfg.interleave) == (256, 2)
@@ -388,21 +388,21 @@ def shapes_n64():
 
 def test_n64_build_constants():
     assert (N64.b_max, N64.t_max, N64.l_comb, N64.l_eng, N64.l_tp) == (2, 128, 8, 30, 136)
-    assert (N64.tp_rd_lat, N64.out_lat, N64.p_max, N64.codes) == (6, 86, 65536, (0, 1, 4, 5))
+    assert (N64.tp_rd_lat, N64.out_lat, N64.p_max, N64.codes) == (6, 96, 65536, (0, 1, 4, 5))
     assert [N64.interleave(t) for t in shapes_n64()] == [3, 2, 2]
     for t in shapes_n64():
         assert N64.interleave(t) * t - N64.l_eng >= t + 8
 
 
 def test_n64_natural_latency_hand_worked():
-    assert TermConfig(n_max=64, iterations=1).natural == 2 + 8 + 96 + 30 + 136 + 86 == 358
-    assert TermConfig(n_max=64).natural == 2 + 8 + 7 * 96 + 30 + 136 + 86 == 934
+    assert TermConfig(n_max=64, iterations=1).natural == 2 + 8 + 96 + 30 + 136 + 96 == 368
+    assert TermConfig(n_max=64).natural == 2 + 8 + 7 * 96 + 30 + 136 + 96 == 944
     largest = TermConfig(n_max=64, row_code=1, col_code=1, iterations=8)
-    assert largest.natural == 2 + 8 + 15 * 256 + 30 + 136 + 86 == 4102
+    assert largest.natural == 2 + 8 + 15 * 256 + 30 + 136 + 96 == 4112
     # (64,57) rows over (32,26) columns: T = 64, K = 2
     mixed = TermConfig(n_max=64, row_code=1, iterations=2)
     assert (mixed.block_time, mixed.interleave) == (64, 2)
-    assert mixed.natural == 2 + 8 + 3 * 128 + 30 + 136 + 86
+    assert mixed.natural == 2 + 8 + 3 * 128 + 30 + 136 + 96
 
 
 def test_n64_pass_times():

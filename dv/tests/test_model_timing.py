@@ -29,20 +29,20 @@ def trace(pieces, length=None):
 
 
 def test_latency_constant():
-    assert L_LINK == 2 + 10 + 8 * 32 + 8 * 520 + 168 == 4596
+    assert L_LINK == 2 + 10 + 8 * 32 + 8 * 520 + 194 == 4622
 
 
 def test_build_sizes():
     full, reduced, smallest = LinkBuild(128), LinkBuild(64), LinkBuild(32)
     assert (full.b_max, full.t_max, full.l_eng, full.l_tp, full.l_comb, full.l_link) == (
-        4, 512, 32, 520, 10, 4596)
+        4, 512, 32, 520, 10, 4622)
     assert (reduced.b_max, reduced.t_max, reduced.l_eng, reduced.l_tp, reduced.l_comb) == (
         2, 128, 30, 136, 8)
-    assert reduced.l_link == 2 + 8 + 8 * 30 + 8 * 136 + 86 == 1424
+    assert reduced.l_link == 2 + 8 + 8 * 30 + 8 * 136 + 96 == 1434
     assert smallest.l_link == 2 + 7 + 8 * 29 + 8 * 40 + 41 == 602
     assert full.codes == (0, 1, 2, 4, 5, 6) and reduced.codes == (0, 1, 4, 5)
     assert smallest.codes == (0, 4) and full.codes_t1 == (0, 1, 2) and full.codes_t2 == (4, 5, 6)
-    assert BlockConfig(n_max=64).latency == BlockConfig(n_max=64).total == 1424
+    assert BlockConfig(n_max=64).latency == BlockConfig(n_max=64).total == 1434
     assert BlockConfig(n_max=64, const_delay=True, total=2000).latency == 2000
     with pytest.raises(ValueError):
         LinkBuild(96)

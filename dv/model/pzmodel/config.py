@@ -61,9 +61,9 @@ ID_TERM = 0x00020003
 # value of its own N_MAX from the same table.
 OUT_LATENCY = {
     32:  41,
-    64:  86,
-    128: 168,
-    256: 339,
+    64:  96,
+    128: 194,
+    256: 400,
 }
 LINK_OUT_LATENCY = {n_max: OUT_LATENCY[n_max] for n_max in (32, 64, 128)}
 
