@@ -160,7 +160,7 @@ module pz_term_seq
   // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [POS_W-1:0] info_len(code_cfg_t code);
-    return POS_W'(code_k(code.code)) - code.short_len;
+    return POS_W'(code_k(code.code, code.t_m1)) - code.short_len;
   endfunction
 
   // ===========================================================================
@@ -576,6 +576,7 @@ module pz_term_seq
 
   always_comb begin
     eng_ctx           = '0;
+    eng_ctx.t_m1      = frame_q.code.t_m1;
     eng_ctx.code      = frame_q.code.code;
     eng_ctx.short_len = frame_q.code.short_len;
     eng_ctx.beats_m1  = frame_q.beats_m1;
