@@ -40,7 +40,13 @@ module pz_seq_stage
     output logic [ SEQ_W-1:0] wr_seq
 );
 
-  localparam int SOB_W = $clog2(FIRST_OUT + 2);
+  localparam int SOB_W = $clog2(FIRST_OUT + 1);
+
+  // Blocks start at least 32 cycles apart, so two first-output holders
+  // cover every engine latency below 64 cycles.
+  if (FIRST_OUT >= 2 * LANES) begin : g_first_check
+    $error("pz_seq_stage: two first-output holders need FIRST_OUT below 64");
+  end
 
   // ===========================================================================
   // Running block
@@ -53,7 +59,6 @@ module pz_seq_stage
   logic [LANE_W-1:0] void_lines;
   logic [BEAT_W-1:0] cross_m1;
   ctx_t              ctx;
-  logic [ SOB_W-1:0] sob_wait;
 
   logic              kill;
   logic              line_end;
@@ -66,6 +71,7 @@ module pz_seq_stage
 
   always_comb begin
     go_ctx           = '0;
+    go_ctx.t_m1      = go_code.t_m1;
     go_ctx.code      = go_code.code;
     go_ctx.short_len = go_code.short_len;
     go_ctx.beats_m1  = go_beats_m1;
@@ -125,24 +131,69 @@ module pz_seq_stage
   // First output beat of the engine
   // ===========================================================================
 
-  // The count is loaded one above the engine latency, so that 1 marks the
-  // first output beat and 0 stays free for idle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sob_wait <= '0;
-    end else if (go) begin
-      sob_wait <= SOB_W'(FIRST_OUT + 1);
-    end else if (kill) begin
-      sob_wait <= '0;
-    end else if (sob_wait != '0) begin
-      sob_wait <= sob_wait - 1'b1;
+  // The engine latency can reach the block time, so the next block may start
+  // before this one's first output beat. Each block therefore waits in its
+  // own holder, taken in turn, with the shape of its transpose write.
+  typedef struct packed {
+    logic              valid;
+    logic [SOB_W-1:0]  count;
+    logic [SEQ_W-1:0]  seq;
+    logic [BEAT_W-1:0] bw_m1;
+    logic [BEAT_W-1:0] rb_m1;
+  } first_t;
+
+  first_t [1:0] first_q;
+  logic         first_turn_q;
+  logic   [1:0] first_kill;
+  logic   [1:0] first_fire;
+
+  always_comb begin
+    for (int index = 0; index < 2; index++) begin
+      first_kill[index] = kill && first_q[index].seq == ctx.seq;
+      first_fire[index] = first_q[index].valid && first_q[index].count == '0 && !first_kill[index];
     end
   end
 
-  assign wr_sob   = sob_wait == SOB_W'(1) && !kill;
-  assign wr_bw_m1 = ctx.beats_m1;
-  assign wr_rb_m1 = cross_m1;
-  assign wr_seq   = ctx.seq;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q      <= '0;
+      first_turn_q <= 1'b0;
+    end else begin
+      for (int index = 0; index < 2; index++) begin
+        if (go && first_turn_q == 1'(index)) begin
+          first_q[index] <= '{
+              valid: 1'b1,
+              count: SOB_W'(FIRST_OUT),
+              seq: go_seq,
+              bw_m1: go_beats_m1,
+              rb_m1: go_cross_m1
+          };
+        end else if (first_fire[index] || first_kill[index]) begin
+          first_q[index].valid <= 1'b0;
+        end else if (first_q[index].valid) begin
+          first_q[index].count <= first_q[index].count - 1'b1;
+        end
+      end
+      if (go) begin
+        first_turn_q <= !first_turn_q;
+      end
+    end
+  end
+
+  always_comb begin
+    wr_sob   = 1'b0;
+    wr_bw_m1 = '0;
+    wr_rb_m1 = '0;
+    wr_seq   = '0;
+    for (int index = 0; index < 2; index++) begin
+      if (first_fire[index]) begin
+        wr_sob   = 1'b1;
+        wr_bw_m1 = first_q[index].bw_m1;
+        wr_rb_m1 = first_q[index].rb_m1;
+        wr_seq   = first_q[index].seq;
+      end
+    end
+  end
 
   // ===========================================================================
   // Assertions
@@ -173,13 +224,26 @@ module pz_seq_stage
   a_line_beats :
   assert property (@(posedge clk) disable iff (!rst_n) running |-> beat <= ctx.beats_m1);
 
-  // first output beat still belongs to the running block
-  a_sob_running :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_sob |-> running);
-
-  // first output beat exactly FIRST_OUT beats after the first beat in
-  a_sob_time :
+  a_first_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      running && !kill |-> wr_sob == (beat_count == (LINE_W + BEAT_W)'(FIRST_OUT)));
+      go |-> !first_q[first_turn_q].valid || first_fire[first_turn_q]);
+
+  a_first_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(first_fire[0] && first_fire[1]));
+
+  // first output beat exactly FIRST_OUT beats after the first beat in, for
+  // the block that started then, unless that block was killed
+  a_sob_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go ##1 !kill [* FIRST_OUT] |-> ##1 wr_sob || kill);
+
+  // verilator lint_off TICKCOUNT
+  a_sob_time :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_sob |-> $past(
+      go, FIRST_OUT + 1
+  ) && wr_seq == $past(
+      go_seq, FIRST_OUT + 1
+  ));
+  // verilator lint_on TICKCOUNT
 
 endmodule
