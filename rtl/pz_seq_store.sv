@@ -67,27 +67,18 @@ module pz_seq_store
   logic [ ADDR_W-1:0] rd_addr;
 
   // The write of a completed block has the port, because the open descriptor
-  // may be replaced in the next cycle. Reads wait one cycle behind it.
-  // The last reader frees its holder only a few cycles before it must hold
-  // the next entry, so it goes first once the reader before it has passed
-  // that entry. Otherwise the lowest reader goes first, which keeps them in
-  // order.
-  logic last_first;
-
+  // may be replaced in the next cycle. Reads wait one cycle behind it. The
+  // lowest reader goes first, which keeps the readers in order.
   always_comb begin
     grant   = '0;
     rd_addr = '0;
     for (int r = 0; r < READERS; r++) begin
       request[r] = rd_want[r] && !rd_load[r] && rd_ptr[r] != wr_ptr;
     end
-    last_first = request[READERS-1] && rd_ptr[READERS-1] != rd_ptr[READERS-2];
     for (int r = READERS - 1; r >= 0; r--) begin
       if (request[r] && !wr_valid) begin
         grant = READERS'(1) << r;
       end
-    end
-    if (last_first && !wr_valid) begin
-      grant = READERS'(1) << (READERS - 1);
     end
     for (int r = 0; r < READERS; r++) begin
       if (grant[r]) begin
@@ -154,6 +145,32 @@ module pz_seq_store
   for (genvar r = 0; r < READERS - 1; r++) begin : g_order
     a_reader_order :
     assert property (@(posedge clk) disable iff (!rst_n) level(wr_ptr, rd_ptr[r]) <= used);
+  end
+
+  // A request is passed over at most once by every other reader and once by
+  // a write, so it is granted within READERS cycles. Holders rely on this
+  // to be full at least 21 cycles before they fire.
+  localparam int WAIT_W = $clog2(READERS + 2);
+
+  logic [READERS-1:0][WAIT_W-1:0] wait_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_count <= '0;
+    end else begin
+      for (int r = 0; r < READERS; r++) begin
+        if (!request[r] || grant[r]) begin
+          wait_count[r] <= '0;
+        end else if (wait_count[r] <= WAIT_W'(READERS)) begin
+          wait_count[r] <= wait_count[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < READERS; r++) begin : g_wait
+    a_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_count[r] <= WAIT_W'(READERS));
   end
 
 endmodule
