@@ -13,10 +13,10 @@ module tb_iter_seq;
   localparam int L_FMT = 2;
   localparam int L_COMB = 10;
   localparam int L_IN = L_FMT + L_COMB;
-  localparam int L_ENG = 28;
+  localparam int L_ENG = 32;
   localparam int L_TP = 520;
   localparam int RD_LEAD = 8;
-  localparam int L_LINK = 4564;
+  localparam int L_LINK = 4596;
   localparam int P_MAX = 1024;
   localparam int TIME_MOD = 1 << TIME_W;
 
@@ -69,24 +69,29 @@ module tb_iter_seq;
     return 32 << code;
   endfunction
 
-  function automatic int code_k_of(int code);
-    return (32 << code) - 6 - code;
+  // k = n - t*m - 1
+  function automatic int code_k_of(int code, int t);
+    return (32 << code) - t * (5 + code) - 1;
   endfunction
 
-  // a code and shortening of the link build that gives b beats per line
+  // a code of either t and a shortening of the link build that gives b beats
+  // per line
   function automatic code_cfg_t pick_code(int b, bit max_short);
     code_cfg_t result;
     int codes[$];
     int code;
+    int t;
     int low;
     int high;
     for (int c = 0; c <= 2; c++) begin
       if (code_n_of(c) >= 32 * b) codes.push_back(c);
     end
     code = codes[$urandom_range(codes.size()-1)];
+    t    = $urandom_range(2, 1);
     low  = code_n_of(code) - 32 * b;
     high = code_n_of(code) - 32 * (b - 1) - 1;
-    if (high > code_k_of(code) - 1) high = code_k_of(code) - 1;
+    if (high > code_k_of(code, t) - 1) high = code_k_of(code, t) - 1;
+    result.t_m1      = t == 2;
     result.code      = code_t'(code);
     result.short_len = SHORT_W'(max_short ? high : $urandom_range(high, low));
     return result;
@@ -98,10 +103,10 @@ module tb_iter_seq;
 
   function automatic blk_cfg_t random_cfg(int br, int bc, bit max_short);
     blk_cfg_t cfg;
-    cfg.row      = pick_code(br, max_short);
-    cfg.col      = pick_code(bc, max_short);
-    cfg.patterns = pat_t'($urandom_range(2));
-    cfg.rule     = rule_t'($urandom_range(1));
+    cfg.row       = pick_code(br, max_short);
+    cfg.col       = pick_code(bc, max_short);
+    cfg.patterns  = pat_t'($urandom_range(2));
+    cfg.rule      = rule_t'($urandom_range(1));
     cfg.comb_rule = comb_rule_t'($urandom_range(1));
     for (int h = 0; h < HI_LINK; h++) begin
       cfg.hi[h].alpha = ALPHA_W'($urandom);
@@ -282,6 +287,8 @@ module tb_iter_seq;
     rows          = stage % 2 == 1;
     beats         = rows ? block.br : block.bc;
     line          = q / beats;
+    ctx           = '0;
+    ctx.t_m1      = rows ? block.cfg.row.t_m1 : block.cfg.col.t_m1;
     ctx.code      = rows ? block.cfg.row.code : block.cfg.col.code;
     ctx.short_len = rows ? block.cfg.row.short_len : block.cfg.col.short_len;
     ctx.beats_m1  = BEAT_W'(beats - 1);
@@ -416,7 +423,15 @@ module tb_iter_seq;
         check(
             tp_wr_sob[k-1] === 1'b1 && tp_wr_seq[k-1] === block.seq
               && tp_wr_bw_m1[k-1] === BEAT_W'(bw - 1) && tp_wr_rb_m1[k-1] === BEAT_W'(rb - 1),
-            cycle, $sformatf("T%0d write start of seq %0d", k, block.seq));
+            cycle, $sformatf(
+            "T%0d write start of seq %0d: sob %b seq %0d bw %0d rb %0d",
+            k,
+            block.seq,
+            tp_wr_sob[k-1],
+            tp_wr_seq[k-1],
+            tp_wr_bw_m1[k-1],
+            tp_wr_rb_m1[k-1]
+            ));
       end else begin
         check(tp_wr_sob[k-1] === 1'b0, cycle, $sformatf("T%0d write start not expected", k));
       end
@@ -437,12 +452,17 @@ module tb_iter_seq;
     if (desc_at.exists(cycle)) begin
       automatic block_t block = blocks[desc_at[cycle]];
       check(desc_valid === 1'b1 && desc.seq === block.seq && desc.start === time_of(block.t0
-            ) && desc.cfg === block.cfg && desc.tag === block.tag && desc.comb === block.comb
-            && desc_due === time_of(
+            ) && desc.cfg === block.cfg && desc.tag === block.tag && desc.comb === block.comb &&
+                desc_due === time_of(
             block.t0 + block.delay), cycle, $sformatf(
             "descriptor of seq %0d: got seq %0d start %0d comb %b tag %h, cfg %s",
-            block.seq, desc.seq, desc.start, desc.comb, desc.tag,
-            desc.cfg === block.cfg ? "equal" : "differs"));
+            block.seq,
+            desc.seq,
+            desc.start,
+            desc.comb,
+            desc.tag,
+            desc.cfg === block.cfg ? "equal" : "differs"
+            ));
     end else begin
       check(desc_valid === 1'b0, cycle, "descriptor not expected");
     end
@@ -492,15 +512,15 @@ module tb_iter_seq;
         blk_start_cfg = block.cfg;
         blk_start_due = time_of(block.t0 + block.delay);
       end
-      blk_done      = done_at.exists(cycle);
-      blk_done_seq  = blk_done ? blocks[done_at[cycle]].seq : 'x;
+      blk_done = done_at.exists(cycle);
+      blk_done_seq = blk_done ? blocks[done_at[cycle]].seq : 'x;
       blk_done_comb = blk_done ? blocks[done_at[cycle]].comb : 'x;
-      blk_abort     = abort_ev.exists(cycle);
+      blk_abort = abort_ev.exists(cycle);
       blk_abort_seq = blk_abort ? blocks[abort_ev[cycle]].seq : 'x;
       // the combining store's delayed abort, lost in a reset like its beats
-      e1_abort      = abort_ev.exists(cycle - L_COMB)
-          && !(cycle - L_COMB < reset_from && cycle >= reset_from);
-      e1_abort_seq  = e1_abort ? blocks[abort_ev[cycle-L_COMB]].seq : 'x;
+      e1_abort = abort_ev.exists(cycle - L_COMB) &&
+          !(cycle - L_COMB < reset_from && cycle >= reset_from);
+      e1_abort_seq = e1_abort ? blocks[abort_ev[cycle-L_COMB]].seq : 'x;
       #1;
       check_cycle(cycle);
     end
