@@ -1,254 +1,42 @@
 // =============================================================================
-// tb_term_seq.sv : terminal sequencer schedule against the section 13 formulas
+// tb_term_seq.sv : terminal sequencer schedule at every N_MAX
 // =============================================================================
 
 module tb_term_seq;
-  import pz_pkg::*;
 
-  localparam int N_MAX = TERM_N_MAX;
-  localparam int L_ENG = eng_lat(N_MAX);
-  localparam int L_COMB = comb_lat(N_MAX);
-  localparam int RD_LAT = TERM_TP_RD_LAT;
-  localparam int HALF = 5;
+  localparam int SIZES = 4;
+  localparam int N_MAX[SIZES] = '{32, 64, 128, 256};
 
-  logic                   clk = 1'b0;
-  logic                   rst_n = 1'b0;
-  logic [     TIME_W-1:0] now = '0;
+  logic [SIZES-1:0] done;
+  int               checks[SIZES];
+  int               errors[SIZES];
 
-  logic                   blk_start = 1'b0;
-  logic [      SEQ_W-1:0] blk_seq = '0;
-  pz_cfg_t                blk_cfg;
-  logic                   blk_due_valid = 1'b0;
-  logic                   blk_done = 1'b0;
-  logic                   blk_abort = 1'b0;
-  logic [     L_COMB-1:0] abort_delay = '0;
-  logic [      SEQ_W-1:0] abort_seq_delay[L_COMB];
-  logic                   slot_open;
-  logic                   drained;
-  logic                   eng_valid;
-  logic                   eng_sol;
-  logic                   eng_eol;
-  logic [     BEAT_W-1:0] eng_beat;
-  eng_ctx_t               eng_ctx;
-  logic                   eng_from_fmt;
-  logic                   out_to_stage;
-  logic                   tp_wr_sob;
-  logic [     BEAT_W-1:0] tp_wr_bw_m1;
-  logic [     BEAT_W-1:0] tp_wr_rb_m1;
-  logic [      SEQ_W-1:0] tp_wr_seq;
-  logic                   tp_rd_start;
-  logic [     TIME_W-1:0] tp_rd_w0;
-  logic [     BEAT_W-1:0] tp_rd_bw_m1;
-  logic [     BEAT_W-1:0] tp_rd_rb_m1;
-  logic                   desc_valid;
-  blk_desc_t              desc;
-  logic [     TIME_W-1:0] desc_due;
-  logic                   out_released;
-
-  always #HALF clk = ~clk;
-
-  always_ff @(posedge clk) now <= now + 1'b1;
-
-  // the combining store passes the abort on L_COMB cycles later
-  always_ff @(posedge clk) begin
-    abort_delay        <= {abort_delay[L_COMB-2:0], blk_abort};
-    abort_seq_delay[0] <= blk_seq;
-    for (int stage = 1; stage < L_COMB; stage++) begin
-      abort_seq_delay[stage] <= abort_seq_delay[stage-1];
-    end
+  for (genvar size = 0; size < SIZES; size++) begin : g_size
+    term_seq_bench #(
+        .N_MAX(N_MAX[size])
+    ) u_bench (
+        .done  (done[size]),
+        .checks(checks[size]),
+        .errors(errors[size])
+    );
   end
-
-  // a combining field per block, as the store reports it at the block's end
-  function automatic blk_comb_t comb_of(logic [SEQ_W-1:0] seq);
-    return blk_comb_t'(seq * 5 + 3);
-  endfunction
-
-  pz_term_seq #(
-      .N_MAX (N_MAX),
-      .RD_LAT(RD_LAT)
-  ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now          (now),
-      .blk_start    (blk_start),
-      .blk_seq      (blk_seq),
-      .blk_tag      (TAG_W'(blk_seq)),
-      .blk_cfg      (blk_cfg),
-      .blk_cfg_index('0),
-      .blk_due_valid(blk_due_valid),
-      .blk_due      (now + TIME_W'(100000)),
-      .blk_done     (blk_done),
-      .blk_done_comb(comb_of(blk_seq)),
-      .blk_abort    (blk_abort),
-      .abort_seq    (blk_seq),
-      .eng_abort    (abort_delay[L_COMB-1]),
-      .eng_abort_seq(abort_seq_delay[L_COMB-1]),
-      .commit_wait  (1'b0),
-      .out_idle     (1'b1),
-      .slot_open    (slot_open),
-      .drained      (drained),
-      .eng_valid    (eng_valid),
-      .eng_sol      (eng_sol),
-      .eng_eol      (eng_eol),
-      .eng_beat     (eng_beat),
-      .eng_ctx      (eng_ctx),
-      .eng_from_fmt (eng_from_fmt),
-      .out_to_stage (out_to_stage),
-      .tp_wr_sob    (tp_wr_sob),
-      .tp_wr_bw_m1  (tp_wr_bw_m1),
-      .tp_wr_rb_m1  (tp_wr_rb_m1),
-      .tp_wr_seq    (tp_wr_seq),
-      .tp_rd_start  (tp_rd_start),
-      .tp_rd_w0     (tp_rd_w0),
-      .tp_rd_bw_m1  (tp_rd_bw_m1),
-      .tp_rd_rb_m1  (tp_rd_rb_m1),
-      .desc_valid   (desc_valid),
-      .desc         (desc),
-      .desc_due     (desc_due),
-      .out_released (out_released)
-  );
-
-  // ===========================================================================
-  // Expected events
-  // ===========================================================================
-
-  int checks = 0;
-  int errors = 0;
-  int block_time;
-  int interleave;
-  int passes;
-  int starts[$];
-  int want_rd[$];
-  int want_wr[$];
-  int want_desc[$];
-
-  task automatic check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $display("ERROR %0t %s", $time, what);
-    end
-  endtask
-
-  function automatic bit queue_pop(ref int q[$], input int cycle);
-    foreach (q[i]) begin
-      if (q[i] == cycle) begin
-        q.delete(i);
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  // schedule of a block accepted at t0 (section 13.2)
-  task automatic expect_block(int t0);
-    for (int pass = 0; pass < passes; pass++) begin
-      int s_p = t0 + FMT_LAT + L_COMB + pass * interleave * block_time;
-      if (pass > 0) want_rd.push_back(s_p - RD_LAT);
-      if (pass < passes - 1) want_wr.push_back(s_p + L_ENG);
-      else want_desc.push_back(s_p + L_ENG);
-    end
-  endtask
-
-  always @(negedge clk) begin
-    if (rst_n) begin
-      if (tp_rd_start) check(queue_pop(want_rd, int'(now)), $sformatf("unexpected read start at %0d", now));
-      if (tp_wr_sob) check(queue_pop(want_wr, int'(now)), $sformatf("unexpected write start at %0d", now));
-      if (desc_valid) check(queue_pop(want_desc, int'(now)), $sformatf("unexpected descriptor at %0d", now));
-      if (desc_valid) check(desc.comb == comb_of(desc.seq), $sformatf("descriptor of seq %0d lost its combining field", desc.seq));
-      foreach (want_rd[i]) check(want_rd[i] >= int'(now), $sformatf("missed read start %0d", want_rd[i]));
-      foreach (want_wr[i]) check(want_wr[i] >= int'(now), $sformatf("missed write start %0d", want_wr[i]));
-      foreach (want_desc[i]) check(want_desc[i] >= int'(now), $sformatf("missed descriptor %0d", want_desc[i]));
-    end
-  end
-
-  // ===========================================================================
-  // Always-valid source
-  // ===========================================================================
-
-  task automatic run(code_t code, int iterations, int blocks);
-    int sent = 0;
-    blk_cfg = CFG_RESET;
-    blk_cfg.row.code = code;
-    blk_cfg.col.code = code;
-    blk_cfg.iterations = ITER_W'(iterations);
-    block_time = 32 * (1 << code) * (1 << code);
-    interleave = block_time == 32 ? 3 : 2;
-    passes = 2 * iterations;
-    starts.delete();
-    @(negedge clk);
-    while (sent < blocks) begin
-      if (!slot_open) begin
-        @(negedge clk);
-      end else begin
-        blk_start = 1'b1;
-        blk_seq = SEQ_W'(sent);
-        starts.push_back(int'(now));
-        expect_block(int'(now));
-        @(negedge clk);
-        blk_start = 1'b0;
-        blk_due_valid = 1'b1;
-        @(negedge clk);
-        blk_due_valid = 1'b0;
-        repeat (block_time - 3) @(negedge clk);
-        blk_done = 1'b1;
-        @(negedge clk);
-        blk_done = 1'b0;
-        sent++;
-      end
-    end
-    repeat (passes * interleave * block_time + 200) @(negedge clk);
-    check(want_rd.size() == 0 && want_wr.size() == 0 && want_desc.size() == 0, "events left over");
-    check(drained, "not drained at the end");
-    check(starts.size() == blocks, "blocks not all started");
-    $display("run code %0d I=%0d: %0d blocks started at %p, now %0d", code, iterations, starts.size(),
-             starts, now);
-    for (int i = 1; i < starts.size(); i++) begin
-      if (i % interleave != 0) begin
-        check(starts[i] - starts[i-1] == block_time, $sformatf("slot spacing %0d", starts[i] - starts[i-1]));
-      end
-    end
-    // steady state: K blocks per 2IK slots after the first
-    for (int i = interleave; i < starts.size(); i++) begin
-      check(starts[i] - starts[i-interleave] == passes * interleave * block_time,
-            $sformatf("group spacing %0d", starts[i] - starts[i-interleave]));
-    end
-  endtask
-
-  // a lone block aborted at its sixth beat leaves no event, and the decoder
-  // is idle again in the next cycle (section 13.5)
-  task automatic run_abort();
-    blk_cfg = CFG_RESET;
-    blk_cfg.iterations = ITER_W'(1);
-    @(negedge clk);
-    while (!slot_open) @(negedge clk);
-    blk_start = 1'b1;
-    blk_seq = blk_seq + 1'b1;
-    @(negedge clk);
-    blk_start = 1'b0;
-    blk_due_valid = 1'b1;
-    @(negedge clk);
-    blk_due_valid = 1'b0;
-    repeat (3) @(negedge clk);
-    blk_abort = 1'b1;
-    @(negedge clk);
-    blk_abort = 1'b0;
-    check(slot_open, "no free slot right after the abort of a lone block");
-    repeat (400) @(negedge clk);
-    check(drained, "not drained after the abort");
-  endtask
 
   initial begin
-    blk_cfg = CFG_RESET;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    run(CODE_32, 1, 7);
-    run(CODE_64, 2, 5);
-    run(CODE_32, 4, 4);
-    run_abort();
-    run(CODE_32, 1, 4);
-    if (errors == 0 && checks > 0) $display("PASS term_seq checks=%0d", checks);
-    else $fatal(1, "FAIL term_seq errors=%0d checks=%0d", errors, checks);
+    int total_checks;
+    int total_errors;
+    bit every_size;
+    wait (done == '1);
+    total_checks = 0;
+    total_errors = 0;
+    every_size   = 1'b1;
+    foreach (checks[size]) begin
+      $display("N_MAX=%0d: %0d checks, %0d errors", N_MAX[size], checks[size], errors[size]);
+      total_checks += checks[size];
+      total_errors += errors[size];
+      every_size &= checks[size] > 0;
+    end
+    if (total_errors == 0 && every_size) $display("PASS term_seq checks=%0d", total_checks);
+    else $fatal(1, "FAIL term_seq errors=%0d checks=%0d", total_errors, total_checks);
     $finish;
   end
 

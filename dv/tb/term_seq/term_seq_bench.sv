@@ -19,36 +19,36 @@ module term_seq_bench
 
   logic                   clk = 1'b0;
   logic                   rst_n = 1'b0;
-  logic [     TIME_W-1:0] now = '0;
+  logic      [TIME_W-1:0] now = '0;
 
   logic                   blk_start = 1'b0;
-  logic [      SEQ_W-1:0] blk_seq = '0;
+  logic      [ SEQ_W-1:0] blk_seq = '0;
   pz_cfg_t                blk_cfg;
   logic                   blk_due_valid = 1'b0;
   logic                   blk_done = 1'b0;
   logic                   blk_abort = 1'b0;
-  logic [     L_COMB-1:0] abort_delay = '0;
-  logic [      SEQ_W-1:0] abort_seq_delay[L_COMB];
+  logic      [L_COMB-1:0] abort_delay = '0;
+  logic      [ SEQ_W-1:0] abort_seq_delay      [L_COMB];
   logic                   slot_open;
   logic                   drained;
   logic                   eng_valid;
   logic                   eng_sol;
   logic                   eng_eol;
-  logic [     BEAT_W-1:0] eng_beat;
+  logic      [BEAT_W-1:0] eng_beat;
   eng_ctx_t               eng_ctx;
   logic                   eng_from_fmt;
   logic                   out_to_stage;
   logic                   tp_wr_sob;
-  logic [     BEAT_W-1:0] tp_wr_bw_m1;
-  logic [     BEAT_W-1:0] tp_wr_rb_m1;
-  logic [      SEQ_W-1:0] tp_wr_seq;
+  logic      [BEAT_W-1:0] tp_wr_bw_m1;
+  logic      [BEAT_W-1:0] tp_wr_rb_m1;
+  logic      [ SEQ_W-1:0] tp_wr_seq;
   logic                   tp_rd_start;
-  logic [     TIME_W-1:0] tp_rd_w0;
-  logic [     BEAT_W-1:0] tp_rd_bw_m1;
-  logic [     BEAT_W-1:0] tp_rd_rb_m1;
+  logic      [TIME_W-1:0] tp_rd_w0;
+  logic      [BEAT_W-1:0] tp_rd_bw_m1;
+  logic      [BEAT_W-1:0] tp_rd_rb_m1;
   logic                   desc_valid;
   blk_desc_t              desc;
-  logic [     TIME_W-1:0] desc_due;
+  logic      [TIME_W-1:0] desc_due;
   logic                   out_released;
 
   always #HALF clk = ~clk;
@@ -176,20 +176,34 @@ module term_seq_bench
 
   always @(negedge clk) begin
     if (rst_n) begin
-      if (tp_rd_start) check(queue_pop(want_rd, int'(now)), $sformatf("unexpected read start at %0d", now));
-      if (tp_wr_sob) check(queue_pop(want_wr, int'(now)), $sformatf("unexpected write start at %0d", now));
-      if (desc_valid) check(queue_pop(want_desc, int'(now)), $sformatf("unexpected descriptor at %0d", now));
-      if (desc_valid) check(desc.comb == comb_of(desc.seq), $sformatf("descriptor of seq %0d lost its combining field", desc.seq));
-      foreach (want_rd[i]) check(want_rd[i] >= int'(now), $sformatf("missed read start %0d", want_rd[i]));
-      foreach (want_wr[i]) check(want_wr[i] >= int'(now), $sformatf("missed write start %0d", want_wr[i]));
-      foreach (want_desc[i]) check(want_desc[i] >= int'(now), $sformatf("missed descriptor %0d", want_desc[i]));
+      if (tp_rd_start)
+        check(queue_pop(want_rd, int'(now)), $sformatf("unexpected read start at %0d", now));
+      if (tp_wr_sob)
+        check(queue_pop(want_wr, int'(now)), $sformatf("unexpected write start at %0d", now));
+      if (desc_valid)
+        check(queue_pop(want_desc, int'(now)), $sformatf("unexpected descriptor at %0d", now));
+      if (desc_valid)
+        check(desc.comb == comb_of(desc.seq), $sformatf(
+              "descriptor of seq %0d lost its combining field", desc.seq));
+      foreach (want_rd[i])
+      check(want_rd[i] >= int'(now), $sformatf("missed read start %0d", want_rd[i]));
+      foreach (want_wr[i])
+      check(want_wr[i] >= int'(now), $sformatf("missed write start %0d", want_wr[i]));
+      foreach (want_desc[i])
+      check(want_desc[i] >= int'(now), $sformatf("missed descriptor %0d", want_desc[i]));
       if (want_ctx.exists(int'(now))) begin
         automatic beat_ctx_t want = want_ctx[int'(now)];
-        check(eng_valid && eng_ctx.seq == want.seq && eng_ctx.t_m1 == want.code.t_m1
+        check(
+            eng_valid && eng_ctx.seq == want.seq && eng_ctx.t_m1 == want.code.t_m1
               && eng_ctx.code == want.code.code && eng_ctx.short_len == want.code.short_len
               && eng_ctx.beats_m1 == want.beats_m1 && eng_ctx.void_line == want.void_line,
-              $sformatf("engine beat at %0d: context %p, expected seq %0d code %p", now, eng_ctx,
-                        want.seq, want.code));
+            $sformatf(
+            "engine beat at %0d: context %p, expected seq %0d code %p",
+            now,
+            eng_ctx,
+            want.seq,
+            want.code
+            ));
         want_ctx.delete(int'(now));
       end else begin
         check(!eng_valid, $sformatf("engine beat not expected at %0d", now));
@@ -205,9 +219,10 @@ module term_seq_bench
   // a shortening that keeps the line at full beats, so that T follows the size
   function automatic code_cfg_t pick(code_t code, logic t_m1);
     code_cfg_t result;
-    result.t_m1      = t_m1;
-    result.code      = code;
-    result.short_len = SHORT_W'($urandom_range(info_k(code, t_m1) < 32 ? info_k(code, t_m1) - 1 : 31));
+    result.t_m1 = t_m1;
+    result.code = code;
+    result.short_len =
+        SHORT_W'($urandom_range(info_k(code, t_m1) < 32 ? info_k(code, t_m1) - 1 : 31));
     return result;
   endfunction
 
@@ -232,7 +247,7 @@ module term_seq_bench
         @(negedge clk);
       end else begin
         blk_start = 1'b1;
-        blk_seq = SEQ_W'(sent);
+        blk_seq   = SEQ_W'(sent);
         starts.push_back(int'(now));
         expect_block(int'(now), SEQ_W'(sent));
         @(negedge clk);
@@ -248,21 +263,23 @@ module term_seq_bench
       end
     end
     repeat (passes * interleave * block_time + 200) @(negedge clk);
-    check(want_rd.size() == 0 && want_wr.size() == 0 && want_desc.size() == 0
-          && want_ctx.size() == 0, "events left over");
+    check(
+        want_rd.size() == 0 && want_wr.size() == 0 && want_desc.size() == 0 && want_ctx.size() == 0,
+        "events left over");
     check(drained, "not drained at the end");
     check(starts.size() == blocks, "blocks not all started");
     $display("N_MAX=%0d run code %0d I=%0d: %0d blocks started at %p, now %0d", N_MAX, code,
              iterations, starts.size(), starts, now);
     for (int i = 1; i < starts.size(); i++) begin
       if (i % interleave != 0) begin
-        check(starts[i] - starts[i-1] == block_time, $sformatf("slot spacing %0d", starts[i] - starts[i-1]));
+        check(starts[i] - starts[i-1] == block_time, $sformatf(
+              "slot spacing %0d", starts[i] - starts[i-1]));
       end
     end
     // steady state: K blocks per 2IK slots after the first
     for (int i = interleave; i < starts.size(); i++) begin
-      check(starts[i] - starts[i-interleave] == passes * interleave * block_time,
-            $sformatf("group spacing %0d", starts[i] - starts[i-interleave]));
+      check(starts[i] - starts[i-interleave] == passes * interleave * block_time, $sformatf(
+            "group spacing %0d", starts[i] - starts[i-interleave]));
     end
   endtask
 
@@ -275,7 +292,7 @@ module term_seq_bench
     @(negedge clk);
     while (!slot_open) @(negedge clk);
     blk_start = 1'b1;
-    blk_seq = blk_seq + 1'b1;
+    blk_seq   = blk_seq + 1'b1;
     for (int q = 0; q < 5; q++) begin
       want_ctx[int'(now)+FMT_LAT+L_COMB+q] = '{
           seq: blk_seq,
