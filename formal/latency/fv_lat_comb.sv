@@ -239,11 +239,11 @@ module fv_lat_comb
   logic desc_ok;
 
   assign cfg_ok = blk_cfg.row.code == CODE_32 && blk_cfg.col.code == CODE_32
-      && blk_cfg.row.short_len <= SHORT_W'(code_k(CODE_32) - 1)
-      && blk_cfg.col.short_len <= SHORT_W'(code_k(CODE_32) - 1);
+      && blk_cfg.row.short_len <= SHORT_W'(code_k(CODE_32, blk_cfg.row.t_m1) - 1)
+      && blk_cfg.col.short_len <= SHORT_W'(code_k(CODE_32, blk_cfg.col.t_m1) - 1);
   assign desc_ok = wr_desc.cfg.row.code == CODE_32 && wr_desc.cfg.col.code == CODE_32
-      && wr_desc.cfg.row.short_len <= SHORT_W'(code_k(CODE_32) - 1)
-      && wr_desc.cfg.col.short_len <= SHORT_W'(code_k(CODE_32) - 1);
+      && wr_desc.cfg.row.short_len <= SHORT_W'(code_k(CODE_32, wr_desc.cfg.row.t_m1) - 1)
+      && wr_desc.cfg.col.short_len <= SHORT_W'(code_k(CODE_32, wr_desc.cfg.col.t_m1) - 1);
 
   always_comb begin
     assume (rst_n == !init);

@@ -119,8 +119,8 @@ module fv_lat_due
   logic cfg_ok;
 
   assign cfg_ok = start_iterations >= ITER_W'(1) && start_iterations <= ITER_W'(8)
-      && start_row.short_len <= SHORT_W'(code_k(start_row.code) - 1)
-      && start_col.short_len <= SHORT_W'(code_k(start_col.code) - 1);
+      && start_row.short_len <= SHORT_W'(code_k(start_row.code, start_row.t_m1) - 1)
+      && start_col.short_len <= SHORT_W'(code_k(start_col.code, start_col.t_m1) - 1);
 
   // ===========================================================================
   // Properties

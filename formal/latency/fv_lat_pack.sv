@@ -13,6 +13,8 @@ module fv_lat_pack
     input logic               clk,
     input logic               rst_n,
     input logic               blk_valid,
+    input logic               row_t_m1,
+    input logic               col_t_m1,
     input logic [SHORT_W-1:0] row_short,
     input logic [SHORT_W-1:0] col_short
 );
@@ -46,8 +48,10 @@ module fv_lat_pack
 
   always_comb begin
     cfg               = '0;
+    cfg.row.t_m1      = row_t_m1;
     cfg.row.code      = CODE_32;
     cfg.row.short_len = row_short;
+    cfg.col.t_m1      = col_t_m1;
     cfg.col.code      = CODE_32;
     cfg.col.short_len = col_short;
   end
@@ -211,7 +215,8 @@ module fv_lat_pack
   always_comb begin
     assume (rst_n == !init);
     assume (!blk_valid || (rst_n && since_block == STEP_W'(BLK_STEP)));
-    assume (row_short < SHORT_W'(code_k(CODE_32)) && col_short < SHORT_W'(code_k(CODE_32)));
+    assume (row_short < SHORT_W'(code_k(CODE_32, row_t_m1))
+            && col_short < SHORT_W'(code_k(CODE_32, col_t_m1)));
     assume (!blk_valid || blocks_in - frames_out != TRACK_W'(TRACK - 1));
 
     // two blocks, the first in either slot phase just after reset and the

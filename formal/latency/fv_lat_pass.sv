@@ -13,6 +13,8 @@ module fv_lat_pass
     input logic               blk_start,
     input logic               commit_wait,
     input logic               out_idle,
+    input logic               new_row_t_m1,
+    input logic               new_col_t_m1,
     input logic [SHORT_W-1:0] new_row_short,
     input logic [SHORT_W-1:0] new_col_short,
     input logic [ ITER_W-1:0] new_iterations
@@ -22,7 +24,6 @@ module fv_lat_pass
   localparam int L_COMB = comb_lat(N_MAX);
   localparam int L_ENG = eng_lat(N_MAX);
   localparam int T_BLOCK = t_max(N_MAX);
-  localparam int INFO_MAX = code_k(CODE_32);
   localparam int INTERLEAVE = 3;  // K at T = 32
   localparam int SLOT_STEP = INTERLEAVE * T_BLOCK;
   localparam int DUE_LAT = 7;
@@ -114,14 +115,17 @@ module fv_lat_pass
 
   always_comb begin
     new_cfg               = '0;
+    new_cfg.row.t_m1      = new_row_t_m1;
     new_cfg.row.code      = CODE_32;
     new_cfg.row.short_len = new_row_short;
+    new_cfg.col.t_m1      = new_col_t_m1;
     new_cfg.col.code      = CODE_32;
     new_cfg.col.short_len = new_col_short;
     new_cfg.iterations    = new_iterations;
   end
 
-  assign new_ok = new_row_short < SHORT_W'(INFO_MAX) && new_col_short < SHORT_W'(INFO_MAX)
+  assign new_ok = new_row_short < SHORT_W'(code_k(CODE_32, new_row_t_m1))
+      && new_col_short < SHORT_W'(code_k(CODE_32, new_col_t_m1))
       && new_iterations >= ITER_W'(1) && new_iterations <= ITER_W'(ITER_MAX);
 
   assign start_cfg = drained && new_ok ? new_cfg : run_cfg;
@@ -525,7 +529,8 @@ module fv_lat_pass
           && start_time_q == now - TIME_W'(open_age)));
 
   assign config_ok = run_cfg.row.code == CODE_32 && run_cfg.col.code == CODE_32
-      && run_cfg.row.short_len < SHORT_W'(INFO_MAX) && run_cfg.col.short_len < SHORT_W'(INFO_MAX)
+      && run_cfg.row.short_len < SHORT_W'(code_k(CODE_32, run_cfg.row.t_m1))
+      && run_cfg.col.short_len < SHORT_W'(code_k(CODE_32, run_cfg.col.t_m1))
       && run_cfg.iterations >= ITER_W'(1) && run_cfg.iterations <= ITER_W'(ITER_MAX)
       && (begun || track_live == '0) && (!settled || slot_kt_q == TIME_W'(SLOT_STEP))
       && run_low.t_m1 == PHASE_W'(T_BLOCK - 1) && run_low.k3

@@ -108,8 +108,8 @@ module fv_lat_seq
   logic cfg_ok;
 
   assign cfg_ok = start_row.code == CODE_32 && start_col.code == CODE_32
-      && start_row.short_len <= SHORT_W'(code_k(CODE_32) - 1)
-      && start_col.short_len <= SHORT_W'(code_k(CODE_32) - 1)
+      && start_row.short_len <= SHORT_W'(code_k(CODE_32, start_row.t_m1) - 1)
+      && start_col.short_len <= SHORT_W'(code_k(CODE_32, start_col.t_m1) - 1)
       && (!start_const || (start_total >= TOTAL_W'(L_NATURAL)
                            && start_total <= TOTAL_W'(L_NATURAL + LINK_P_MAX)));
 

@@ -16,6 +16,8 @@ module fv_lat_store
     input logic               blk_start,
     input logic               blk_done,
     input logic               blk_abort,
+    input logic               start_row_t_m1,
+    input logic               start_col_t_m1,
     input logic [SHORT_W-1:0] start_row_short,
     input logic [SHORT_W-1:0] start_col_short,
     input logic [        3:0] start_tag,
@@ -28,7 +30,6 @@ module fv_lat_store
   localparam int STAGE_STEP = L_ENG + L_TP;
   localparam int OUT_OFFSET = in_lat(N_MAX) + (STAGES - 1) * STAGE_STEP + L_ENG;
   localparam int T_BLOCK = t_max(N_MAX);
-  localparam int INFO_MAX = code_k(CODE_32);
   localparam int AGE_W = $clog2(T_BLOCK + 1);
   localparam int LIFE_W = $clog2(OUT_OFFSET + 2);
   localparam logic [LIFE_W-1:0] LIFE_END = '1;
@@ -103,7 +104,8 @@ module fv_lat_store
       && (!open || blk_done || blk_abort || open_age != AGE_W'(T_BLOCK - 2))
       && (!blk_abort || open)
       && (!blk_start || !blk_done)
-      && start_row_short < SHORT_W'(INFO_MAX) && start_col_short < SHORT_W'(INFO_MAX);
+      && start_row_short < SHORT_W'(code_k(CODE_32, start_row_t_m1))
+      && start_col_short < SHORT_W'(code_k(CODE_32, start_col_t_m1));
 
   // ===========================================================================
   // Descriptor contents
@@ -117,8 +119,10 @@ module fv_lat_store
 
   always_comb begin
     snapshot               = '0;
+    snapshot.row.t_m1      = start_row_t_m1;
     snapshot.row.code      = CODE_32;
     snapshot.row.short_len = start_row_short;
+    snapshot.col.t_m1      = start_col_t_m1;
     snapshot.col.code      = CODE_32;
     snapshot.col.short_len = start_col_short;
   end
