@@ -103,11 +103,14 @@ module pz_iter_seq
     logic [TIME_W-1:0] due;
   } entry_t;
 
+  // A code's t does not change its grid.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [BEAT_W-1:0] line_beats_m1(code_cfg_t code);
     logic [POS_W:0] span;
     span = (POS_W + 1)'(code_n(code.code)) - (POS_W + 1)'(code.short_len);
     return BEAT_W'((span - 1'b1) >> LANE_W);
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // lines at the head of the grid that lie in the code's shortening
   function automatic logic [LANE_W-1:0] short_lines(code_cfg_t code);
@@ -447,6 +450,10 @@ module pz_iter_seq
   // reaches the block time, so the holder is not checked at E8's firing.
   a_out_held :
   assert property (@(posedge clk) disable iff (!rst_n) go[STAGES-1] |-> ##L_ENG out_go);
+
+  a_out_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_next_valid |-> out_next_time == out_next.desc.start + TIME_W'(OUT_OFFSET) - 1'b1);
 
   // the descriptor leaves with E8's first output beat of the same block
   a_desc_with_e8 :

@@ -120,11 +120,14 @@ module pz_term_seq
     logic [LANE_W-1:0]  col_void;   // void columns, from s2
   } shape_t;
 
+  // A code's t does not change its grid.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [BEAT_W-1:0] line_beats_m1(code_cfg_t code);
     logic [BEAT_W:0] beats;
     beats = ((BEAT_W + 1)'(1) << code.code) - (BEAT_W + 1)'(code.short_len[SHORT_W-1:LANE_W]);
     return BEAT_W'(beats - 1'b1);
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [SLOTS-1:0] pass_mask(logic k3, logic [ITER_W-1:0] iterations);
     logic [SLOTS-1:0] mask;
