@@ -159,7 +159,7 @@ module term_seq_bench
     for (int pass = 0; pass < passes; pass++) begin
       int s_p = t0 + FMT_LAT + L_COMB + pass * interleave * block_time;
       int beats = 1 << (pass % 2 == 0 ? blk_cfg.row.code : blk_cfg.col.code);
-      int voids = pass % 2 == 0 ? blk_cfg.col.short_len % 32 : blk_cfg.row.short_len % 32;
+      int voids = (pass % 2 == 0 ? int'(blk_cfg.col.short_len) : int'(blk_cfg.row.short_len)) % 32;
       if (pass > 0) want_rd.push_back(s_p - RD_LAT);
       if (pass < passes - 1) want_wr.push_back(s_p + L_ENG);
       else want_desc.push_back(s_p + L_ENG);
@@ -298,7 +298,7 @@ module term_seq_bench
           seq: blk_seq,
           code: blk_cfg.row,
           beats_m1: '0,
-          void_line: q < blk_cfg.col.short_len % 32
+          void_line: q < int'(blk_cfg.col.short_len) % 32
       };
     end
     @(negedge clk);
