@@ -58,6 +58,13 @@ module fv_lat_pack
 
   assign shape = out_shape(cfg);
 
+  // information bits of a line, the bound of a commit's shortening
+  logic [SHORT_W-1:0] row_info;
+  logic [SHORT_W-1:0] col_info;
+
+  assign row_info = SHORT_W'(code_k(CODE_32, row_t_m1));
+  assign col_info = SHORT_W'(code_k(CODE_32, col_t_m1));
+
   // Blocks arrive at E8's first output beat, at least a block time apart.
   // The harness keeps the arrival cycle of each block in flight, in order.
   logic [ STEP_W-1:0] since_block;
@@ -215,8 +222,7 @@ module fv_lat_pack
   always_comb begin
     assume (rst_n == !init);
     assume (!blk_valid || (rst_n && since_block == STEP_W'(BLK_STEP)));
-    assume (row_short < SHORT_W'(code_k(CODE_32, row_t_m1))
-            && col_short < SHORT_W'(code_k(CODE_32, col_t_m1)));
+    assume (row_short < row_info && col_short < col_info);
     assume (!blk_valid || blocks_in - frames_out != TRACK_W'(TRACK - 1));
 
     // two blocks, the first in either slot phase just after reset and the

@@ -97,6 +97,13 @@ module fv_lat_store
     end
   end
 
+  // information bits of a line, the bound of a commit's shortening
+  logic [SHORT_W-1:0] row_info;
+  logic [SHORT_W-1:0] col_info;
+
+  assign row_info = SHORT_W'(code_k(CODE_32, start_row_t_m1));
+  assign col_info = SHORT_W'(code_k(CODE_32, start_col_t_m1));
+
   logic input_ok;
 
   assign input_ok = (!blk_start || !open || blk_abort)
@@ -104,8 +111,7 @@ module fv_lat_store
       && (!open || blk_done || blk_abort || open_age != AGE_W'(T_BLOCK - 2))
       && (!blk_abort || open)
       && (!blk_start || !blk_done)
-      && start_row_short < SHORT_W'(code_k(CODE_32, start_row_t_m1))
-      && start_col_short < SHORT_W'(code_k(CODE_32, start_col_t_m1));
+      && start_row_short < row_info && start_col_short < col_info;
 
   // ===========================================================================
   // Descriptor contents

@@ -28,7 +28,7 @@
 # never holds more than two blocks at two stages.
 #
 # In mode cover, c_second_out (the output holder firing a second block after
-# a first one) is reached in cycle 132.
+# a first one) is reached in cycle 140.
 
 [options]
 mode prove
