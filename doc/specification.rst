@@ -461,10 +461,10 @@ The natural latency, from the first accepted input beat to the first output
 beat with the sink ready, is therefore the same for every code:
 
   L_LINK = L_FMT + L_COMB + 8*L_ENG + 8*L_TP + L_OUT
-         = 2 + 10 + 8*28 + 8*520 + 168 = 4,564 cycles at N_MAX = 128.
+         = 2 + 10 + 8*32 + 8*520 + 168 = 4,596 cycles at N_MAX = 128.
 
 This meets the requirement of at most 5,000 cycles for (128,120) at four
-iterations with 436 cycles of margin. L_OUT must cover more than the first
+iterations with 404 cycles of margin. L_OUT must cover more than the first
 beat. The reader delivers one row word per cycle, and rows whose
 information bits fill only part of their words give fewer than one packed
 beat per read. Every beat j of a frame must still be packed by due + j. At
@@ -474,18 +474,24 @@ row), whose last beat is packed 160 cycles after the read starts.
 L_OUT = 168 adds the release and FIFO pipeline.
 
 A link top built at a smaller N_MAX takes every term of the formula from its
-own size, with L_COMB = B_MAX + 6, L_ENG = B_MAX + 24, L_TP = T_MAX + 8 and
-L_OUT from section 8.5. The terms of each size are given below. P_MAX is
-1,024 at every size, and TOTAL, LATENCY and ACTIVE_TOTAL reset to the size's
-own L_LINK.
+own size, with L_COMB = B_MAX + 6, L_ENG = B_MAX + 28, L_TP = T_MAX + 8 and
+L_OUT from section 8.5. The terms of each size are given below. L_LINK moves
+with any change of L_OUT in section 8.5. P_MAX is 1,024 at every size, and
+TOTAL, LATENCY and ACTIVE_TOTAL reset to the size's own L_LINK.
 
 =====  =====  ======  =====  =====  =====  ======
 N_MAX  B_MAX  L_COMB  L_ENG  L_TP   L_OUT  L_LINK
 =====  =====  ======  =====  =====  =====  ======
-32     1      7       25     40     41     570
-64     2      8       26     136    86     1,392
-128    4      10      28     520    168    4,564
+32     1      7       29     40     41     602
+64     2      8       30     136    86     1,424
+128    4      10      32     520    168    4,596
 =====  =====  ======  =====  =====  =====  ======
+
+L_ENG reaches the smallest block time of 32 cycles at N_MAX = 128, so Ek can
+start the next block before the first output beat of the block before. The
+stage framing therefore keeps the first output beat, and the write shape
+and sequence number that go with it, of up to two blocks. Two suffice for
+every L_ENG below 64 cycles, which the stage checks at elaboration.
 
 6.3 Descriptors and configuration snapshot
 ------------------------------------------
@@ -497,23 +503,39 @@ combining field and tag). The combining field (keep and outcome, section
 16.4) is the combining store's ``cur_comb`` in the cycle of the block's
 T-th beat. Aborted blocks get no descriptor, so only complete blocks, each at
 least 32 cycles long, occupy the store. The store holds
-ceil((L_LINK + P_MAX)/32) + 1 descriptors or more, which is 176 at
+ceil((L_LINK + P_MAX)/32) + 1 descriptors or more, which is 177 at
 N_MAX = 128. Every later stage reads the descriptor at its own start and
 runs the block with that snapshot, so back-to-back blocks can differ in any
 field.
 
 Each of E2 to E8 and the output stage has a holder for the next block it
 runs, and loads that holder from the store's single port after it fires the
-block before. A write of a completed block takes the port first. A read
-granted in cycle g fills the holder in cycle g + 2. The output holder fires
-at s_8 + L_ENG - 1 and must hold the next block when E8 fires it at
-s_8' - 1, so with blocks 32 cycles apart its read must be granted within
-30 - L_ENG cycles (two at N_MAX = 128, four at 64). It therefore reads
-first whenever E8's holder has already read its entry, and then only a
-write, which comes at most once in 32 cycles, can delay it. Otherwise the
-lowest stage reads first, which keeps every holder at or ahead of the
-output holder. A stage holder has 30 cycles for its read, in which the
-other seven readers and one write can come before it at most once each.
+block before. The holder of Ek fires a block at s_k - 1 and the output
+holder at s_8 + L_ENG - 1, and that firing is the only deadline of each.
+A write of a completed block takes the port first. Among the readers the
+lowest stage goes first, so every holder stays at or ahead of the output
+holder. A read granted in cycle g fills the holder in cycle g + 2.
+
+The read bound follows from these rules and does not depend on L_ENG.
+
+* A holder asks from the cycle after it fires, or from the cycle after its
+  next entry is written if that is later, and fires that entry at least 31
+  cycles after it first asks. Blocks start at least 32 cycles apart, and a
+  descriptor is written T cycles after its block's start, which is at
+  least L_FMT + L_COMB + L_ENG + 7 cycles (45 at N_MAX = 32) before the
+  holder of E2 fires it.
+* A request that is not granted has lost the port to a write or to another
+  reader. Writes are at least 32 cycles apart. A reader granted in cycle g
+  asks again only after its holder fires, at least 24 cycles later, as long
+  as every wait is at most eight cycles. By induction over the requests,
+  each of the seven other readers and the write can pass a request at most
+  once, so every request is granted within eight cycles.
+* Every holder, the output holder included, is therefore full at least 21
+  cycles before it fires, at every N_MAX.
+
+The store asserts the eight-cycle wait (``a_wait_bound``) and the sequencer
+asserts that the output holder fires each block L_ENG cycles after E8 fires
+it (``a_out_held``).
 
 6.4 Latency proof
 -----------------
@@ -614,7 +636,7 @@ start delayed by L_COMB (7 cycles at N_MAX = 32) and the induction must
 reach past that delay. Reset is held high after the first cycle in every
 run. The times of every run are printed by ``make formal``.
 
-The engine is proved at N_MAX = 32 (L_ENG = 25), where every line is one
+The engine is proved at N_MAX = 32 (L_ENG = 29), where every line is one
 beat. Its R, W, shortening, pattern count, rule and half-iteration
 parameters are free. In the lat_release run, frames hold up to 22 beats,
 the longest at 32-by-32 codes, their due cycles are at least 32 cycles
@@ -796,7 +818,8 @@ read is correct whenever
 The lower bound places every access after the write of its words, and the
 upper bound (section 7.2) before their overwrite. The link build reads at
 d = L_TP - RD_LAT = T_MAX, and the terminal build at d = K*T - L_ENG - RD_LAT,
-which is longer than the smallest delay for every T. Any d in the range
+which is longer than the smallest delay for every T and every shape, by at
+least 8 cycles at N_MAX = 256 (T = 32) and more at the smaller sizes. Any d in the range
 serves, so a read later than the smallest lead is correct.
 
 7.2 Capacity
@@ -812,8 +835,8 @@ build and its delay d.
 Quantity                                  Link        Terminal
 ========================================  ==========  ==============
 largest T, with Bw = Br' = B_MAX          512         2,048
-delay d at that T                         512         4,052
-smallest DEPTH by the bound of 7.1        504         3,032
+delay d at that T                         512         4,048
+smallest DEPTH by the bound of 7.1        504         3,030
 DEPTH                                     576         3,072
 memories                                  7           1
 bits in all memories                      2,838,528   2,162,688
@@ -824,7 +847,7 @@ The link DEPTH is the smallest multiple of 64 words above
 section 7.1. A link top of N_MAX = 32 or 64 therefore has DEPTH 64 or 192 and RD_LAT 5 or
 6, and reads at d = L_TP - RD_LAT = 35 or 130. The terminal build's schedule
 rule (section 13.7), that a pass is read back at most K*T - L_ENG + T cycles
-after its first write, asks for more than 3,056 words. The terminal DEPTH is
+after its first write, asks for more than 3,054 words. The terminal DEPTH is
 the smallest multiple of 256 words above half that span, which is 3,072. The
 address arithmetic needs no particular depth. A read address is the block's
 base plus an offset below T_MAX/2 and wraps with one compare, which needs
@@ -1494,8 +1517,9 @@ interleaved, with
 
   K = 1 + ceil((L_ENG + 8)/T),
 
-so K*T - L_ENG >= T + 8 for every T. K is 3 when T = 32 and 2 for every
-larger T, so the unit finds it with a compare and no divide. A block whose
+so K*T - L_ENG >= T + 8 for every T. L_ENG + 8 lies between 33 and 64 at
+every N_MAX (37 to 44), so K is 3 when T = 32 and 2 for every larger T, and
+the unit finds it with a compare and no divide. A block whose
 pass 0 runs in slot j runs pass p in slot j + p*K. All blocks in the decoder
 share one configuration (section 13.6), so they share T and K.
 
@@ -1547,7 +1571,7 @@ A block's natural latency, from the cycle its start-of-block beat is accepted
 to its first output beat with the sink ready, is
 
   L_TERM = L_FMT + L_COMB + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T
-         = 2 + 14 + (2I - 1)*K*T + 32 + 2,056 + L_OUT_T.
+         = 2 + 14 + (2I - 1)*K*T + 36 + 2,056 + L_OUT_T.
 
 L_TP = T_MAX + 8 = 2,056 is the output transpose's fixed read delay, the same
 rule as in the link build, so one output stage serves both builds. L_OUT_T
@@ -1556,29 +1580,31 @@ is the terminal output lead (section 8). The extremes are given below.
 =====================  ====  =====  ====  ============================
 Code                   I     T      K     L_TERM
 =====================  ====  =====  ====  ============================
-(32,26) x (32,26)      1     32     3     2,200 + L_OUT_T
-(128,120) x (128,120)  4     512    2     9,272 + L_OUT_T
-(256,247) x (256,247)  8     2048   2     63,544 + L_OUT_T
+(32,26) x (32,26)      1     32     3     2,204 + L_OUT_T
+(128,120) x (128,120)  4     512    2     9,276 + L_OUT_T
+(256,247) x (256,247)  8     2048   2     63,548 + L_OUT_T
 =====================  ====  =====  ====  ============================
 
-The spread is 61,344 cycles, below P_MAX = 65,536, so any two terminal
+The t = 2 codes of each size have the same grid and so the same L_TERM. The
+spread is 61,344 cycles, below P_MAX = 65,536, so any two terminal
 configurations can share one programmed total. In constant-delay mode the
 first output beat of every block is due at t0 + L_TOTAL, with
 L_TERM <= L_TOTAL <= L_TERM + P_MAX checked at COMMIT against the natural
 latency of the shadow configuration.
 
 A terminal top built at a smaller N_MAX takes every term of the formula
-from its own size: L_COMB = B_MAX + 6, L_ENG = B_MAX + 24, L_TP = T_MAX + 8
+from its own size: L_COMB = B_MAX + 6, L_ENG = B_MAX + 28, L_TP = T_MAX + 8
 and L_OUT_T from section 8.5. K stays 3 at T = 32 and 2 for every larger T,
-because L_ENG + 8 lies between 33 and 40. COMMIT accepts only codes up to
+because L_ENG + 8 lies between 37 and 44. COMMIT accepts only codes up to
 N_MAX, and P_MAX stays 65,536. The terms at the two sizes that are built
-and tested are given below.
+and tested are given below. L_TERM moves with any change of L_OUT_T in
+section 8.5.
 
 =====  ======  =====  =====  =======  ====================
 N_MAX  L_COMB  L_ENG  L_TP   L_OUT_T  L_TERM
 =====  ======  =====  =====  =======  ====================
-64     8       26     136    86       258 + (2I - 1)*K*T
-256    14      32     2,056  339      2,443 + (2I - 1)*K*T
+64     8       30     136    86       262 + (2I - 1)*K*T
+256    14      36     2,056  339      2,447 + (2I - 1)*K*T
 =====  ======  =====  =====  =======  ====================
 
 The formula is the sum of the steps of a block through the terminal build,
@@ -1669,12 +1695,20 @@ because the drain already keeps frames in order. The iteration field (1 to
 -------------
 
 A block's pass data is read back at most K*T - L_ENG + T cycles after its
-first write, which is 6,112 cycles at T = 2,048. The transpose memory
-therefore needs more than 3,056 words per bank, and has DEPTH = 3,072.
+first write, which is 6,108 cycles at T = 2,048. The transpose memory
+therefore needs more than 3,054 words per bank, and has DEPTH = 3,072.
 
 At most K + 1 blocks are in the decoder at once, counted from the accepted
 start-of-block to the descriptor hand-over of the last pass. The sequencer
-holds four descriptors. Blocks between the descriptor hand-over and the end
+holds four descriptors. A block's passes all fall in one slot residue modulo
+K, and the next block of that residue runs its pass 0 at least K slots after
+the last pass of the block before. That block hands its descriptor over
+L_ENG cycles after its last pass starts, and the next one takes a
+descriptor L_FMT + L_COMB - 1 cycles before its pass 0 reaches the engine,
+so the two never hold descriptors at once while L_FMT + L_COMB + L_ENG <= K*T
+(52 <= 96 cycles at N_MAX = 256 and T = 32). The two first-output holders
+of the sequencer cover every L_ENG below 64 cycles, since passes start at
+least 32 cycles apart. Blocks between the descriptor hand-over and the end
 of their frame number at most (L_TP + L_OUT_T + P_MAX + T_MAX)/64 + 4, about
 1,100, which sizes the output stage's queues. Its release buffer holds
 38,121 beats of 32 bits (section 8.7), and its output transpose 16 banks of
@@ -2816,3 +2850,108 @@ pattern. LOC_LAT is 6.
 of either t (6 before), so L_ENG = B_MAX + 28 (B_MAX + 24 before): 29, 30, 32
 and 36 cycles at N_MAX = 32, 64, 128 and 256. Every figure derived from
 L_ENG is listed in section 17.8 and rechecked at every N_MAX.
+
+17.8 Figures derived from L_ENG
+-------------------------------
+
+The longer pattern decoder adds four cycles to L_ENG at every N_MAX and for
+every code of either t, so the engine latency stays one build constant and
+no block slips at a change between a t = 1 and a t = 2 code. Every figure
+and contract that takes L_ENG is listed below with its value at each N_MAX.
+The link build is built at N_MAX = 32, 64 and 128, and the terminal build
+at 64 and 256. The other sizes are given because the units elaborate there
+and the sequencer tests run there. Figures marked L_OUT contain the output
+lead of section 8.5 and move with it, and no other figure does.
+
+=======================================  =======  =======  =======  =======  ======
+Figure                                   32       64       128      256      Rule
+=======================================  =======  =======  =======  =======  ======
+L_ENG = B_MAX + 28                       29       30       32       36
+L_LINK (section 6.2), L_OUT              602      1,424    4,596    none     <= 5,000
+                                                                             at 128
+TOTAL, LATENCY, ACTIVE_TOTAL at reset,   0x25A    0x590    0x11F4   none
+link build, L_OUT
+L_TERM without (2I - 1)*K*T              119      262      732      2,447
+(section 13.3), L_OUT
+LATENCY at reset, terminal build         791      934      1,404    3,119
+((32,26)^2, I = 4), L_OUT
+descriptor store depth (section 6.3),    52       78       177      none
+L_OUT
+cycles a store reader's holder is full   21       21       21       none     >= 1
+before it fires (section 6.3)
+L_ENG + 8 (section 13.2)                 37       38       40       44       33 to 64
+K at T = 32 and at T >= 64               3, 2     3, 2     3, 2     3, 2
+K*T - L_ENG - (T + 8), least over T      27       26       24       20       >= 0
+terminal read delay d at T_MAX           62       220      984      4,048
+(section 7.1)
+d above the least read delay, least      29       26       20       8        >= 0
+over T and shape
+K*T - L_ENG + T at T_MAX (section 13.7)  99       354      1,504    6,108
+terminal transpose DEPTH                 256      256      768      3,072    > half
+                                                                             the span
+L_FMT + L_COMB + L_ENG (section 13.7)    38       40       44       52       <= 96
+first-output holders, link stage and     2        2        2        2        L_ENG
+terminal sequencer                                                           < 64
+=======================================  =======  =======  =======  =======  ======
+
+The following figures do not take L_ENG and are unchanged: the link
+transpose depth and read delay (section 7.2), which follow from L_TP, the
+release buffer and block queue sizes of both builds (section 8.7), which
+follow from L_OUT, L_TP, P_MAX and T_MAX, the spread of L_TERM (61,344
+cycles, in which L_ENG cancels) and P_MAX.
+
+The proofs of section 6.4 take L_ENG from the package. lat_seq (depth 11),
+lat_store (depth 2), lat_pass (depth 3), lat_due (depth 10) and lat_comb
+(depth 10) were run at N_MAX = 32 with L_ENG = 29 and close at their old
+depths, because none of them reaches back over an engine latency. The
+assertions that take L_ENG read it from the package as well: the stage
+timing of ``pz_iter_seq`` (``a_stage_start``, ``a_out_held``,
+``a_desc_with_e8``), the first-output checks of ``pz_seq_stage``
+(``a_sob_due``, ``a_sob_time``) and the checkers ``pz_lat_seq_chk``,
+``pz_lat_pass_chk`` and ``pz_lat_top_chk`` of section 6.4.
+
+17.9 Locator proof
+------------------
+
+``pz_tpd_locator`` is proved against the field at every m, with its own
+N_MAX at 256. The harness builds each field from its polynomial of section
+2.1 and computes h1(j) and h3(j) of a position itself, so no table of the
+design enters the check. The code's t, the shortening s (below k), S1, S3
+(zero above bit m-1) and the parity are free in every cycle. For each
+request the locator must give, LOC_LAT cycles later, one of two answers.
+
+* It rejects the request, or it returns at most t distinct positions, none
+  below s, whose flip gives exactly the S1, the S3 (at t = 2) and the
+  parity asked.
+* For every error of weight 0 to t at distinct positions at or above s,
+  n-1 included, whose syndromes and parity are asked, it returns exactly
+  those positions. An error of weight t + 1 is rejected.
+
+Every register of the locator loads from the stage before in every cycle
+and none feeds back, so each output is a function of the request LOC_LAT
+cycles earlier and of nothing else. The harness keeps that request in a
+delay line of its own. The k-induction therefore closes at depth
+LOC_LAT + 1 = 7, where both the locator and the delay line have been
+refilled from free requests, and the result holds in every cycle of every
+run. The properties are immediate assertions, which hold in the step they
+read. The tables are mapped to logic before the proof, so the induction
+reads the tables that the base case reads.
+
+The runs are listed below, with the wall time of each on a shared machine
+at a load average of about 20.
+
+================  ======  ===  ======  =====  =================  ========
+Run               N_MAX   m    Mode    Depth  Engine             Wall
+================  ======  ===  ======  =====  =================  ========
+tpd_locator m5    256     5    prove   7      smtbmc bitwuzla    12 s
+tpd_locator m6    256     6    prove   7      smtbmc bitwuzla    112 s
+tpd_locator m7    256     7    prove   7      smtbmc bitwuzla    646 s
+tpd_locator m8    256     8    prove   7      smtbmc bitwuzla    not closed
+================  ======  ===  ======  =====  =================  ========
+
+The run at m = 8 had not closed after 15 minutes and is listed as a known
+issue until it does. The runs were seen to fail on faults planted in a copy
+of the locator: the trace-1 flag ignored (m = 6), the shortening check one
+position off (m = 6), a t = 1 pattern taken whatever its syndrome (m = 5)
+and a single error with odd parity given a second correction at n-1
+(m = 8).
