@@ -21,11 +21,12 @@
 #
 # Two stages leave two readers on the store port, so the wait behind up to
 # seven other readers is not covered here. The invariants are written for
-# any number of stages. With three stages and five entries, and with four
-# stages and seven entries, the run also closes at depth 2, but it takes
-# about 450 s and 1,090 s of CPU. The store of three entries covers a wrap
-# of the pointers that is not a power of two, and the run proves that it
-# never holds more than two blocks at two stages.
+# any number of stages. With three stages and five entries the run also
+# closes at depth 2, in about 420 s of CPU. A four-stage run with seven
+# entries closed in about 1,090 s before the output holder's deadline
+# became its own firing, and was not repeated. The store of three entries
+# covers a wrap of the pointers that is not a power of two, and the run
+# proves that it never holds more than two blocks at two stages.
 #
 # In mode cover, c_second_out (the output holder firing a second block after
 # a first one) is reached in cycle 140.
