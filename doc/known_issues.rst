@@ -169,6 +169,15 @@ a known data corruption or a hang.
    * - Terminal sequencer size
      - ``pz_term_seq`` holds about 590 lines of logic in one file, close to
        the team's split limit.
+   * - Locator rejection at m = 8
+     - The m8_reject task of the locator proof (Penzance-TPC
+       specification, section 17.9) did not close within its 30-minute
+       limit, so ``make formal`` fails on it. The m8 task closes, and with
+       the minimum distance of the code it implies the rejection.
+   * - Locator proof time
+     - The locator tasks that close took about 11 minutes of wall time
+       one at a time on a shared machine, m7_reject (341 s) and m8 (244 s)
+       the longest, which the CI time on two cores does not yet include.
 
 2 Timing
 ========

@@ -658,9 +658,12 @@ proved with the property, and none is assumed.
   apart, the newest being the last written), each reader's position,
   holder and wait for the port to the others, and the picked block to its
   place. The run closes at depth 2, so it holds for any number of blocks.
-  The same harness closes at three stages with five entries and at four
-  stages with seven entries, in about 450 s and 1,090 s of CPU, which is
-  too long for ``make formal``, and it was not closed at eight stages.
+  The same harness closes at three stages with five entries in about
+  420 s of CPU, which is too long for ``make formal``. That run was
+  repeated at L_ENG = 29 with the store read lowest reader first. A run at
+  four stages with seven entries closed in about 1,090 s of CPU before the
+  output holder's deadline moved to its own firing, and it was not
+  repeated since. The harness was not closed at eight stages.
 * lat_release_ram. The buffer and queue tasks take ``pz_fifo`` alone at
   the widths of the beat buffer (34 bits) and of the block queue (120
   bits, with its head register), 12 entries deep, so that pairs pass
@@ -2937,21 +2940,30 @@ run. The properties are immediate assertions, which hold in the step they
 read. The tables are mapped to logic before the proof, so the induction
 reads the tables that the base case reads.
 
-The runs are listed below, with the wall time of each on a shared machine
-at a load average of about 20.
+The tasks m5 to m8 check the first property and the location of every error
+of weight 0 to t. The reject tasks check the rejection of every error of
+weight t + 1 on their own, because the solver spends most of its time on
+that free error of three positions. Each run closes by k-induction at depth
+7 with the smtbmc engine and the Bitwuzla solver. The wall times were
+measured one run at a time beside other work, at a load average of about
+20.
 
-================  ======  ===  ======  =====  =================  ========
-Run               N_MAX   m    Mode    Depth  Engine             Wall
-================  ======  ===  ======  =====  =================  ========
-tpd_locator m5    256     5    prove   7      smtbmc bitwuzla    12 s
-tpd_locator m6    256     6    prove   7      smtbmc bitwuzla    112 s
-tpd_locator m7    256     7    prove   7      smtbmc bitwuzla    646 s
-tpd_locator m8    256     8    prove   7      smtbmc bitwuzla    not closed
-================  ======  ===  ======  =====  =================  ========
+==============  ===  ========  ==============  ===  ========
+Task            m    Wall      Task            m    Wall
+==============  ===  ========  ==============  ===  ========
+m5              5    7 s       m5_reject       5    8 s
+m6              6    10 s      m6_reject       6    21 s
+m7              7    49 s      m7_reject       7    341 s
+m8              8    244 s     m8_reject       8    not closed
+==============  ===  ========  ==============  ===  ========
 
-The run at m = 8 had not closed after 15 minutes and is listed as a known
-issue until it does. The runs were seen to fail on faults planted in a copy
-of the locator: the trace-1 flag ignored (m = 6), the shortening check one
-position off (m = 6), a t = 1 pattern taken whatever its syndrome (m = 5)
-and a single error with odd parity given a second correction at n-1
-(m = 8).
+The m8_reject task had not closed after 30 minutes. An error of weight
+t + 1 that the locator accepted would differ from the returned positions by
+a nonzero codeword of weight at most 2t + 1, which the code's minimum
+distance of 2t + 2 rules out, so the m8 task already implies the rejection.
+The direct check at m = 8 is listed as a known issue until it closes. The runs
+were seen to fail on faults planted in a copy of the locator: the trace-1
+flag ignored (m6), the shortening check one position off (m6), a t = 1
+pattern taken whatever its syndrome (m5), a single error with odd parity
+given a second correction at n-1 (m8) and the parity ignored in the
+two-error case (m6_reject).

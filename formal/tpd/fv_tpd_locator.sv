@@ -6,8 +6,12 @@ module fv_tpd_locator
   import pz_pkg::*;
   import pz_eng_pkg::*;
 #(
-    parameter int N_MAX = TERM_N_MAX,
-    parameter int CODE  = 3
+    parameter int N_MAX    = TERM_N_MAX,
+    parameter int CODE     = 3,
+    parameter bit SOUND    = 1'b1,
+    parameter bit COMPLETE = 1'b1,
+    parameter bit LOCATE   = 1'b1,
+    parameter bit REJECT   = 1'b1
 ) (
     input logic               clk,
     input logic               t_m1,
@@ -220,8 +224,8 @@ module fv_tpd_locator
   logic complete;
 
   assign complete = !error_asked
-      || (int'(weight) <= int'(asked.t_m1) + 1 ? located
-          : int'(weight) == int'(asked.t_m1) + 2 ? !ok : 1'b1);
+      || (int'(weight) <= int'(asked.t_m1) + 1 ? !LOCATE || located
+          : int'(weight) == int'(asked.t_m1) + 2 ? !REJECT || !ok : 1'b1);
 
   // ===========================================================================
   // Properties
@@ -236,8 +240,8 @@ module fv_tpd_locator
   // Immediate checks hold in the step they read, so the first filled step is
   // checked at depth LOC_LAT + 1.
   always_comb begin
-    f_sound : assert (!check || sound);
-    f_complete : assert (!check || complete);
+    f_sound : assert (!SOUND || !check || sound);
+    f_complete : assert (!COMPLETE || !check || complete);
     c_double : cover (check && ok && corr_on == 2'b11 && asked.t_m1);
   end
 
