@@ -120,11 +120,14 @@ module pz_term_seq
     logic [LANE_W-1:0]  col_void;   // void columns, from s2
   } shape_t;
 
+  // A code's t does not change its grid.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [BEAT_W-1:0] line_beats_m1(code_cfg_t code);
     logic [BEAT_W:0] beats;
     beats = ((BEAT_W + 1)'(1) << code.code) - (BEAT_W + 1)'(code.short_len[SHORT_W-1:LANE_W]);
     return BEAT_W'(beats - 1'b1);
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [SLOTS-1:0] pass_mask(logic k3, logic [ITER_W-1:0] iterations);
     logic [SLOTS-1:0] mask;
@@ -160,7 +163,7 @@ module pz_term_seq
   // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [POS_W-1:0] info_len(code_cfg_t code);
-    return POS_W'(code_k(code.code)) - code.short_len;
+    return POS_W'(code_k(code.code, code.t_m1)) - code.short_len;
   endfunction
 
   // ===========================================================================
@@ -576,6 +579,7 @@ module pz_term_seq
 
   always_comb begin
     eng_ctx           = '0;
+    eng_ctx.t_m1      = frame_q.code.t_m1;
     eng_ctx.code      = frame_q.code.code;
     eng_ctx.short_len = frame_q.code.short_len;
     eng_ctx.beats_m1  = frame_q.beats_m1;

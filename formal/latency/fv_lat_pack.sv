@@ -13,6 +13,8 @@ module fv_lat_pack
     input logic               clk,
     input logic               rst_n,
     input logic               blk_valid,
+    input logic               row_t_m1,
+    input logic               col_t_m1,
     input logic [SHORT_W-1:0] row_short,
     input logic [SHORT_W-1:0] col_short
 );
@@ -46,13 +48,22 @@ module fv_lat_pack
 
   always_comb begin
     cfg               = '0;
+    cfg.row.t_m1      = row_t_m1;
     cfg.row.code      = CODE_32;
     cfg.row.short_len = row_short;
+    cfg.col.t_m1      = col_t_m1;
     cfg.col.code      = CODE_32;
     cfg.col.short_len = col_short;
   end
 
   assign shape = out_shape(cfg);
+
+  // information bits of a line, the bound of a commit's shortening
+  logic [SHORT_W-1:0] row_info;
+  logic [SHORT_W-1:0] col_info;
+
+  assign row_info = SHORT_W'(code_k(CODE_32, row_t_m1));
+  assign col_info = SHORT_W'(code_k(CODE_32, col_t_m1));
 
   // Blocks arrive at E8's first output beat, at least a block time apart.
   // The harness keeps the arrival cycle of each block in flight, in order.
@@ -211,7 +222,7 @@ module fv_lat_pack
   always_comb begin
     assume (rst_n == !init);
     assume (!blk_valid || (rst_n && since_block == STEP_W'(BLK_STEP)));
-    assume (row_short < SHORT_W'(code_k(CODE_32)) && col_short < SHORT_W'(code_k(CODE_32)));
+    assume (row_short < row_info && col_short < col_info);
     assume (!blk_valid || blocks_in - frames_out != TRACK_W'(TRACK - 1));
 
     // two blocks, the first in either slot phase just after reset and the
