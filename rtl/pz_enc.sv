@@ -103,7 +103,7 @@ module pz_enc
     result.hi_last      = (LANE_W + 1)'(LANES - 1) - (LANE_W + 1)'(row_parity);
     result.info_row     = col_cfg.short_len[LANE_W-1:0];
     result.last_row     = ROW_W'(rows - 1'b1);
-    result.parity_row   = result.last_row - ROW_W'(col_parity);
+    result.parity_row   = ROW_W'(int'(result.last_row) - int'(col_parity));
     result.info_end_row = result.parity_row - 1'b1;
     return result;
   endfunction
