@@ -286,9 +286,9 @@ seen through STATUS, so it is cleared only through IRQ_STATUS.
 In the link build TOTAL, LATENCY and ACTIVE_TOTAL reset to L_LINK, which
 follows the top's N_MAX (Penzance-TPC specification, sections 6.2, 16.5 and
 17.7) as the table below gives. In the terminal build TOTAL resets to
-4,596 (0x000011F4) at every N_MAX, and LATENCY and ACTIVE_TOTAL reset to
-L_TERM of the reset configuration at the top's N_MAX (3,119 cycles at
-N_MAX = 256 and 934 at N_MAX = 64), and follow a configuration applied at a
+4,622 (0x0000120E) at every N_MAX, and LATENCY and ACTIVE_TOTAL reset to
+L_TERM of the reset configuration at the top's N_MAX (3,180 cycles at
+N_MAX = 256 and 944 at N_MAX = 64), and follow a configuration applied at a
 block start from the sixth cycle after that start.
 
 The link build's reset values at each N_MAX are listed below.
@@ -297,8 +297,8 @@ The link build's reset values at each N_MAX are listed below.
 N_MAX  L_LINK  Reset word
 =====  ======  ==========
 32     602     0x0000025A
-64     1,424   0x00000590
-128    4,596   0x000011F4
+64     1,434   0x0000059A
+128    4,622   0x0000120E
 =====  ======  ==========
 
 4.2 Reset values

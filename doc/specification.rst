@@ -461,7 +461,7 @@ The natural latency, from the first accepted input beat to the first output
 beat with the sink ready, is therefore the same for every code:
 
   L_LINK = L_FMT + L_COMB + 8*L_ENG + 8*L_TP + L_OUT
-         = 2 + 10 + 8*32 + 8*520 + 168 = 4,596 cycles at N_MAX = 128.
+         = 2 + 10 + 8*32 + 8*520 + 194 = 4,622 cycles at N_MAX = 128.
 
 This meets the requirement of at most 5,000 cycles for (128,120) at four
 iterations with 404 cycles of margin. L_OUT must cover more than the first
@@ -483,8 +483,8 @@ TOTAL, LATENCY and ACTIVE_TOTAL reset to the size's own L_LINK.
 N_MAX  B_MAX  L_COMB  L_ENG  L_TP   L_OUT  L_LINK
 =====  =====  ======  =====  =====  =====  ======
 32     1      7       29     40     41     602
-64     2      8       30     136    86     1,424
-128    4      10      32     520    168    4,596
+64     2      8       30     136    96     1,434
+128    4      10      32     520    194    4,622
 =====  =====  ======  =====  =====  =====  ======
 
 L_ENG reaches the smallest block time of 32 cycles at N_MAX = 128, so Ek can
@@ -503,7 +503,7 @@ combining field and tag). The combining field (keep and outcome, section
 16.4) is the combining store's ``cur_comb`` in the cycle of the block's
 T-th beat. Aborted blocks get no descriptor, so only complete blocks, each at
 least 32 cycles long, occupy the store. The store holds
-ceil((L_LINK + P_MAX)/32) + 1 descriptors or more, which is 177 at
+ceil((L_LINK + P_MAX)/32) + 1 descriptors or more, which is 178 at
 N_MAX = 128. Every later stage reads the descriptor at its own start and
 runs the block with that snapshot, so back-to-back blocks can differ in any
 field.
@@ -1625,8 +1625,8 @@ section 8.5.
 =====  ======  =====  =====  =======  ====================
 N_MAX  L_COMB  L_ENG  L_TP   L_OUT_T  L_TERM
 =====  ======  =====  =====  =======  ====================
-64     8       30     136    86       262 + (2I - 1)*K*T
-256    14      36     2,056  339      2,447 + (2I - 1)*K*T
+64     8       30     136    96       272 + (2I - 1)*K*T
+256    14      36     2,056  400      2,508 + (2I - 1)*K*T
 =====  ======  =====  =====  =======  ====================
 
 The formula is the sum of the steps of a block through the terminal build,
@@ -2447,7 +2447,7 @@ S_p = t0 + L_FMT + L_COMB + p*K*T in the terminal build. The natural
 latencies become
 
   L_LINK = L_FMT + L_COMB + 8*L_ENG + 8*L_TP + L_OUT
-         = 2 + 10 + 8*28 + 8*520 + 168 = 4,564 cycles at N_MAX = 128,
+         = 2 + 10 + 8*32 + 8*520 + 194 = 4,622 cycles at N_MAX = 128,
 
   L_TERM = L_FMT + L_COMB + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T.
 
@@ -2933,15 +2933,15 @@ lead of section 8.5 and move with it, and no other figure does.
 Figure                                   32       64       128      256      Rule
 =======================================  =======  =======  =======  =======  ======
 L_ENG = B_MAX + 28                       29       30       32       36
-L_LINK (section 6.2), L_OUT              602      1,424    4,596    none     <= 5,000
+L_LINK (section 6.2), L_OUT              602      1,434    4,622    none     <= 5,000
                                                                              at 128
-TOTAL, LATENCY, ACTIVE_TOTAL at reset,   0x25A    0x590    0x11F4   none
+TOTAL, LATENCY, ACTIVE_TOTAL at reset,   0x25A    0x59A    0x120E   none
 link build, L_OUT
-L_TERM without (2I - 1)*K*T              119      262      732      2,447
+L_TERM without (2I - 1)*K*T              119      272      758      2,508
 (section 13.3), L_OUT
-LATENCY at reset, terminal build         791      934      1,404    3,119
+LATENCY at reset, terminal build         791      944      1,430    3,180
 ((32,26)^2, I = 4), L_OUT
-descriptor store depth (section 6.3),    52       78       177      none
+descriptor store depth (section 6.3),    52       78       178      none
 L_OUT
 cycles a store reader's holder is full   21       21       21       none     >= 1
 before it fires (section 6.3)

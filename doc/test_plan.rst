@@ -399,8 +399,8 @@ link32_const_delay      constant-delay mode entered, raised to L_LINK + P_MAX ov
 ======================  ============================================================
 
 Each of these runs in Verilator and in the simulator and measures the
-natural latency of its top on every frame, 1,392 cycles at N_MAX = 64 and
-570 cycles at N_MAX = 32.
+natural latency of its top on every frame, 1,434 cycles at N_MAX = 64 and
+602 cycles at N_MAX = 32.
 
 5 Reduced-size terminal top
 ===========================

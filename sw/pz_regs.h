@@ -182,8 +182,8 @@
 
 /* L_LINK of the shipped link build (N_MAX = 128) and of reduced link tops,
  * whose TOTAL, LATENCY and ACTIVE_TOTAL reset to their own figure */
-#define PZ_LINK_LATENCY         4596u
-#define PZ_LINK_LATENCY_N64     1424u
+#define PZ_LINK_LATENCY         4622u
+#define PZ_LINK_LATENCY_N64     1434u
 #define PZ_LINK_LATENCY_N32     602u
 #define PZ_LINK_PAD_MAX         1024u
 #define PZ_TERM_PAD_MAX         65536u

@@ -16,7 +16,7 @@ module tb_iter_seq;
   localparam int L_ENG = 32;
   localparam int L_TP = 520;
   localparam int RD_LEAD = 8;
-  localparam int L_LINK = 4596;
+  localparam int L_LINK = 4622;
   localparam int P_MAX = 1024;
   localparam int TIME_MOD = 1 << TIME_W;
 
