@@ -16,11 +16,19 @@ a known data corruption or a hang.
    * - Item
      - Reason
    * - CI time on two cores
-     - ``.ci/run`` took 3,448 s (57.5 minutes) on two cores against an aim
-       of 60 minutes (README, section 4), which leaves 2.5 minutes for the
-       features still to come. The test step is 2,258 s of it, and the link
-       top's simulation build alone takes 700 s. The run on eight cores
-       was not measured.
+     - ``.ci/run`` took 3,196 s (53.3 minutes) on two cores against an aim
+       of 60 minutes (README, section 4), which leaves less than seven
+       minutes for the features still to come. The simulation builds are
+       2,511 of the test step's 3,899 CPU seconds. The register testbench
+       is built four times (three link sizes and the terminal build) at 78
+       to 191 CPU seconds each, and the link top three times (N_MAX = 128,
+       64 and 32) at 198 to 355. The simulator compiles every test's design
+       again, because its cache is not used with a random two-state start
+       (tools/README.rst). One Verilator build of the terminal register
+       testbench failed once with invalid precompiled headers while a
+       second identical build ran at the same time, outside CI. It was not
+       reproduced, and within one run the test runner builds each top and
+       file list once.
    * - Hold margin in layout (make pnr)
      - Every unit meets hold at both corners, but only lat_ctrl keeps the
        margin that the hold repair aims at (20 ps, 40 ps on out_release).
