@@ -1319,11 +1319,7 @@ module tb_regs #(
     // Scenarios
     // =========================================================================
 
-    task run();
-      logic [31:0] rdata;
-      bit error;
-      int drop;
-
+    task hold_reset();
       rst_n   = 1'b0;
       psel    = 1'b0;
       penable = 1'b0;
@@ -1336,6 +1332,14 @@ module tb_regs #(
       // drives it, because Verilator refuses a blocking load from a class.
       now     <= '0;
       drive_side(NO_SIDE);
+    endtask
+
+    task run();
+      logic [31:0] rdata;
+      bit error;
+      int drop;
+
+      hold_reset();
       model_reset();
       repeat (3) @(negedge clk);
       #1;
@@ -1849,10 +1853,14 @@ module tb_regs #(
 
   endclass
 
+  // Every size shares one build, and the plusarg +regs=NAME picks the one
+  // that runs. The others stay in reset until it finishes.
   initial begin
     register_test test;
+    string chosen;
     test = new();
-    test.run();
+    if ($value$plusargs("regs=%s", chosen) && chosen == NAME) test.run();
+    else test.hold_reset();
   end
 
   initial begin

@@ -1,0 +1,21 @@
+// =============================================================================
+// tb_regs_sizes.sv : register testbench of every build and link size
+// =============================================================================
+
+module tb_regs_sizes;
+
+  tb_regs #(.BUILD(1)) link ();
+
+  tb_regs #(
+      .BUILD(1),
+      .N_MAX(32)
+  ) link_32 ();
+
+  tb_regs #(
+      .BUILD(1),
+      .N_MAX(64)
+  ) link_64 ();
+
+  tb_regs #(.BUILD(2)) terminal ();
+
+endmodule
