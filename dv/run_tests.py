@@ -143,6 +143,7 @@ def judge(test, log, code):
 BUILDS = {}
 BUILD_TIMEOUT = int(os.environ.get("BUILD_TIMEOUT", 1800))
 BUILDS_LOCK = threading.Lock()
+RUNTIME_LOCK = threading.Lock()
 
 
 def build_name(test):
@@ -155,6 +156,15 @@ def build_name(test):
 # -O1. The link and terminal tops run many tests, several of them for tens of
 # seconds, and there -O1 saves more in the runs than it costs to compile.
 UNOPTIMIZED_BYTES = int(os.environ.get("VERILATOR_O0_BYTES", 6_000_000))
+
+
+def runtime_objects(obj, top):
+    """Returns the object files of the Verilator runtime that a build links."""
+    text = (obj / f"V{top}_classes.mk").read_text()
+    names = []
+    for block in re.findall(r"^VM_GLOBAL_(?:FAST|SLOW) \+= \\\n((?:[ \t]+\S+ \\\n)*)", text, re.M):
+        names += [f"{line.split()[0]}.o" for line in block.splitlines() if line.strip()]
+    return names
 
 
 def build_verilator(test, root, build, timeout, threads=None, runs=1):
@@ -173,9 +183,11 @@ def build_verilator(test, root, build, timeout, threads=None, runs=1):
             # Verilate. Functions are split at 2,000 statements, because the
             # compiler's time grows faster than the size of a function. Split
             # like this, the terminal top compiled in a sixth less CPU time and
-            # ran as fast.
+            # ran as fast. The files are then joined into one per-cycle and one
+            # run-once file, each of which parses the headers once.
             command = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-O2",
-                       "-j", jobs, "--output-split-cfuncs", "2000", "--coverage-line",
+                       "-j", jobs, "--output-groups", "1", "--output-split-cfuncs", "2000",
+                       "--coverage-line",
                        "--coverage-user", "--x-assign", "unique", "--x-initial", "unique",
                        "rtl/lint_waivers.vlt", "-f", test["files"], "--top-module", test["top"],
                        "--Mdir", str(obj), "-o", "sim"]
@@ -190,19 +202,32 @@ def build_verilator(test, root, build, timeout, threads=None, runs=1):
                 # The run-once code stays unoptimized, because its coverage set-up
                 # is one function of many thousand lines that takes the compiler a
                 # quarter of an hour at -O1 and seconds at -O0.
+                # The precompiled header is left out by the make flags below.
+                # It holds the whole model and took 6 s or more to build at each
+                # optimization level, which the few joined files did not repay.
+                header = f"V{test['top']}__pch.h"
                 command = ["make", "-C", str(obj), "-f", f"V{test['top']}.mk", "-j", jobs,
-                           f"OPT_FAST={level}", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
+                           f"OPT_FAST={level}", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0",
+                           "-o", f"{header}.fast.gch", "-o", f"{header}.slow.gch",
+                           "VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
                 env = None
+                with open(obj / "build.log", "a") as out:
+                    out.write(f"\nper-cycle C++ {fast} bytes, {runs} test(s): OPT_FAST={level}\n")
+
                 # Every build compiles the same Verilator runtime, so with ccache
-                # present it is compiled once a run.
+                # present it is compiled once a run. The builds take turns at it,
+                # so that the first fills the cache before the others look.
                 if shutil.which("ccache"):
                     command.append("OBJCACHE=ccache")
                     env = dict(os.environ)
                     env.setdefault("CCACHE_DIR", str(Path(build).resolve() / "ccache"))
-                remaining = max(1, limit - (time.monotonic() - start))
-                with open(obj / "build.log", "a") as out:
-                    out.write(f"\nper-cycle C++ {fast} bytes, {runs} test(s): OPT_FAST={level}\n")
-                code = run(command, obj / "build.log", root, remaining, env, mode="a")
+                    with RUNTIME_LOCK:
+                        remaining = max(1, limit - (time.monotonic() - start))
+                        code = run(command + runtime_objects(obj, test["top"]),
+                                   obj / "build.log", root, remaining, env, mode="a")
+                if code == 0:
+                    remaining = max(1, limit - (time.monotonic() - start))
+                    code = run(command, obj / "build.log", root, remaining, env, mode="a")
             entry["seconds"] = time.monotonic() - start
             entry["ok"] = code == 0 and (obj / "sim").exists()
     return obj / "sim" if entry["ok"] else None
