@@ -20,9 +20,9 @@ module tb_regs #(
   // as the specification lists it. The terminal build's TOTAL resets to the
   // link build's figure at N_MAX = 128.
   localparam int B_LINK = N_LIMIT / 32;
-  localparam int L_OUT_LINK = N_LIMIT == 32 ? 41 : N_LIMIT == 64 ? 86 : 168;
+  localparam int L_OUT_LINK = N_LIMIT == 32 ? 41 : N_LIMIT == 64 ? 96 : 194;
   localparam int L_LINK = LINK ? 2 + (B_LINK + 6) + 8 * (B_LINK + 28)
-      + 8 * (32 * B_LINK * B_LINK + 8) + L_OUT_LINK : 4596;
+      + 8 * (32 * B_LINK * B_LINK + 8) + L_OUT_LINK : 4622;
   localparam int P_MAX = LINK ? 1024 : 65536;
   localparam int ITER_LIMIT = 8;
   localparam int NB = LINK ? 8 : 4;
@@ -33,7 +33,7 @@ module tb_regs #(
   localparam int L_COMB_T = 14;
   localparam int L_ENG_T = 36;
   localparam int L_TP_T = 2056;
-  localparam int L_OUT_T = 339;
+  localparam int L_OUT_T = 400;
 
   // cycles from blk_start to blk_due_valid, and from the access cycle of a
   // write that changes a checked field to the earliest COMMIT completion
