@@ -232,11 +232,12 @@ module tb_regs #(
       .irq           (irq)
   );
 
+  // The output lead is left at the package's figure, as the terminal top
+  // leaves it, so that L_OUT_T above checks it.
   pz_lat_ctrl #(
-      .BUILD    (BUILD),
-      .N_MAX    (N_LIMIT),
-      .P_MAX    (P_MAX),
-      .OUT_LAT_T(L_OUT_T)
+      .BUILD(BUILD),
+      .N_MAX(N_LIMIT),
+      .P_MAX(P_MAX)
   ) lat (
       .clk            (clk),
       .rst_n          (rst_n),
