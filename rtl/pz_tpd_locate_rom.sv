@@ -25,42 +25,42 @@ module pz_tpd_locate_rom
   // ===========================================================================
 
   if (N_MAX >= 32) begin : g_m5
-    always_comb begin
-      case (syndrome[4:0])
-        5'd0:  position_m5 = 8'd31;
-        5'd1:  position_m5 = 8'd30;
-        5'd2:  position_m5 = 8'd29;
-        5'd3:  position_m5 = 8'd12;
-        5'd4:  position_m5 = 8'd28;
-        5'd5:  position_m5 = 8'd25;
-        5'd6:  position_m5 = 8'd11;
-        5'd7:  position_m5 = 8'd19;
-        5'd8:  position_m5 = 8'd27;
-        5'd9:  position_m5 = 8'd1;
-        5'd10: position_m5 = 8'd24;
-        5'd11: position_m5 = 8'd3;
-        5'd12: position_m5 = 8'd10;
-        5'd13: position_m5 = 8'd22;
-        5'd14: position_m5 = 8'd18;
-        5'd15: position_m5 = 8'd7;
-        5'd16: position_m5 = 8'd26;
-        5'd17: position_m5 = 8'd20;
-        5'd18: position_m5 = 8'd0;
-        5'd19: position_m5 = 8'd13;
-        5'd20: position_m5 = 8'd23;
-        5'd21: position_m5 = 8'd8;
-        5'd22: position_m5 = 8'd2;
-        5'd23: position_m5 = 8'd4;
-        5'd24: position_m5 = 8'd9;
-        5'd25: position_m5 = 8'd5;
-        5'd26: position_m5 = 8'd21;
-        5'd27: position_m5 = 8'd14;
-        5'd28: position_m5 = 8'd17;
-        5'd29: position_m5 = 8'd16;
-        5'd30: position_m5 = 8'd6;
-        5'd31: position_m5 = 8'd15;
-      endcase
-    end
+    localparam logic [POS_W-1:0] POSITION_M5[32] = '{
+        8'd31,
+        8'd30,
+        8'd29,
+        8'd12,
+        8'd28,
+        8'd25,
+        8'd11,
+        8'd19,
+        8'd27,
+        8'd1,
+        8'd24,
+        8'd3,
+        8'd10,
+        8'd22,
+        8'd18,
+        8'd7,
+        8'd26,
+        8'd20,
+        8'd0,
+        8'd13,
+        8'd23,
+        8'd8,
+        8'd2,
+        8'd4,
+        8'd9,
+        8'd5,
+        8'd21,
+        8'd14,
+        8'd17,
+        8'd16,
+        8'd6,
+        8'd15
+    };
+
+    assign position_m5 = POSITION_M5[syndrome[4:0]];
   end else begin : g_no_m5
     assign position_m5 = '0;
   end
@@ -70,74 +70,74 @@ module pz_tpd_locate_rom
   // ===========================================================================
 
   if (N_MAX >= 64) begin : g_m6
-    always_comb begin
-      case (syndrome[5:0])
-        6'd0:  position_m6 = 8'd63;
-        6'd1:  position_m6 = 8'd62;
-        6'd2:  position_m6 = 8'd61;
-        6'd3:  position_m6 = 8'd6;
-        6'd4:  position_m6 = 8'd60;
-        6'd5:  position_m6 = 8'd13;
-        6'd6:  position_m6 = 8'd5;
-        6'd7:  position_m6 = 8'd42;
-        6'd8:  position_m6 = 8'd59;
-        6'd9:  position_m6 = 8'd49;
-        6'd10: position_m6 = 8'd12;
-        6'd11: position_m6 = 8'd9;
-        6'd12: position_m6 = 8'd4;
-        6'd13: position_m6 = 8'd37;
-        6'd14: position_m6 = 8'd41;
-        6'd15: position_m6 = 8'd20;
-        6'd16: position_m6 = 8'd58;
-        6'd17: position_m6 = 8'd27;
-        6'd18: position_m6 = 8'd48;
-        6'd19: position_m6 = 8'd46;
-        6'd20: position_m6 = 8'd11;
-        6'd21: position_m6 = 8'd22;
-        6'd22: position_m6 = 8'd8;
-        6'd23: position_m6 = 8'd44;
-        6'd24: position_m6 = 8'd3;
-        6'd25: position_m6 = 8'd31;
-        6'd26: position_m6 = 8'd36;
-        6'd27: position_m6 = 8'd56;
-        6'd28: position_m6 = 8'd40;
-        6'd29: position_m6 = 8'd16;
-        6'd30: position_m6 = 8'd19;
-        6'd31: position_m6 = 8'd25;
-        6'd32: position_m6 = 8'd57;
-        6'd33: position_m6 = 8'd32;
-        6'd34: position_m6 = 8'd26;
-        6'd35: position_m6 = 8'd17;
-        6'd36: position_m6 = 8'd47;
-        6'd37: position_m6 = 8'd28;
-        6'd38: position_m6 = 8'd45;
-        6'd39: position_m6 = 8'd23;
-        6'd40: position_m6 = 8'd10;
-        6'd41: position_m6 = 8'd50;
-        6'd42: position_m6 = 8'd21;
-        6'd43: position_m6 = 8'd38;
-        6'd44: position_m6 = 8'd7;
-        6'd45: position_m6 = 8'd0;
-        6'd46: position_m6 = 8'd43;
-        6'd47: position_m6 = 8'd14;
-        6'd48: position_m6 = 8'd2;
-        6'd49: position_m6 = 8'd52;
-        6'd50: position_m6 = 8'd30;
-        6'd51: position_m6 = 8'd34;
-        6'd52: position_m6 = 8'd35;
-        6'd53: position_m6 = 8'd53;
-        6'd54: position_m6 = 8'd55;
-        6'd55: position_m6 = 8'd54;
-        6'd56: position_m6 = 8'd39;
-        6'd57: position_m6 = 8'd51;
-        6'd58: position_m6 = 8'd15;
-        6'd59: position_m6 = 8'd1;
-        6'd60: position_m6 = 8'd18;
-        6'd61: position_m6 = 8'd33;
-        6'd62: position_m6 = 8'd24;
-        6'd63: position_m6 = 8'd29;
-      endcase
-    end
+    localparam logic [POS_W-1:0] POSITION_M6[64] = '{
+        8'd63,
+        8'd62,
+        8'd61,
+        8'd6,
+        8'd60,
+        8'd13,
+        8'd5,
+        8'd42,
+        8'd59,
+        8'd49,
+        8'd12,
+        8'd9,
+        8'd4,
+        8'd37,
+        8'd41,
+        8'd20,
+        8'd58,
+        8'd27,
+        8'd48,
+        8'd46,
+        8'd11,
+        8'd22,
+        8'd8,
+        8'd44,
+        8'd3,
+        8'd31,
+        8'd36,
+        8'd56,
+        8'd40,
+        8'd16,
+        8'd19,
+        8'd25,
+        8'd57,
+        8'd32,
+        8'd26,
+        8'd17,
+        8'd47,
+        8'd28,
+        8'd45,
+        8'd23,
+        8'd10,
+        8'd50,
+        8'd21,
+        8'd38,
+        8'd7,
+        8'd0,
+        8'd43,
+        8'd14,
+        8'd2,
+        8'd52,
+        8'd30,
+        8'd34,
+        8'd35,
+        8'd53,
+        8'd55,
+        8'd54,
+        8'd39,
+        8'd51,
+        8'd15,
+        8'd1,
+        8'd18,
+        8'd33,
+        8'd24,
+        8'd29
+    };
+
+    assign position_m6 = POSITION_M6[syndrome[5:0]];
   end else begin : g_no_m6
     assign position_m6 = '0;
   end
@@ -147,138 +147,138 @@ module pz_tpd_locate_rom
   // ===========================================================================
 
   if (N_MAX >= 128) begin : g_m7
-    always_comb begin
-      case (syndrome[6:0])
-        7'd0:   position_m7 = 8'd127;
-        7'd1:   position_m7 = 8'd126;
-        7'd2:   position_m7 = 8'd125;
-        7'd3:   position_m7 = 8'd119;
-        7'd4:   position_m7 = 8'd124;
-        7'd5:   position_m7 = 8'd112;
-        7'd6:   position_m7 = 8'd118;
-        7'd7:   position_m7 = 8'd70;
-        7'd8:   position_m7 = 8'd123;
-        7'd9:   position_m7 = 8'd63;
-        7'd10:  position_m7 = 8'd111;
-        7'd11:  position_m7 = 8'd95;
-        7'd12:  position_m7 = 8'd117;
-        7'd13:  position_m7 = 8'd36;
-        7'd14:  position_m7 = 8'd69;
-        7'd15:  position_m7 = 8'd105;
-        7'd16:  position_m7 = 8'd122;
-        7'd17:  position_m7 = 8'd98;
-        7'd18:  position_m7 = 8'd62;
-        7'd19:  position_m7 = 8'd59;
-        7'd20:  position_m7 = 8'd110;
-        7'd21:  position_m7 = 8'd14;
-        7'd22:  position_m7 = 8'd94;
-        7'd23:  position_m7 = 8'd29;
-        7'd24:  position_m7 = 8'd116;
-        7'd25:  position_m7 = 8'd18;
-        7'd26:  position_m7 = 8'd35;
-        7'd27:  position_m7 = 8'd56;
-        7'd28:  position_m7 = 8'd68;
-        7'd29:  position_m7 = 8'd88;
-        7'd30:  position_m7 = 8'd104;
-        7'd31:  position_m7 = 8'd79;
-        7'd32:  position_m7 = 8'd121;
-        7'd33:  position_m7 = 8'd72;
-        7'd34:  position_m7 = 8'd97;
-        7'd35:  position_m7 = 8'd107;
-        7'd36:  position_m7 = 8'd61;
-        7'd37:  position_m7 = 8'd31;
-        7'd38:  position_m7 = 8'd58;
-        7'd39:  position_m7 = 8'd81;
-        7'd40:  position_m7 = 8'd109;
-        7'd41:  position_m7 = 8'd83;
-        7'd42:  position_m7 = 8'd13;
-        7'd43:  position_m7 = 8'd11;
-        7'd44:  position_m7 = 8'd93;
-        7'd45:  position_m7 = 8'd49;
-        7'd46:  position_m7 = 8'd28;
-        7'd47:  position_m7 = 8'd9;
-        7'd48:  position_m7 = 8'd115;
-        7'd49:  position_m7 = 8'd39;
-        7'd50:  position_m7 = 8'd17;
-        7'd51:  position_m7 = 8'd91;
-        7'd52:  position_m7 = 8'd34;
-        7'd53:  position_m7 = 8'd52;
-        7'd54:  position_m7 = 8'd55;
-        7'd55:  position_m7 = 8'd47;
-        7'd56:  position_m7 = 8'd67;
-        7'd57:  position_m7 = 8'd22;
-        7'd58:  position_m7 = 8'd87;
-        7'd59:  position_m7 = 8'd26;
-        7'd60:  position_m7 = 8'd103;
-        7'd61:  position_m7 = 8'd44;
-        7'd62:  position_m7 = 8'd78;
-        7'd63:  position_m7 = 8'd7;
-        7'd64:  position_m7 = 8'd120;
-        7'd65:  position_m7 = 8'd0;
-        7'd66:  position_m7 = 8'd71;
-        7'd67:  position_m7 = 8'd113;
-        7'd68:  position_m7 = 8'd96;
-        7'd69:  position_m7 = 8'd64;
-        7'd70:  position_m7 = 8'd106;
-        7'd71:  position_m7 = 8'd37;
-        7'd72:  position_m7 = 8'd60;
-        7'd73:  position_m7 = 8'd99;
-        7'd74:  position_m7 = 8'd30;
-        7'd75:  position_m7 = 8'd15;
-        7'd76:  position_m7 = 8'd57;
-        7'd77:  position_m7 = 8'd19;
-        7'd78:  position_m7 = 8'd80;
-        7'd79:  position_m7 = 8'd89;
-        7'd80:  position_m7 = 8'd108;
-        7'd81:  position_m7 = 8'd73;
-        7'd82:  position_m7 = 8'd82;
-        7'd83:  position_m7 = 8'd32;
-        7'd84:  position_m7 = 8'd12;
-        7'd85:  position_m7 = 8'd84;
-        7'd86:  position_m7 = 8'd10;
-        7'd87:  position_m7 = 8'd50;
-        7'd88:  position_m7 = 8'd92;
-        7'd89:  position_m7 = 8'd40;
-        7'd90:  position_m7 = 8'd48;
-        7'd91:  position_m7 = 8'd53;
-        7'd92:  position_m7 = 8'd27;
-        7'd93:  position_m7 = 8'd23;
-        7'd94:  position_m7 = 8'd8;
-        7'd95:  position_m7 = 8'd45;
-        7'd96:  position_m7 = 8'd114;
-        7'd97:  position_m7 = 8'd1;
-        7'd98:  position_m7 = 8'd38;
-        7'd99:  position_m7 = 8'd65;
-        7'd100: position_m7 = 8'd16;
-        7'd101: position_m7 = 8'd100;
-        7'd102: position_m7 = 8'd90;
-        7'd103: position_m7 = 8'd20;
-        7'd104: position_m7 = 8'd33;
-        7'd105: position_m7 = 8'd74;
-        7'd106: position_m7 = 8'd51;
-        7'd107: position_m7 = 8'd85;
-        7'd108: position_m7 = 8'd54;
-        7'd109: position_m7 = 8'd41;
-        7'd110: position_m7 = 8'd46;
-        7'd111: position_m7 = 8'd24;
-        7'd112: position_m7 = 8'd66;
-        7'd113: position_m7 = 8'd2;
-        7'd114: position_m7 = 8'd21;
-        7'd115: position_m7 = 8'd101;
-        7'd116: position_m7 = 8'd86;
-        7'd117: position_m7 = 8'd75;
-        7'd118: position_m7 = 8'd25;
-        7'd119: position_m7 = 8'd42;
-        7'd120: position_m7 = 8'd102;
-        7'd121: position_m7 = 8'd3;
-        7'd122: position_m7 = 8'd43;
-        7'd123: position_m7 = 8'd76;
-        7'd124: position_m7 = 8'd77;
-        7'd125: position_m7 = 8'd4;
-        7'd126: position_m7 = 8'd6;
-        7'd127: position_m7 = 8'd5;
-      endcase
-    end
+    localparam logic [POS_W-1:0] POSITION_M7[128] = '{
+        8'd127,
+        8'd126,
+        8'd125,
+        8'd119,
+        8'd124,
+        8'd112,
+        8'd118,
+        8'd70,
+        8'd123,
+        8'd63,
+        8'd111,
+        8'd95,
+        8'd117,
+        8'd36,
+        8'd69,
+        8'd105,
+        8'd122,
+        8'd98,
+        8'd62,
+        8'd59,
+        8'd110,
+        8'd14,
+        8'd94,
+        8'd29,
+        8'd116,
+        8'd18,
+        8'd35,
+        8'd56,
+        8'd68,
+        8'd88,
+        8'd104,
+        8'd79,
+        8'd121,
+        8'd72,
+        8'd97,
+        8'd107,
+        8'd61,
+        8'd31,
+        8'd58,
+        8'd81,
+        8'd109,
+        8'd83,
+        8'd13,
+        8'd11,
+        8'd93,
+        8'd49,
+        8'd28,
+        8'd9,
+        8'd115,
+        8'd39,
+        8'd17,
+        8'd91,
+        8'd34,
+        8'd52,
+        8'd55,
+        8'd47,
+        8'd67,
+        8'd22,
+        8'd87,
+        8'd26,
+        8'd103,
+        8'd44,
+        8'd78,
+        8'd7,
+        8'd120,
+        8'd0,
+        8'd71,
+        8'd113,
+        8'd96,
+        8'd64,
+        8'd106,
+        8'd37,
+        8'd60,
+        8'd99,
+        8'd30,
+        8'd15,
+        8'd57,
+        8'd19,
+        8'd80,
+        8'd89,
+        8'd108,
+        8'd73,
+        8'd82,
+        8'd32,
+        8'd12,
+        8'd84,
+        8'd10,
+        8'd50,
+        8'd92,
+        8'd40,
+        8'd48,
+        8'd53,
+        8'd27,
+        8'd23,
+        8'd8,
+        8'd45,
+        8'd114,
+        8'd1,
+        8'd38,
+        8'd65,
+        8'd16,
+        8'd100,
+        8'd90,
+        8'd20,
+        8'd33,
+        8'd74,
+        8'd51,
+        8'd85,
+        8'd54,
+        8'd41,
+        8'd46,
+        8'd24,
+        8'd66,
+        8'd2,
+        8'd21,
+        8'd101,
+        8'd86,
+        8'd75,
+        8'd25,
+        8'd42,
+        8'd102,
+        8'd3,
+        8'd43,
+        8'd76,
+        8'd77,
+        8'd4,
+        8'd6,
+        8'd5
+    };
+
+    assign position_m7 = POSITION_M7[syndrome[6:0]];
   end else begin : g_no_m7
     assign position_m7 = '0;
   end
@@ -288,266 +288,266 @@ module pz_tpd_locate_rom
   // ===========================================================================
 
   if (N_MAX >= 256) begin : g_m8
-    always_comb begin
-      case (syndrome[7:0])
-        8'd0:   position_m8 = 8'd255;
-        8'd1:   position_m8 = 8'd254;
-        8'd2:   position_m8 = 8'd253;
-        8'd3:   position_m8 = 8'd229;
-        8'd4:   position_m8 = 8'd252;
-        8'd5:   position_m8 = 8'd204;
-        8'd6:   position_m8 = 8'd228;
-        8'd7:   position_m8 = 8'd56;
-        8'd8:   position_m8 = 8'd251;
-        8'd9:   position_m8 = 8'd31;
-        8'd10:  position_m8 = 8'd203;
-        8'd11:  position_m8 = 8'd16;
-        8'd12:  position_m8 = 8'd227;
-        8'd13:  position_m8 = 8'd150;
-        8'd14:  position_m8 = 8'd55;
-        8'd15:  position_m8 = 8'd179;
-        8'd16:  position_m8 = 8'd250;
-        8'd17:  position_m8 = 8'd154;
-        8'd18:  position_m8 = 8'd30;
-        8'd19:  position_m8 = 8'd240;
-        8'd20:  position_m8 = 8'd202;
-        8'd21:  position_m8 = 8'd113;
-        8'd22:  position_m8 = 8'd15;
-        8'd23:  position_m8 = 8'd125;
-        8'd24:  position_m8 = 8'd226;
-        8'd25:  position_m8 = 8'd61;
-        8'd26:  position_m8 = 8'd149;
-        8'd27:  position_m8 = 8'd6;
-        8'd28:  position_m8 = 8'd54;
-        8'd29:  position_m8 = 8'd246;
-        8'd30:  position_m8 = 8'd178;
-        8'd31:  position_m8 = 8'd141;
-        8'd32:  position_m8 = 8'd249;
-        8'd33:  position_m8 = 8'd116;
-        8'd34:  position_m8 = 8'd153;
-        8'd35:  position_m8 = 8'd207;
-        8'd36:  position_m8 = 8'd29;
-        8'd37:  position_m8 = 8'd218;
-        8'd38:  position_m8 = 8'd239;
-        8'd39:  position_m8 = 8'd221;
-        8'd40:  position_m8 = 8'd201;
-        8'd41:  position_m8 = 8'd107;
-        8'd42:  position_m8 = 8'd112;
-        8'd43:  position_m8 = 8'd36;
-        8'd44:  position_m8 = 8'd14;
-        8'd45:  position_m8 = 8'd236;
-        8'd46:  position_m8 = 8'd124;
-        8'd47:  position_m8 = 8'd185;
-        8'd48:  position_m8 = 8'd225;
-        8'd49:  position_m8 = 8'd73;
-        8'd50:  position_m8 = 8'd60;
-        8'd51:  position_m8 = 8'd129;
-        8'd52:  position_m8 = 8'd148;
-        8'd53:  position_m8 = 8'd215;
-        8'd54:  position_m8 = 8'd5;
-        8'd55:  position_m8 = 8'd69;
-        8'd56:  position_m8 = 8'd53;
-        8'd57:  position_m8 = 8'd100;
-        8'd58:  position_m8 = 8'd245;
-        8'd59:  position_m8 = 8'd134;
-        8'd60:  position_m8 = 8'd177;
-        8'd61:  position_m8 = 8'd26;
-        8'd62:  position_m8 = 8'd140;
-        8'd63:  position_m8 = 8'd88;
-        8'd64:  position_m8 = 8'd248;
-        8'd65:  position_m8 = 8'd63;
-        8'd66:  position_m8 = 8'd115;
-        8'd67:  position_m8 = 8'd156;
-        8'd68:  position_m8 = 8'd152;
-        8'd69:  position_m8 = 8'd33;
-        8'd70:  position_m8 = 8'd206;
-        8'd71:  position_m8 = 8'd1;
-        8'd72:  position_m8 = 8'd28;
-        8'd73:  position_m8 = 8'd102;
-        8'd74:  position_m8 = 8'd217;
-        8'd75:  position_m8 = 8'd75;
-        8'd76:  position_m8 = 8'd238;
-        8'd77:  position_m8 = 8'd109;
-        8'd78:  position_m8 = 8'd220;
-        8'd79:  position_m8 = 8'd118;
-        8'd80:  position_m8 = 8'd200;
-        8'd81:  position_m8 = 8'd46;
-        8'd82:  position_m8 = 8'd106;
-        8'd83:  position_m8 = 8'd48;
-        8'd84:  position_m8 = 8'd111;
-        8'd85:  position_m8 = 8'd104;
-        8'd86:  position_m8 = 8'd35;
-        8'd87:  position_m8 = 8'd65;
-        8'd88:  position_m8 = 8'd13;
-        8'd89:  position_m8 = 8'd44;
-        8'd90:  position_m8 = 8'd235;
-        8'd91:  position_m8 = 8'd162;
-        8'd92:  position_m8 = 8'd123;
-        8'd93:  position_m8 = 8'd198;
-        8'd94:  position_m8 = 8'd184;
-        8'd95:  position_m8 = 8'd190;
-        8'd96:  position_m8 = 8'd224;
-        8'd97:  position_m8 = 8'd188;
-        8'd98:  position_m8 = 8'd72;
-        8'd99:  position_m8 = 8'd91;
-        8'd100: position_m8 = 8'd59;
-        8'd101: position_m8 = 8'd182;
-        8'd102: position_m8 = 8'd128;
-        8'd103: position_m8 = 8'd144;
-        8'd104: position_m8 = 8'd147;
-        8'd105: position_m8 = 8'd196;
-        8'd106: position_m8 = 8'd214;
-        8'd107: position_m8 = 8'd170;
-        8'd108: position_m8 = 8'd4;
-        8'd109: position_m8 = 8'd121;
-        8'd110: position_m8 = 8'd68;
-        8'd111: position_m8 = 8'd193;
-        8'd112: position_m8 = 8'd52;
-        8'd113: position_m8 = 8'd160;
-        8'd114: position_m8 = 8'd99;
-        8'd115: position_m8 = 8'd95;
-        8'd116: position_m8 = 8'd244;
-        8'd117: position_m8 = 8'd233;
-        8'd118: position_m8 = 8'd133;
-        8'd119: position_m8 = 8'd211;
-        8'd120: position_m8 = 8'd176;
-        8'd121: position_m8 = 8'd42;
-        8'd122: position_m8 = 8'd25;
-        8'd123: position_m8 = 8'd82;
-        8'd124: position_m8 = 8'd139;
-        8'd125: position_m8 = 8'd11;
-        8'd126: position_m8 = 8'd87;
-        8'd127: position_m8 = 8'd167;
-        8'd128: position_m8 = 8'd247;
-        8'd129: position_m8 = 8'd142;
-        8'd130: position_m8 = 8'd62;
-        8'd131: position_m8 = 8'd7;
-        8'd132: position_m8 = 8'd114;
-        8'd133: position_m8 = 8'd126;
-        8'd134: position_m8 = 8'd155;
-        8'd135: position_m8 = 8'd241;
-        8'd136: position_m8 = 8'd151;
-        8'd137: position_m8 = 8'd180;
-        8'd138: position_m8 = 8'd32;
-        8'd139: position_m8 = 8'd17;
-        8'd140: position_m8 = 8'd205;
-        8'd141: position_m8 = 8'd57;
-        8'd142: position_m8 = 8'd0;
-        8'd143: position_m8 = 8'd230;
-        8'd144: position_m8 = 8'd27;
-        8'd145: position_m8 = 8'd89;
-        8'd146: position_m8 = 8'd101;
-        8'd147: position_m8 = 8'd135;
-        8'd148: position_m8 = 8'd216;
-        8'd149: position_m8 = 8'd70;
-        8'd150: position_m8 = 8'd74;
-        8'd151: position_m8 = 8'd130;
-        8'd152: position_m8 = 8'd237;
-        8'd153: position_m8 = 8'd186;
-        8'd154: position_m8 = 8'd108;
-        8'd155: position_m8 = 8'd37;
-        8'd156: position_m8 = 8'd219;
-        8'd157: position_m8 = 8'd222;
-        8'd158: position_m8 = 8'd117;
-        8'd159: position_m8 = 8'd208;
-        8'd160: position_m8 = 8'd199;
-        8'd161: position_m8 = 8'd191;
-        8'd162: position_m8 = 8'd45;
-        8'd163: position_m8 = 8'd163;
-        8'd164: position_m8 = 8'd105;
-        8'd165: position_m8 = 8'd66;
-        8'd166: position_m8 = 8'd47;
-        8'd167: position_m8 = 8'd49;
-        8'd168: position_m8 = 8'd110;
-        8'd169: position_m8 = 8'd119;
-        8'd170: position_m8 = 8'd103;
-        8'd171: position_m8 = 8'd76;
-        8'd172: position_m8 = 8'd34;
-        8'd173: position_m8 = 8'd2;
-        8'd174: position_m8 = 8'd64;
-        8'd175: position_m8 = 8'd157;
-        8'd176: position_m8 = 8'd12;
-        8'd177: position_m8 = 8'd168;
-        8'd178: position_m8 = 8'd43;
-        8'd179: position_m8 = 8'd83;
-        8'd180: position_m8 = 8'd234;
-        8'd181: position_m8 = 8'd212;
-        8'd182: position_m8 = 8'd161;
-        8'd183: position_m8 = 8'd96;
-        8'd184: position_m8 = 8'd122;
-        8'd185: position_m8 = 8'd194;
-        8'd186: position_m8 = 8'd197;
-        8'd187: position_m8 = 8'd171;
-        8'd188: position_m8 = 8'd183;
-        8'd189: position_m8 = 8'd145;
-        8'd190: position_m8 = 8'd189;
-        8'd191: position_m8 = 8'd92;
-        8'd192: position_m8 = 8'd223;
-        8'd193: position_m8 = 8'd209;
-        8'd194: position_m8 = 8'd187;
-        8'd195: position_m8 = 8'd38;
-        8'd196: position_m8 = 8'd71;
-        8'd197: position_m8 = 8'd131;
-        8'd198: position_m8 = 8'd90;
-        8'd199: position_m8 = 8'd136;
-        8'd200: position_m8 = 8'd58;
-        8'd201: position_m8 = 8'd231;
-        8'd202: position_m8 = 8'd181;
-        8'd203: position_m8 = 8'd18;
-        8'd204: position_m8 = 8'd127;
-        8'd205: position_m8 = 8'd242;
-        8'd206: position_m8 = 8'd143;
-        8'd207: position_m8 = 8'd8;
-        8'd208: position_m8 = 8'd146;
-        8'd209: position_m8 = 8'd93;
-        8'd210: position_m8 = 8'd195;
-        8'd211: position_m8 = 8'd172;
-        8'd212: position_m8 = 8'd213;
-        8'd213: position_m8 = 8'd97;
-        8'd214: position_m8 = 8'd169;
-        8'd215: position_m8 = 8'd84;
-        8'd216: position_m8 = 8'd3;
-        8'd217: position_m8 = 8'd158;
-        8'd218: position_m8 = 8'd120;
-        8'd219: position_m8 = 8'd77;
-        8'd220: position_m8 = 8'd67;
-        8'd221: position_m8 = 8'd50;
-        8'd222: position_m8 = 8'd192;
-        8'd223: position_m8 = 8'd164;
-        8'd224: position_m8 = 8'd51;
-        8'd225: position_m8 = 8'd165;
-        8'd226: position_m8 = 8'd159;
-        8'd227: position_m8 = 8'd78;
-        8'd228: position_m8 = 8'd98;
-        8'd229: position_m8 = 8'd85;
-        8'd230: position_m8 = 8'd94;
-        8'd231: position_m8 = 8'd173;
-        8'd232: position_m8 = 8'd243;
-        8'd233: position_m8 = 8'd9;
-        8'd234: position_m8 = 8'd232;
-        8'd235: position_m8 = 8'd19;
-        8'd236: position_m8 = 8'd132;
-        8'd237: position_m8 = 8'd137;
-        8'd238: position_m8 = 8'd210;
-        8'd239: position_m8 = 8'd39;
-        8'd240: position_m8 = 8'd175;
-        8'd241: position_m8 = 8'd80;
-        8'd242: position_m8 = 8'd41;
-        8'd243: position_m8 = 8'd21;
-        8'd244: position_m8 = 8'd24;
-        8'd245: position_m8 = 8'd23;
-        8'd246: position_m8 = 8'd81;
-        8'd247: position_m8 = 8'd22;
-        8'd248: position_m8 = 8'd138;
-        8'd249: position_m8 = 8'd40;
-        8'd250: position_m8 = 8'd10;
-        8'd251: position_m8 = 8'd20;
-        8'd252: position_m8 = 8'd86;
-        8'd253: position_m8 = 8'd174;
-        8'd254: position_m8 = 8'd166;
-        8'd255: position_m8 = 8'd79;
-      endcase
-    end
+    localparam logic [POS_W-1:0] POSITION_M8[256] = '{
+        8'd255,
+        8'd254,
+        8'd253,
+        8'd229,
+        8'd252,
+        8'd204,
+        8'd228,
+        8'd56,
+        8'd251,
+        8'd31,
+        8'd203,
+        8'd16,
+        8'd227,
+        8'd150,
+        8'd55,
+        8'd179,
+        8'd250,
+        8'd154,
+        8'd30,
+        8'd240,
+        8'd202,
+        8'd113,
+        8'd15,
+        8'd125,
+        8'd226,
+        8'd61,
+        8'd149,
+        8'd6,
+        8'd54,
+        8'd246,
+        8'd178,
+        8'd141,
+        8'd249,
+        8'd116,
+        8'd153,
+        8'd207,
+        8'd29,
+        8'd218,
+        8'd239,
+        8'd221,
+        8'd201,
+        8'd107,
+        8'd112,
+        8'd36,
+        8'd14,
+        8'd236,
+        8'd124,
+        8'd185,
+        8'd225,
+        8'd73,
+        8'd60,
+        8'd129,
+        8'd148,
+        8'd215,
+        8'd5,
+        8'd69,
+        8'd53,
+        8'd100,
+        8'd245,
+        8'd134,
+        8'd177,
+        8'd26,
+        8'd140,
+        8'd88,
+        8'd248,
+        8'd63,
+        8'd115,
+        8'd156,
+        8'd152,
+        8'd33,
+        8'd206,
+        8'd1,
+        8'd28,
+        8'd102,
+        8'd217,
+        8'd75,
+        8'd238,
+        8'd109,
+        8'd220,
+        8'd118,
+        8'd200,
+        8'd46,
+        8'd106,
+        8'd48,
+        8'd111,
+        8'd104,
+        8'd35,
+        8'd65,
+        8'd13,
+        8'd44,
+        8'd235,
+        8'd162,
+        8'd123,
+        8'd198,
+        8'd184,
+        8'd190,
+        8'd224,
+        8'd188,
+        8'd72,
+        8'd91,
+        8'd59,
+        8'd182,
+        8'd128,
+        8'd144,
+        8'd147,
+        8'd196,
+        8'd214,
+        8'd170,
+        8'd4,
+        8'd121,
+        8'd68,
+        8'd193,
+        8'd52,
+        8'd160,
+        8'd99,
+        8'd95,
+        8'd244,
+        8'd233,
+        8'd133,
+        8'd211,
+        8'd176,
+        8'd42,
+        8'd25,
+        8'd82,
+        8'd139,
+        8'd11,
+        8'd87,
+        8'd167,
+        8'd247,
+        8'd142,
+        8'd62,
+        8'd7,
+        8'd114,
+        8'd126,
+        8'd155,
+        8'd241,
+        8'd151,
+        8'd180,
+        8'd32,
+        8'd17,
+        8'd205,
+        8'd57,
+        8'd0,
+        8'd230,
+        8'd27,
+        8'd89,
+        8'd101,
+        8'd135,
+        8'd216,
+        8'd70,
+        8'd74,
+        8'd130,
+        8'd237,
+        8'd186,
+        8'd108,
+        8'd37,
+        8'd219,
+        8'd222,
+        8'd117,
+        8'd208,
+        8'd199,
+        8'd191,
+        8'd45,
+        8'd163,
+        8'd105,
+        8'd66,
+        8'd47,
+        8'd49,
+        8'd110,
+        8'd119,
+        8'd103,
+        8'd76,
+        8'd34,
+        8'd2,
+        8'd64,
+        8'd157,
+        8'd12,
+        8'd168,
+        8'd43,
+        8'd83,
+        8'd234,
+        8'd212,
+        8'd161,
+        8'd96,
+        8'd122,
+        8'd194,
+        8'd197,
+        8'd171,
+        8'd183,
+        8'd145,
+        8'd189,
+        8'd92,
+        8'd223,
+        8'd209,
+        8'd187,
+        8'd38,
+        8'd71,
+        8'd131,
+        8'd90,
+        8'd136,
+        8'd58,
+        8'd231,
+        8'd181,
+        8'd18,
+        8'd127,
+        8'd242,
+        8'd143,
+        8'd8,
+        8'd146,
+        8'd93,
+        8'd195,
+        8'd172,
+        8'd213,
+        8'd97,
+        8'd169,
+        8'd84,
+        8'd3,
+        8'd158,
+        8'd120,
+        8'd77,
+        8'd67,
+        8'd50,
+        8'd192,
+        8'd164,
+        8'd51,
+        8'd165,
+        8'd159,
+        8'd78,
+        8'd98,
+        8'd85,
+        8'd94,
+        8'd173,
+        8'd243,
+        8'd9,
+        8'd232,
+        8'd19,
+        8'd132,
+        8'd137,
+        8'd210,
+        8'd39,
+        8'd175,
+        8'd80,
+        8'd41,
+        8'd21,
+        8'd24,
+        8'd23,
+        8'd81,
+        8'd22,
+        8'd138,
+        8'd40,
+        8'd10,
+        8'd20,
+        8'd86,
+        8'd174,
+        8'd166,
+        8'd79
+    };
+
+    assign position_m8 = POSITION_M8[syndrome[7:0]];
   end else begin : g_no_m8
     assign position_m8 = '0;
   end

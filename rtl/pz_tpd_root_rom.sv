@@ -31,78 +31,78 @@ module pz_tpd_root_rom
   // ===========================================================================
 
   if (N_MAX >= 32) begin : g_m5
-    always_comb begin
-      case (constant[4:0])
-        5'd0:  root_m5 = 8'd0;
-        5'd1:  root_m5 = 8'd0;
-        5'd2:  root_m5 = 8'd8;
-        5'd3:  root_m5 = 8'd0;
-        5'd4:  root_m5 = 8'd10;
-        5'd5:  root_m5 = 8'd0;
-        5'd6:  root_m5 = 8'd2;
-        5'd7:  root_m5 = 8'd0;
-        5'd8:  root_m5 = 8'd0;
-        5'd9:  root_m5 = 8'd20;
-        5'd10: root_m5 = 8'd0;
-        5'd11: root_m5 = 8'd28;
-        5'd12: root_m5 = 8'd0;
-        5'd13: root_m5 = 8'd30;
-        5'd14: root_m5 = 8'd0;
-        5'd15: root_m5 = 8'd22;
-        5'd16: root_m5 = 8'd14;
-        5'd17: root_m5 = 8'd0;
-        5'd18: root_m5 = 8'd6;
-        5'd19: root_m5 = 8'd0;
-        5'd20: root_m5 = 8'd4;
-        5'd21: root_m5 = 8'd0;
-        5'd22: root_m5 = 8'd12;
-        5'd23: root_m5 = 8'd0;
-        5'd24: root_m5 = 8'd0;
-        5'd25: root_m5 = 8'd26;
-        5'd26: root_m5 = 8'd0;
-        5'd27: root_m5 = 8'd18;
-        5'd28: root_m5 = 8'd0;
-        5'd29: root_m5 = 8'd16;
-        5'd30: root_m5 = 8'd0;
-        5'd31: root_m5 = 8'd24;
-      endcase
-    end
-    always_comb begin
-      case (constant[4:0])
-        5'd0:  trace_one_m5 = 1'd0;
-        5'd1:  trace_one_m5 = 1'd1;
-        5'd2:  trace_one_m5 = 1'd0;
-        5'd3:  trace_one_m5 = 1'd1;
-        5'd4:  trace_one_m5 = 1'd0;
-        5'd5:  trace_one_m5 = 1'd1;
-        5'd6:  trace_one_m5 = 1'd0;
-        5'd7:  trace_one_m5 = 1'd1;
-        5'd8:  trace_one_m5 = 1'd1;
-        5'd9:  trace_one_m5 = 1'd0;
-        5'd10: trace_one_m5 = 1'd1;
-        5'd11: trace_one_m5 = 1'd0;
-        5'd12: trace_one_m5 = 1'd1;
-        5'd13: trace_one_m5 = 1'd0;
-        5'd14: trace_one_m5 = 1'd1;
-        5'd15: trace_one_m5 = 1'd0;
-        5'd16: trace_one_m5 = 1'd0;
-        5'd17: trace_one_m5 = 1'd1;
-        5'd18: trace_one_m5 = 1'd0;
-        5'd19: trace_one_m5 = 1'd1;
-        5'd20: trace_one_m5 = 1'd0;
-        5'd21: trace_one_m5 = 1'd1;
-        5'd22: trace_one_m5 = 1'd0;
-        5'd23: trace_one_m5 = 1'd1;
-        5'd24: trace_one_m5 = 1'd1;
-        5'd25: trace_one_m5 = 1'd0;
-        5'd26: trace_one_m5 = 1'd1;
-        5'd27: trace_one_m5 = 1'd0;
-        5'd28: trace_one_m5 = 1'd1;
-        5'd29: trace_one_m5 = 1'd0;
-        5'd30: trace_one_m5 = 1'd1;
-        5'd31: trace_one_m5 = 1'd0;
-      endcase
-    end
+    localparam logic [M_MAX-1:0] ROOT_M5[32] = '{
+        8'd0,
+        8'd0,
+        8'd8,
+        8'd0,
+        8'd10,
+        8'd0,
+        8'd2,
+        8'd0,
+        8'd0,
+        8'd20,
+        8'd0,
+        8'd28,
+        8'd0,
+        8'd30,
+        8'd0,
+        8'd22,
+        8'd14,
+        8'd0,
+        8'd6,
+        8'd0,
+        8'd4,
+        8'd0,
+        8'd12,
+        8'd0,
+        8'd0,
+        8'd26,
+        8'd0,
+        8'd18,
+        8'd0,
+        8'd16,
+        8'd0,
+        8'd24
+    };
+
+    assign root_m5 = ROOT_M5[constant[4:0]];
+    localparam logic TRACE_ONE_M5[32] = '{
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0
+    };
+
+    assign trace_one_m5 = TRACE_ONE_M5[constant[4:0]];
   end else begin : g_no_m5
     assign root_m5 = '0;
     assign trace_one_m5 = '0;
@@ -113,142 +113,142 @@ module pz_tpd_root_rom
   // ===========================================================================
 
   if (N_MAX >= 64) begin : g_m6
-    always_comb begin
-      case (constant[5:0])
-        6'd0:  root_m6 = 8'd0;
-        6'd1:  root_m6 = 8'd14;
-        6'd2:  root_m6 = 8'd40;
-        6'd3:  root_m6 = 8'd38;
-        6'd4:  root_m6 = 8'd42;
-        6'd5:  root_m6 = 8'd36;
-        6'd6:  root_m6 = 8'd2;
-        6'd7:  root_m6 = 8'd12;
-        6'd8:  root_m6 = 8'd0;
-        6'd9:  root_m6 = 8'd0;
-        6'd10: root_m6 = 8'd0;
-        6'd11: root_m6 = 8'd0;
-        6'd12: root_m6 = 8'd0;
-        6'd13: root_m6 = 8'd0;
-        6'd14: root_m6 = 8'd0;
-        6'd15: root_m6 = 8'd0;
-        6'd16: root_m6 = 8'd46;
-        6'd17: root_m6 = 8'd32;
-        6'd18: root_m6 = 8'd6;
-        6'd19: root_m6 = 8'd8;
-        6'd20: root_m6 = 8'd4;
-        6'd21: root_m6 = 8'd10;
-        6'd22: root_m6 = 8'd44;
-        6'd23: root_m6 = 8'd34;
-        6'd24: root_m6 = 8'd0;
-        6'd25: root_m6 = 8'd0;
-        6'd26: root_m6 = 8'd0;
-        6'd27: root_m6 = 8'd0;
-        6'd28: root_m6 = 8'd0;
-        6'd29: root_m6 = 8'd0;
-        6'd30: root_m6 = 8'd0;
-        6'd31: root_m6 = 8'd0;
-        6'd32: root_m6 = 8'd28;
-        6'd33: root_m6 = 8'd18;
-        6'd34: root_m6 = 8'd52;
-        6'd35: root_m6 = 8'd58;
-        6'd36: root_m6 = 8'd54;
-        6'd37: root_m6 = 8'd56;
-        6'd38: root_m6 = 8'd30;
-        6'd39: root_m6 = 8'd16;
-        6'd40: root_m6 = 8'd0;
-        6'd41: root_m6 = 8'd0;
-        6'd42: root_m6 = 8'd0;
-        6'd43: root_m6 = 8'd0;
-        6'd44: root_m6 = 8'd0;
-        6'd45: root_m6 = 8'd0;
-        6'd46: root_m6 = 8'd0;
-        6'd47: root_m6 = 8'd0;
-        6'd48: root_m6 = 8'd50;
-        6'd49: root_m6 = 8'd60;
-        6'd50: root_m6 = 8'd26;
-        6'd51: root_m6 = 8'd20;
-        6'd52: root_m6 = 8'd24;
-        6'd53: root_m6 = 8'd22;
-        6'd54: root_m6 = 8'd48;
-        6'd55: root_m6 = 8'd62;
-        6'd56: root_m6 = 8'd0;
-        6'd57: root_m6 = 8'd0;
-        6'd58: root_m6 = 8'd0;
-        6'd59: root_m6 = 8'd0;
-        6'd60: root_m6 = 8'd0;
-        6'd61: root_m6 = 8'd0;
-        6'd62: root_m6 = 8'd0;
-        6'd63: root_m6 = 8'd0;
-      endcase
-    end
-    always_comb begin
-      case (constant[5:0])
-        6'd0:  trace_one_m6 = 1'd0;
-        6'd1:  trace_one_m6 = 1'd0;
-        6'd2:  trace_one_m6 = 1'd0;
-        6'd3:  trace_one_m6 = 1'd0;
-        6'd4:  trace_one_m6 = 1'd0;
-        6'd5:  trace_one_m6 = 1'd0;
-        6'd6:  trace_one_m6 = 1'd0;
-        6'd7:  trace_one_m6 = 1'd0;
-        6'd8:  trace_one_m6 = 1'd1;
-        6'd9:  trace_one_m6 = 1'd1;
-        6'd10: trace_one_m6 = 1'd1;
-        6'd11: trace_one_m6 = 1'd1;
-        6'd12: trace_one_m6 = 1'd1;
-        6'd13: trace_one_m6 = 1'd1;
-        6'd14: trace_one_m6 = 1'd1;
-        6'd15: trace_one_m6 = 1'd1;
-        6'd16: trace_one_m6 = 1'd0;
-        6'd17: trace_one_m6 = 1'd0;
-        6'd18: trace_one_m6 = 1'd0;
-        6'd19: trace_one_m6 = 1'd0;
-        6'd20: trace_one_m6 = 1'd0;
-        6'd21: trace_one_m6 = 1'd0;
-        6'd22: trace_one_m6 = 1'd0;
-        6'd23: trace_one_m6 = 1'd0;
-        6'd24: trace_one_m6 = 1'd1;
-        6'd25: trace_one_m6 = 1'd1;
-        6'd26: trace_one_m6 = 1'd1;
-        6'd27: trace_one_m6 = 1'd1;
-        6'd28: trace_one_m6 = 1'd1;
-        6'd29: trace_one_m6 = 1'd1;
-        6'd30: trace_one_m6 = 1'd1;
-        6'd31: trace_one_m6 = 1'd1;
-        6'd32: trace_one_m6 = 1'd0;
-        6'd33: trace_one_m6 = 1'd0;
-        6'd34: trace_one_m6 = 1'd0;
-        6'd35: trace_one_m6 = 1'd0;
-        6'd36: trace_one_m6 = 1'd0;
-        6'd37: trace_one_m6 = 1'd0;
-        6'd38: trace_one_m6 = 1'd0;
-        6'd39: trace_one_m6 = 1'd0;
-        6'd40: trace_one_m6 = 1'd1;
-        6'd41: trace_one_m6 = 1'd1;
-        6'd42: trace_one_m6 = 1'd1;
-        6'd43: trace_one_m6 = 1'd1;
-        6'd44: trace_one_m6 = 1'd1;
-        6'd45: trace_one_m6 = 1'd1;
-        6'd46: trace_one_m6 = 1'd1;
-        6'd47: trace_one_m6 = 1'd1;
-        6'd48: trace_one_m6 = 1'd0;
-        6'd49: trace_one_m6 = 1'd0;
-        6'd50: trace_one_m6 = 1'd0;
-        6'd51: trace_one_m6 = 1'd0;
-        6'd52: trace_one_m6 = 1'd0;
-        6'd53: trace_one_m6 = 1'd0;
-        6'd54: trace_one_m6 = 1'd0;
-        6'd55: trace_one_m6 = 1'd0;
-        6'd56: trace_one_m6 = 1'd1;
-        6'd57: trace_one_m6 = 1'd1;
-        6'd58: trace_one_m6 = 1'd1;
-        6'd59: trace_one_m6 = 1'd1;
-        6'd60: trace_one_m6 = 1'd1;
-        6'd61: trace_one_m6 = 1'd1;
-        6'd62: trace_one_m6 = 1'd1;
-        6'd63: trace_one_m6 = 1'd1;
-      endcase
-    end
+    localparam logic [M_MAX-1:0] ROOT_M6[64] = '{
+        8'd0,
+        8'd14,
+        8'd40,
+        8'd38,
+        8'd42,
+        8'd36,
+        8'd2,
+        8'd12,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd46,
+        8'd32,
+        8'd6,
+        8'd8,
+        8'd4,
+        8'd10,
+        8'd44,
+        8'd34,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd28,
+        8'd18,
+        8'd52,
+        8'd58,
+        8'd54,
+        8'd56,
+        8'd30,
+        8'd16,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd50,
+        8'd60,
+        8'd26,
+        8'd20,
+        8'd24,
+        8'd22,
+        8'd48,
+        8'd62,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0
+    };
+
+    assign root_m6 = ROOT_M6[constant[5:0]];
+    localparam logic TRACE_ONE_M6[64] = '{
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1
+    };
+
+    assign trace_one_m6 = TRACE_ONE_M6[constant[5:0]];
   end else begin : g_no_m6
     assign root_m6 = '0;
     assign trace_one_m6 = '0;
@@ -259,270 +259,270 @@ module pz_tpd_root_rom
   // ===========================================================================
 
   if (N_MAX >= 128) begin : g_m7
-    always_comb begin
-      case (constant[6:0])
-        7'd0:   root_m7 = 8'd0;
-        7'd1:   root_m7 = 8'd0;
-        7'd2:   root_m7 = 8'd20;
-        7'd3:   root_m7 = 8'd0;
-        7'd4:   root_m7 = 8'd22;
-        7'd5:   root_m7 = 8'd0;
-        7'd6:   root_m7 = 8'd2;
-        7'd7:   root_m7 = 8'd0;
-        7'd8:   root_m7 = 8'd114;
-        7'd9:   root_m7 = 8'd0;
-        7'd10:  root_m7 = 8'd102;
-        7'd11:  root_m7 = 8'd0;
-        7'd12:  root_m7 = 8'd100;
-        7'd13:  root_m7 = 8'd0;
-        7'd14:  root_m7 = 8'd112;
-        7'd15:  root_m7 = 8'd0;
-        7'd16:  root_m7 = 8'd18;
-        7'd17:  root_m7 = 8'd0;
-        7'd18:  root_m7 = 8'd6;
-        7'd19:  root_m7 = 8'd0;
-        7'd20:  root_m7 = 8'd4;
-        7'd21:  root_m7 = 8'd0;
-        7'd22:  root_m7 = 8'd16;
-        7'd23:  root_m7 = 8'd0;
-        7'd24:  root_m7 = 8'd96;
-        7'd25:  root_m7 = 8'd0;
-        7'd26:  root_m7 = 8'd116;
-        7'd27:  root_m7 = 8'd0;
-        7'd28:  root_m7 = 8'd118;
-        7'd29:  root_m7 = 8'd0;
-        7'd30:  root_m7 = 8'd98;
-        7'd31:  root_m7 = 8'd0;
-        7'd32:  root_m7 = 8'd64;
-        7'd33:  root_m7 = 8'd0;
-        7'd34:  root_m7 = 8'd84;
-        7'd35:  root_m7 = 8'd0;
-        7'd36:  root_m7 = 8'd86;
-        7'd37:  root_m7 = 8'd0;
-        7'd38:  root_m7 = 8'd66;
-        7'd39:  root_m7 = 8'd0;
-        7'd40:  root_m7 = 8'd50;
-        7'd41:  root_m7 = 8'd0;
-        7'd42:  root_m7 = 8'd38;
-        7'd43:  root_m7 = 8'd0;
-        7'd44:  root_m7 = 8'd36;
-        7'd45:  root_m7 = 8'd0;
-        7'd46:  root_m7 = 8'd48;
-        7'd47:  root_m7 = 8'd0;
-        7'd48:  root_m7 = 8'd82;
-        7'd49:  root_m7 = 8'd0;
-        7'd50:  root_m7 = 8'd70;
-        7'd51:  root_m7 = 8'd0;
-        7'd52:  root_m7 = 8'd68;
-        7'd53:  root_m7 = 8'd0;
-        7'd54:  root_m7 = 8'd80;
-        7'd55:  root_m7 = 8'd0;
-        7'd56:  root_m7 = 8'd32;
-        7'd57:  root_m7 = 8'd0;
-        7'd58:  root_m7 = 8'd52;
-        7'd59:  root_m7 = 8'd0;
-        7'd60:  root_m7 = 8'd54;
-        7'd61:  root_m7 = 8'd0;
-        7'd62:  root_m7 = 8'd34;
-        7'd63:  root_m7 = 8'd0;
-        7'd64:  root_m7 = 8'd122;
-        7'd65:  root_m7 = 8'd0;
-        7'd66:  root_m7 = 8'd110;
-        7'd67:  root_m7 = 8'd0;
-        7'd68:  root_m7 = 8'd108;
-        7'd69:  root_m7 = 8'd0;
-        7'd70:  root_m7 = 8'd120;
-        7'd71:  root_m7 = 8'd0;
-        7'd72:  root_m7 = 8'd8;
-        7'd73:  root_m7 = 8'd0;
-        7'd74:  root_m7 = 8'd28;
-        7'd75:  root_m7 = 8'd0;
-        7'd76:  root_m7 = 8'd30;
-        7'd77:  root_m7 = 8'd0;
-        7'd78:  root_m7 = 8'd10;
-        7'd79:  root_m7 = 8'd0;
-        7'd80:  root_m7 = 8'd104;
-        7'd81:  root_m7 = 8'd0;
-        7'd82:  root_m7 = 8'd124;
-        7'd83:  root_m7 = 8'd0;
-        7'd84:  root_m7 = 8'd126;
-        7'd85:  root_m7 = 8'd0;
-        7'd86:  root_m7 = 8'd106;
-        7'd87:  root_m7 = 8'd0;
-        7'd88:  root_m7 = 8'd26;
-        7'd89:  root_m7 = 8'd0;
-        7'd90:  root_m7 = 8'd14;
-        7'd91:  root_m7 = 8'd0;
-        7'd92:  root_m7 = 8'd12;
-        7'd93:  root_m7 = 8'd0;
-        7'd94:  root_m7 = 8'd24;
-        7'd95:  root_m7 = 8'd0;
-        7'd96:  root_m7 = 8'd58;
-        7'd97:  root_m7 = 8'd0;
-        7'd98:  root_m7 = 8'd46;
-        7'd99:  root_m7 = 8'd0;
-        7'd100: root_m7 = 8'd44;
-        7'd101: root_m7 = 8'd0;
-        7'd102: root_m7 = 8'd56;
-        7'd103: root_m7 = 8'd0;
-        7'd104: root_m7 = 8'd72;
-        7'd105: root_m7 = 8'd0;
-        7'd106: root_m7 = 8'd92;
-        7'd107: root_m7 = 8'd0;
-        7'd108: root_m7 = 8'd94;
-        7'd109: root_m7 = 8'd0;
-        7'd110: root_m7 = 8'd74;
-        7'd111: root_m7 = 8'd0;
-        7'd112: root_m7 = 8'd40;
-        7'd113: root_m7 = 8'd0;
-        7'd114: root_m7 = 8'd60;
-        7'd115: root_m7 = 8'd0;
-        7'd116: root_m7 = 8'd62;
-        7'd117: root_m7 = 8'd0;
-        7'd118: root_m7 = 8'd42;
-        7'd119: root_m7 = 8'd0;
-        7'd120: root_m7 = 8'd90;
-        7'd121: root_m7 = 8'd0;
-        7'd122: root_m7 = 8'd78;
-        7'd123: root_m7 = 8'd0;
-        7'd124: root_m7 = 8'd76;
-        7'd125: root_m7 = 8'd0;
-        7'd126: root_m7 = 8'd88;
-        7'd127: root_m7 = 8'd0;
-      endcase
-    end
-    always_comb begin
-      case (constant[6:0])
-        7'd0:   trace_one_m7 = 1'd0;
-        7'd1:   trace_one_m7 = 1'd1;
-        7'd2:   trace_one_m7 = 1'd0;
-        7'd3:   trace_one_m7 = 1'd1;
-        7'd4:   trace_one_m7 = 1'd0;
-        7'd5:   trace_one_m7 = 1'd1;
-        7'd6:   trace_one_m7 = 1'd0;
-        7'd7:   trace_one_m7 = 1'd1;
-        7'd8:   trace_one_m7 = 1'd0;
-        7'd9:   trace_one_m7 = 1'd1;
-        7'd10:  trace_one_m7 = 1'd0;
-        7'd11:  trace_one_m7 = 1'd1;
-        7'd12:  trace_one_m7 = 1'd0;
-        7'd13:  trace_one_m7 = 1'd1;
-        7'd14:  trace_one_m7 = 1'd0;
-        7'd15:  trace_one_m7 = 1'd1;
-        7'd16:  trace_one_m7 = 1'd0;
-        7'd17:  trace_one_m7 = 1'd1;
-        7'd18:  trace_one_m7 = 1'd0;
-        7'd19:  trace_one_m7 = 1'd1;
-        7'd20:  trace_one_m7 = 1'd0;
-        7'd21:  trace_one_m7 = 1'd1;
-        7'd22:  trace_one_m7 = 1'd0;
-        7'd23:  trace_one_m7 = 1'd1;
-        7'd24:  trace_one_m7 = 1'd0;
-        7'd25:  trace_one_m7 = 1'd1;
-        7'd26:  trace_one_m7 = 1'd0;
-        7'd27:  trace_one_m7 = 1'd1;
-        7'd28:  trace_one_m7 = 1'd0;
-        7'd29:  trace_one_m7 = 1'd1;
-        7'd30:  trace_one_m7 = 1'd0;
-        7'd31:  trace_one_m7 = 1'd1;
-        7'd32:  trace_one_m7 = 1'd0;
-        7'd33:  trace_one_m7 = 1'd1;
-        7'd34:  trace_one_m7 = 1'd0;
-        7'd35:  trace_one_m7 = 1'd1;
-        7'd36:  trace_one_m7 = 1'd0;
-        7'd37:  trace_one_m7 = 1'd1;
-        7'd38:  trace_one_m7 = 1'd0;
-        7'd39:  trace_one_m7 = 1'd1;
-        7'd40:  trace_one_m7 = 1'd0;
-        7'd41:  trace_one_m7 = 1'd1;
-        7'd42:  trace_one_m7 = 1'd0;
-        7'd43:  trace_one_m7 = 1'd1;
-        7'd44:  trace_one_m7 = 1'd0;
-        7'd45:  trace_one_m7 = 1'd1;
-        7'd46:  trace_one_m7 = 1'd0;
-        7'd47:  trace_one_m7 = 1'd1;
-        7'd48:  trace_one_m7 = 1'd0;
-        7'd49:  trace_one_m7 = 1'd1;
-        7'd50:  trace_one_m7 = 1'd0;
-        7'd51:  trace_one_m7 = 1'd1;
-        7'd52:  trace_one_m7 = 1'd0;
-        7'd53:  trace_one_m7 = 1'd1;
-        7'd54:  trace_one_m7 = 1'd0;
-        7'd55:  trace_one_m7 = 1'd1;
-        7'd56:  trace_one_m7 = 1'd0;
-        7'd57:  trace_one_m7 = 1'd1;
-        7'd58:  trace_one_m7 = 1'd0;
-        7'd59:  trace_one_m7 = 1'd1;
-        7'd60:  trace_one_m7 = 1'd0;
-        7'd61:  trace_one_m7 = 1'd1;
-        7'd62:  trace_one_m7 = 1'd0;
-        7'd63:  trace_one_m7 = 1'd1;
-        7'd64:  trace_one_m7 = 1'd0;
-        7'd65:  trace_one_m7 = 1'd1;
-        7'd66:  trace_one_m7 = 1'd0;
-        7'd67:  trace_one_m7 = 1'd1;
-        7'd68:  trace_one_m7 = 1'd0;
-        7'd69:  trace_one_m7 = 1'd1;
-        7'd70:  trace_one_m7 = 1'd0;
-        7'd71:  trace_one_m7 = 1'd1;
-        7'd72:  trace_one_m7 = 1'd0;
-        7'd73:  trace_one_m7 = 1'd1;
-        7'd74:  trace_one_m7 = 1'd0;
-        7'd75:  trace_one_m7 = 1'd1;
-        7'd76:  trace_one_m7 = 1'd0;
-        7'd77:  trace_one_m7 = 1'd1;
-        7'd78:  trace_one_m7 = 1'd0;
-        7'd79:  trace_one_m7 = 1'd1;
-        7'd80:  trace_one_m7 = 1'd0;
-        7'd81:  trace_one_m7 = 1'd1;
-        7'd82:  trace_one_m7 = 1'd0;
-        7'd83:  trace_one_m7 = 1'd1;
-        7'd84:  trace_one_m7 = 1'd0;
-        7'd85:  trace_one_m7 = 1'd1;
-        7'd86:  trace_one_m7 = 1'd0;
-        7'd87:  trace_one_m7 = 1'd1;
-        7'd88:  trace_one_m7 = 1'd0;
-        7'd89:  trace_one_m7 = 1'd1;
-        7'd90:  trace_one_m7 = 1'd0;
-        7'd91:  trace_one_m7 = 1'd1;
-        7'd92:  trace_one_m7 = 1'd0;
-        7'd93:  trace_one_m7 = 1'd1;
-        7'd94:  trace_one_m7 = 1'd0;
-        7'd95:  trace_one_m7 = 1'd1;
-        7'd96:  trace_one_m7 = 1'd0;
-        7'd97:  trace_one_m7 = 1'd1;
-        7'd98:  trace_one_m7 = 1'd0;
-        7'd99:  trace_one_m7 = 1'd1;
-        7'd100: trace_one_m7 = 1'd0;
-        7'd101: trace_one_m7 = 1'd1;
-        7'd102: trace_one_m7 = 1'd0;
-        7'd103: trace_one_m7 = 1'd1;
-        7'd104: trace_one_m7 = 1'd0;
-        7'd105: trace_one_m7 = 1'd1;
-        7'd106: trace_one_m7 = 1'd0;
-        7'd107: trace_one_m7 = 1'd1;
-        7'd108: trace_one_m7 = 1'd0;
-        7'd109: trace_one_m7 = 1'd1;
-        7'd110: trace_one_m7 = 1'd0;
-        7'd111: trace_one_m7 = 1'd1;
-        7'd112: trace_one_m7 = 1'd0;
-        7'd113: trace_one_m7 = 1'd1;
-        7'd114: trace_one_m7 = 1'd0;
-        7'd115: trace_one_m7 = 1'd1;
-        7'd116: trace_one_m7 = 1'd0;
-        7'd117: trace_one_m7 = 1'd1;
-        7'd118: trace_one_m7 = 1'd0;
-        7'd119: trace_one_m7 = 1'd1;
-        7'd120: trace_one_m7 = 1'd0;
-        7'd121: trace_one_m7 = 1'd1;
-        7'd122: trace_one_m7 = 1'd0;
-        7'd123: trace_one_m7 = 1'd1;
-        7'd124: trace_one_m7 = 1'd0;
-        7'd125: trace_one_m7 = 1'd1;
-        7'd126: trace_one_m7 = 1'd0;
-        7'd127: trace_one_m7 = 1'd1;
-      endcase
-    end
+    localparam logic [M_MAX-1:0] ROOT_M7[128] = '{
+        8'd0,
+        8'd0,
+        8'd20,
+        8'd0,
+        8'd22,
+        8'd0,
+        8'd2,
+        8'd0,
+        8'd114,
+        8'd0,
+        8'd102,
+        8'd0,
+        8'd100,
+        8'd0,
+        8'd112,
+        8'd0,
+        8'd18,
+        8'd0,
+        8'd6,
+        8'd0,
+        8'd4,
+        8'd0,
+        8'd16,
+        8'd0,
+        8'd96,
+        8'd0,
+        8'd116,
+        8'd0,
+        8'd118,
+        8'd0,
+        8'd98,
+        8'd0,
+        8'd64,
+        8'd0,
+        8'd84,
+        8'd0,
+        8'd86,
+        8'd0,
+        8'd66,
+        8'd0,
+        8'd50,
+        8'd0,
+        8'd38,
+        8'd0,
+        8'd36,
+        8'd0,
+        8'd48,
+        8'd0,
+        8'd82,
+        8'd0,
+        8'd70,
+        8'd0,
+        8'd68,
+        8'd0,
+        8'd80,
+        8'd0,
+        8'd32,
+        8'd0,
+        8'd52,
+        8'd0,
+        8'd54,
+        8'd0,
+        8'd34,
+        8'd0,
+        8'd122,
+        8'd0,
+        8'd110,
+        8'd0,
+        8'd108,
+        8'd0,
+        8'd120,
+        8'd0,
+        8'd8,
+        8'd0,
+        8'd28,
+        8'd0,
+        8'd30,
+        8'd0,
+        8'd10,
+        8'd0,
+        8'd104,
+        8'd0,
+        8'd124,
+        8'd0,
+        8'd126,
+        8'd0,
+        8'd106,
+        8'd0,
+        8'd26,
+        8'd0,
+        8'd14,
+        8'd0,
+        8'd12,
+        8'd0,
+        8'd24,
+        8'd0,
+        8'd58,
+        8'd0,
+        8'd46,
+        8'd0,
+        8'd44,
+        8'd0,
+        8'd56,
+        8'd0,
+        8'd72,
+        8'd0,
+        8'd92,
+        8'd0,
+        8'd94,
+        8'd0,
+        8'd74,
+        8'd0,
+        8'd40,
+        8'd0,
+        8'd60,
+        8'd0,
+        8'd62,
+        8'd0,
+        8'd42,
+        8'd0,
+        8'd90,
+        8'd0,
+        8'd78,
+        8'd0,
+        8'd76,
+        8'd0,
+        8'd88,
+        8'd0
+    };
+
+    assign root_m7 = ROOT_M7[constant[6:0]];
+    localparam logic TRACE_ONE_M7[128] = '{
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1,
+        1'd0,
+        1'd1
+    };
+
+    assign trace_one_m7 = TRACE_ONE_M7[constant[6:0]];
   end else begin : g_no_m7
     assign root_m7 = '0;
     assign trace_one_m7 = '0;
@@ -533,526 +533,526 @@ module pz_tpd_root_rom
   // ===========================================================================
 
   if (N_MAX >= 256) begin : g_m8
-    always_comb begin
-      case (constant[7:0])
-        8'd0:   root_m8 = 8'd0;
-        8'd1:   root_m8 = 8'd214;
-        8'd2:   root_m8 = 8'd232;
-        8'd3:   root_m8 = 8'd62;
-        8'd4:   root_m8 = 8'd234;
-        8'd5:   root_m8 = 8'd60;
-        8'd6:   root_m8 = 8'd2;
-        8'd7:   root_m8 = 8'd212;
-        8'd8:   root_m8 = 8'd44;
-        8'd9:   root_m8 = 8'd250;
-        8'd10:  root_m8 = 8'd196;
-        8'd11:  root_m8 = 8'd18;
-        8'd12:  root_m8 = 8'd198;
-        8'd13:  root_m8 = 8'd16;
-        8'd14:  root_m8 = 8'd46;
-        8'd15:  root_m8 = 8'd248;
-        8'd16:  root_m8 = 8'd238;
-        8'd17:  root_m8 = 8'd56;
-        8'd18:  root_m8 = 8'd6;
-        8'd19:  root_m8 = 8'd208;
-        8'd20:  root_m8 = 8'd4;
-        8'd21:  root_m8 = 8'd210;
-        8'd22:  root_m8 = 8'd236;
-        8'd23:  root_m8 = 8'd58;
-        8'd24:  root_m8 = 8'd194;
-        8'd25:  root_m8 = 8'd20;
-        8'd26:  root_m8 = 8'd42;
-        8'd27:  root_m8 = 8'd252;
-        8'd28:  root_m8 = 8'd40;
-        8'd29:  root_m8 = 8'd254;
-        8'd30:  root_m8 = 8'd192;
-        8'd31:  root_m8 = 8'd22;
-        8'd32:  root_m8 = 8'd0;
-        8'd33:  root_m8 = 8'd0;
-        8'd34:  root_m8 = 8'd0;
-        8'd35:  root_m8 = 8'd0;
-        8'd36:  root_m8 = 8'd0;
-        8'd37:  root_m8 = 8'd0;
-        8'd38:  root_m8 = 8'd0;
-        8'd39:  root_m8 = 8'd0;
-        8'd40:  root_m8 = 8'd0;
-        8'd41:  root_m8 = 8'd0;
-        8'd42:  root_m8 = 8'd0;
-        8'd43:  root_m8 = 8'd0;
-        8'd44:  root_m8 = 8'd0;
-        8'd45:  root_m8 = 8'd0;
-        8'd46:  root_m8 = 8'd0;
-        8'd47:  root_m8 = 8'd0;
-        8'd48:  root_m8 = 8'd0;
-        8'd49:  root_m8 = 8'd0;
-        8'd50:  root_m8 = 8'd0;
-        8'd51:  root_m8 = 8'd0;
-        8'd52:  root_m8 = 8'd0;
-        8'd53:  root_m8 = 8'd0;
-        8'd54:  root_m8 = 8'd0;
-        8'd55:  root_m8 = 8'd0;
-        8'd56:  root_m8 = 8'd0;
-        8'd57:  root_m8 = 8'd0;
-        8'd58:  root_m8 = 8'd0;
-        8'd59:  root_m8 = 8'd0;
-        8'd60:  root_m8 = 8'd0;
-        8'd61:  root_m8 = 8'd0;
-        8'd62:  root_m8 = 8'd0;
-        8'd63:  root_m8 = 8'd0;
-        8'd64:  root_m8 = 8'd36;
-        8'd65:  root_m8 = 8'd242;
-        8'd66:  root_m8 = 8'd204;
-        8'd67:  root_m8 = 8'd26;
-        8'd68:  root_m8 = 8'd206;
-        8'd69:  root_m8 = 8'd24;
-        8'd70:  root_m8 = 8'd38;
-        8'd71:  root_m8 = 8'd240;
-        8'd72:  root_m8 = 8'd8;
-        8'd73:  root_m8 = 8'd222;
-        8'd74:  root_m8 = 8'd224;
-        8'd75:  root_m8 = 8'd54;
-        8'd76:  root_m8 = 8'd226;
-        8'd77:  root_m8 = 8'd52;
-        8'd78:  root_m8 = 8'd10;
-        8'd79:  root_m8 = 8'd220;
-        8'd80:  root_m8 = 8'd202;
-        8'd81:  root_m8 = 8'd28;
-        8'd82:  root_m8 = 8'd34;
-        8'd83:  root_m8 = 8'd244;
-        8'd84:  root_m8 = 8'd32;
-        8'd85:  root_m8 = 8'd246;
-        8'd86:  root_m8 = 8'd200;
-        8'd87:  root_m8 = 8'd30;
-        8'd88:  root_m8 = 8'd230;
-        8'd89:  root_m8 = 8'd48;
-        8'd90:  root_m8 = 8'd14;
-        8'd91:  root_m8 = 8'd216;
-        8'd92:  root_m8 = 8'd12;
-        8'd93:  root_m8 = 8'd218;
-        8'd94:  root_m8 = 8'd228;
-        8'd95:  root_m8 = 8'd50;
-        8'd96:  root_m8 = 8'd0;
-        8'd97:  root_m8 = 8'd0;
-        8'd98:  root_m8 = 8'd0;
-        8'd99:  root_m8 = 8'd0;
-        8'd100: root_m8 = 8'd0;
-        8'd101: root_m8 = 8'd0;
-        8'd102: root_m8 = 8'd0;
-        8'd103: root_m8 = 8'd0;
-        8'd104: root_m8 = 8'd0;
-        8'd105: root_m8 = 8'd0;
-        8'd106: root_m8 = 8'd0;
-        8'd107: root_m8 = 8'd0;
-        8'd108: root_m8 = 8'd0;
-        8'd109: root_m8 = 8'd0;
-        8'd110: root_m8 = 8'd0;
-        8'd111: root_m8 = 8'd0;
-        8'd112: root_m8 = 8'd0;
-        8'd113: root_m8 = 8'd0;
-        8'd114: root_m8 = 8'd0;
-        8'd115: root_m8 = 8'd0;
-        8'd116: root_m8 = 8'd0;
-        8'd117: root_m8 = 8'd0;
-        8'd118: root_m8 = 8'd0;
-        8'd119: root_m8 = 8'd0;
-        8'd120: root_m8 = 8'd0;
-        8'd121: root_m8 = 8'd0;
-        8'd122: root_m8 = 8'd0;
-        8'd123: root_m8 = 8'd0;
-        8'd124: root_m8 = 8'd0;
-        8'd125: root_m8 = 8'd0;
-        8'd126: root_m8 = 8'd0;
-        8'd127: root_m8 = 8'd0;
-        8'd128: root_m8 = 8'd80;
-        8'd129: root_m8 = 8'd134;
-        8'd130: root_m8 = 8'd184;
-        8'd131: root_m8 = 8'd110;
-        8'd132: root_m8 = 8'd186;
-        8'd133: root_m8 = 8'd108;
-        8'd134: root_m8 = 8'd82;
-        8'd135: root_m8 = 8'd132;
-        8'd136: root_m8 = 8'd124;
-        8'd137: root_m8 = 8'd170;
-        8'd138: root_m8 = 8'd148;
-        8'd139: root_m8 = 8'd66;
-        8'd140: root_m8 = 8'd150;
-        8'd141: root_m8 = 8'd64;
-        8'd142: root_m8 = 8'd126;
-        8'd143: root_m8 = 8'd168;
-        8'd144: root_m8 = 8'd190;
-        8'd145: root_m8 = 8'd104;
-        8'd146: root_m8 = 8'd86;
-        8'd147: root_m8 = 8'd128;
-        8'd148: root_m8 = 8'd84;
-        8'd149: root_m8 = 8'd130;
-        8'd150: root_m8 = 8'd188;
-        8'd151: root_m8 = 8'd106;
-        8'd152: root_m8 = 8'd146;
-        8'd153: root_m8 = 8'd68;
-        8'd154: root_m8 = 8'd122;
-        8'd155: root_m8 = 8'd172;
-        8'd156: root_m8 = 8'd120;
-        8'd157: root_m8 = 8'd174;
-        8'd158: root_m8 = 8'd144;
-        8'd159: root_m8 = 8'd70;
-        8'd160: root_m8 = 8'd0;
-        8'd161: root_m8 = 8'd0;
-        8'd162: root_m8 = 8'd0;
-        8'd163: root_m8 = 8'd0;
-        8'd164: root_m8 = 8'd0;
-        8'd165: root_m8 = 8'd0;
-        8'd166: root_m8 = 8'd0;
-        8'd167: root_m8 = 8'd0;
-        8'd168: root_m8 = 8'd0;
-        8'd169: root_m8 = 8'd0;
-        8'd170: root_m8 = 8'd0;
-        8'd171: root_m8 = 8'd0;
-        8'd172: root_m8 = 8'd0;
-        8'd173: root_m8 = 8'd0;
-        8'd174: root_m8 = 8'd0;
-        8'd175: root_m8 = 8'd0;
-        8'd176: root_m8 = 8'd0;
-        8'd177: root_m8 = 8'd0;
-        8'd178: root_m8 = 8'd0;
-        8'd179: root_m8 = 8'd0;
-        8'd180: root_m8 = 8'd0;
-        8'd181: root_m8 = 8'd0;
-        8'd182: root_m8 = 8'd0;
-        8'd183: root_m8 = 8'd0;
-        8'd184: root_m8 = 8'd0;
-        8'd185: root_m8 = 8'd0;
-        8'd186: root_m8 = 8'd0;
-        8'd187: root_m8 = 8'd0;
-        8'd188: root_m8 = 8'd0;
-        8'd189: root_m8 = 8'd0;
-        8'd190: root_m8 = 8'd0;
-        8'd191: root_m8 = 8'd0;
-        8'd192: root_m8 = 8'd116;
-        8'd193: root_m8 = 8'd162;
-        8'd194: root_m8 = 8'd156;
-        8'd195: root_m8 = 8'd74;
-        8'd196: root_m8 = 8'd158;
-        8'd197: root_m8 = 8'd72;
-        8'd198: root_m8 = 8'd118;
-        8'd199: root_m8 = 8'd160;
-        8'd200: root_m8 = 8'd88;
-        8'd201: root_m8 = 8'd142;
-        8'd202: root_m8 = 8'd176;
-        8'd203: root_m8 = 8'd102;
-        8'd204: root_m8 = 8'd178;
-        8'd205: root_m8 = 8'd100;
-        8'd206: root_m8 = 8'd90;
-        8'd207: root_m8 = 8'd140;
-        8'd208: root_m8 = 8'd154;
-        8'd209: root_m8 = 8'd76;
-        8'd210: root_m8 = 8'd114;
-        8'd211: root_m8 = 8'd164;
-        8'd212: root_m8 = 8'd112;
-        8'd213: root_m8 = 8'd166;
-        8'd214: root_m8 = 8'd152;
-        8'd215: root_m8 = 8'd78;
-        8'd216: root_m8 = 8'd182;
-        8'd217: root_m8 = 8'd96;
-        8'd218: root_m8 = 8'd94;
-        8'd219: root_m8 = 8'd136;
-        8'd220: root_m8 = 8'd92;
-        8'd221: root_m8 = 8'd138;
-        8'd222: root_m8 = 8'd180;
-        8'd223: root_m8 = 8'd98;
-        8'd224: root_m8 = 8'd0;
-        8'd225: root_m8 = 8'd0;
-        8'd226: root_m8 = 8'd0;
-        8'd227: root_m8 = 8'd0;
-        8'd228: root_m8 = 8'd0;
-        8'd229: root_m8 = 8'd0;
-        8'd230: root_m8 = 8'd0;
-        8'd231: root_m8 = 8'd0;
-        8'd232: root_m8 = 8'd0;
-        8'd233: root_m8 = 8'd0;
-        8'd234: root_m8 = 8'd0;
-        8'd235: root_m8 = 8'd0;
-        8'd236: root_m8 = 8'd0;
-        8'd237: root_m8 = 8'd0;
-        8'd238: root_m8 = 8'd0;
-        8'd239: root_m8 = 8'd0;
-        8'd240: root_m8 = 8'd0;
-        8'd241: root_m8 = 8'd0;
-        8'd242: root_m8 = 8'd0;
-        8'd243: root_m8 = 8'd0;
-        8'd244: root_m8 = 8'd0;
-        8'd245: root_m8 = 8'd0;
-        8'd246: root_m8 = 8'd0;
-        8'd247: root_m8 = 8'd0;
-        8'd248: root_m8 = 8'd0;
-        8'd249: root_m8 = 8'd0;
-        8'd250: root_m8 = 8'd0;
-        8'd251: root_m8 = 8'd0;
-        8'd252: root_m8 = 8'd0;
-        8'd253: root_m8 = 8'd0;
-        8'd254: root_m8 = 8'd0;
-        8'd255: root_m8 = 8'd0;
-      endcase
-    end
-    always_comb begin
-      case (constant[7:0])
-        8'd0:   trace_one_m8 = 1'd0;
-        8'd1:   trace_one_m8 = 1'd0;
-        8'd2:   trace_one_m8 = 1'd0;
-        8'd3:   trace_one_m8 = 1'd0;
-        8'd4:   trace_one_m8 = 1'd0;
-        8'd5:   trace_one_m8 = 1'd0;
-        8'd6:   trace_one_m8 = 1'd0;
-        8'd7:   trace_one_m8 = 1'd0;
-        8'd8:   trace_one_m8 = 1'd0;
-        8'd9:   trace_one_m8 = 1'd0;
-        8'd10:  trace_one_m8 = 1'd0;
-        8'd11:  trace_one_m8 = 1'd0;
-        8'd12:  trace_one_m8 = 1'd0;
-        8'd13:  trace_one_m8 = 1'd0;
-        8'd14:  trace_one_m8 = 1'd0;
-        8'd15:  trace_one_m8 = 1'd0;
-        8'd16:  trace_one_m8 = 1'd0;
-        8'd17:  trace_one_m8 = 1'd0;
-        8'd18:  trace_one_m8 = 1'd0;
-        8'd19:  trace_one_m8 = 1'd0;
-        8'd20:  trace_one_m8 = 1'd0;
-        8'd21:  trace_one_m8 = 1'd0;
-        8'd22:  trace_one_m8 = 1'd0;
-        8'd23:  trace_one_m8 = 1'd0;
-        8'd24:  trace_one_m8 = 1'd0;
-        8'd25:  trace_one_m8 = 1'd0;
-        8'd26:  trace_one_m8 = 1'd0;
-        8'd27:  trace_one_m8 = 1'd0;
-        8'd28:  trace_one_m8 = 1'd0;
-        8'd29:  trace_one_m8 = 1'd0;
-        8'd30:  trace_one_m8 = 1'd0;
-        8'd31:  trace_one_m8 = 1'd0;
-        8'd32:  trace_one_m8 = 1'd1;
-        8'd33:  trace_one_m8 = 1'd1;
-        8'd34:  trace_one_m8 = 1'd1;
-        8'd35:  trace_one_m8 = 1'd1;
-        8'd36:  trace_one_m8 = 1'd1;
-        8'd37:  trace_one_m8 = 1'd1;
-        8'd38:  trace_one_m8 = 1'd1;
-        8'd39:  trace_one_m8 = 1'd1;
-        8'd40:  trace_one_m8 = 1'd1;
-        8'd41:  trace_one_m8 = 1'd1;
-        8'd42:  trace_one_m8 = 1'd1;
-        8'd43:  trace_one_m8 = 1'd1;
-        8'd44:  trace_one_m8 = 1'd1;
-        8'd45:  trace_one_m8 = 1'd1;
-        8'd46:  trace_one_m8 = 1'd1;
-        8'd47:  trace_one_m8 = 1'd1;
-        8'd48:  trace_one_m8 = 1'd1;
-        8'd49:  trace_one_m8 = 1'd1;
-        8'd50:  trace_one_m8 = 1'd1;
-        8'd51:  trace_one_m8 = 1'd1;
-        8'd52:  trace_one_m8 = 1'd1;
-        8'd53:  trace_one_m8 = 1'd1;
-        8'd54:  trace_one_m8 = 1'd1;
-        8'd55:  trace_one_m8 = 1'd1;
-        8'd56:  trace_one_m8 = 1'd1;
-        8'd57:  trace_one_m8 = 1'd1;
-        8'd58:  trace_one_m8 = 1'd1;
-        8'd59:  trace_one_m8 = 1'd1;
-        8'd60:  trace_one_m8 = 1'd1;
-        8'd61:  trace_one_m8 = 1'd1;
-        8'd62:  trace_one_m8 = 1'd1;
-        8'd63:  trace_one_m8 = 1'd1;
-        8'd64:  trace_one_m8 = 1'd0;
-        8'd65:  trace_one_m8 = 1'd0;
-        8'd66:  trace_one_m8 = 1'd0;
-        8'd67:  trace_one_m8 = 1'd0;
-        8'd68:  trace_one_m8 = 1'd0;
-        8'd69:  trace_one_m8 = 1'd0;
-        8'd70:  trace_one_m8 = 1'd0;
-        8'd71:  trace_one_m8 = 1'd0;
-        8'd72:  trace_one_m8 = 1'd0;
-        8'd73:  trace_one_m8 = 1'd0;
-        8'd74:  trace_one_m8 = 1'd0;
-        8'd75:  trace_one_m8 = 1'd0;
-        8'd76:  trace_one_m8 = 1'd0;
-        8'd77:  trace_one_m8 = 1'd0;
-        8'd78:  trace_one_m8 = 1'd0;
-        8'd79:  trace_one_m8 = 1'd0;
-        8'd80:  trace_one_m8 = 1'd0;
-        8'd81:  trace_one_m8 = 1'd0;
-        8'd82:  trace_one_m8 = 1'd0;
-        8'd83:  trace_one_m8 = 1'd0;
-        8'd84:  trace_one_m8 = 1'd0;
-        8'd85:  trace_one_m8 = 1'd0;
-        8'd86:  trace_one_m8 = 1'd0;
-        8'd87:  trace_one_m8 = 1'd0;
-        8'd88:  trace_one_m8 = 1'd0;
-        8'd89:  trace_one_m8 = 1'd0;
-        8'd90:  trace_one_m8 = 1'd0;
-        8'd91:  trace_one_m8 = 1'd0;
-        8'd92:  trace_one_m8 = 1'd0;
-        8'd93:  trace_one_m8 = 1'd0;
-        8'd94:  trace_one_m8 = 1'd0;
-        8'd95:  trace_one_m8 = 1'd0;
-        8'd96:  trace_one_m8 = 1'd1;
-        8'd97:  trace_one_m8 = 1'd1;
-        8'd98:  trace_one_m8 = 1'd1;
-        8'd99:  trace_one_m8 = 1'd1;
-        8'd100: trace_one_m8 = 1'd1;
-        8'd101: trace_one_m8 = 1'd1;
-        8'd102: trace_one_m8 = 1'd1;
-        8'd103: trace_one_m8 = 1'd1;
-        8'd104: trace_one_m8 = 1'd1;
-        8'd105: trace_one_m8 = 1'd1;
-        8'd106: trace_one_m8 = 1'd1;
-        8'd107: trace_one_m8 = 1'd1;
-        8'd108: trace_one_m8 = 1'd1;
-        8'd109: trace_one_m8 = 1'd1;
-        8'd110: trace_one_m8 = 1'd1;
-        8'd111: trace_one_m8 = 1'd1;
-        8'd112: trace_one_m8 = 1'd1;
-        8'd113: trace_one_m8 = 1'd1;
-        8'd114: trace_one_m8 = 1'd1;
-        8'd115: trace_one_m8 = 1'd1;
-        8'd116: trace_one_m8 = 1'd1;
-        8'd117: trace_one_m8 = 1'd1;
-        8'd118: trace_one_m8 = 1'd1;
-        8'd119: trace_one_m8 = 1'd1;
-        8'd120: trace_one_m8 = 1'd1;
-        8'd121: trace_one_m8 = 1'd1;
-        8'd122: trace_one_m8 = 1'd1;
-        8'd123: trace_one_m8 = 1'd1;
-        8'd124: trace_one_m8 = 1'd1;
-        8'd125: trace_one_m8 = 1'd1;
-        8'd126: trace_one_m8 = 1'd1;
-        8'd127: trace_one_m8 = 1'd1;
-        8'd128: trace_one_m8 = 1'd0;
-        8'd129: trace_one_m8 = 1'd0;
-        8'd130: trace_one_m8 = 1'd0;
-        8'd131: trace_one_m8 = 1'd0;
-        8'd132: trace_one_m8 = 1'd0;
-        8'd133: trace_one_m8 = 1'd0;
-        8'd134: trace_one_m8 = 1'd0;
-        8'd135: trace_one_m8 = 1'd0;
-        8'd136: trace_one_m8 = 1'd0;
-        8'd137: trace_one_m8 = 1'd0;
-        8'd138: trace_one_m8 = 1'd0;
-        8'd139: trace_one_m8 = 1'd0;
-        8'd140: trace_one_m8 = 1'd0;
-        8'd141: trace_one_m8 = 1'd0;
-        8'd142: trace_one_m8 = 1'd0;
-        8'd143: trace_one_m8 = 1'd0;
-        8'd144: trace_one_m8 = 1'd0;
-        8'd145: trace_one_m8 = 1'd0;
-        8'd146: trace_one_m8 = 1'd0;
-        8'd147: trace_one_m8 = 1'd0;
-        8'd148: trace_one_m8 = 1'd0;
-        8'd149: trace_one_m8 = 1'd0;
-        8'd150: trace_one_m8 = 1'd0;
-        8'd151: trace_one_m8 = 1'd0;
-        8'd152: trace_one_m8 = 1'd0;
-        8'd153: trace_one_m8 = 1'd0;
-        8'd154: trace_one_m8 = 1'd0;
-        8'd155: trace_one_m8 = 1'd0;
-        8'd156: trace_one_m8 = 1'd0;
-        8'd157: trace_one_m8 = 1'd0;
-        8'd158: trace_one_m8 = 1'd0;
-        8'd159: trace_one_m8 = 1'd0;
-        8'd160: trace_one_m8 = 1'd1;
-        8'd161: trace_one_m8 = 1'd1;
-        8'd162: trace_one_m8 = 1'd1;
-        8'd163: trace_one_m8 = 1'd1;
-        8'd164: trace_one_m8 = 1'd1;
-        8'd165: trace_one_m8 = 1'd1;
-        8'd166: trace_one_m8 = 1'd1;
-        8'd167: trace_one_m8 = 1'd1;
-        8'd168: trace_one_m8 = 1'd1;
-        8'd169: trace_one_m8 = 1'd1;
-        8'd170: trace_one_m8 = 1'd1;
-        8'd171: trace_one_m8 = 1'd1;
-        8'd172: trace_one_m8 = 1'd1;
-        8'd173: trace_one_m8 = 1'd1;
-        8'd174: trace_one_m8 = 1'd1;
-        8'd175: trace_one_m8 = 1'd1;
-        8'd176: trace_one_m8 = 1'd1;
-        8'd177: trace_one_m8 = 1'd1;
-        8'd178: trace_one_m8 = 1'd1;
-        8'd179: trace_one_m8 = 1'd1;
-        8'd180: trace_one_m8 = 1'd1;
-        8'd181: trace_one_m8 = 1'd1;
-        8'd182: trace_one_m8 = 1'd1;
-        8'd183: trace_one_m8 = 1'd1;
-        8'd184: trace_one_m8 = 1'd1;
-        8'd185: trace_one_m8 = 1'd1;
-        8'd186: trace_one_m8 = 1'd1;
-        8'd187: trace_one_m8 = 1'd1;
-        8'd188: trace_one_m8 = 1'd1;
-        8'd189: trace_one_m8 = 1'd1;
-        8'd190: trace_one_m8 = 1'd1;
-        8'd191: trace_one_m8 = 1'd1;
-        8'd192: trace_one_m8 = 1'd0;
-        8'd193: trace_one_m8 = 1'd0;
-        8'd194: trace_one_m8 = 1'd0;
-        8'd195: trace_one_m8 = 1'd0;
-        8'd196: trace_one_m8 = 1'd0;
-        8'd197: trace_one_m8 = 1'd0;
-        8'd198: trace_one_m8 = 1'd0;
-        8'd199: trace_one_m8 = 1'd0;
-        8'd200: trace_one_m8 = 1'd0;
-        8'd201: trace_one_m8 = 1'd0;
-        8'd202: trace_one_m8 = 1'd0;
-        8'd203: trace_one_m8 = 1'd0;
-        8'd204: trace_one_m8 = 1'd0;
-        8'd205: trace_one_m8 = 1'd0;
-        8'd206: trace_one_m8 = 1'd0;
-        8'd207: trace_one_m8 = 1'd0;
-        8'd208: trace_one_m8 = 1'd0;
-        8'd209: trace_one_m8 = 1'd0;
-        8'd210: trace_one_m8 = 1'd0;
-        8'd211: trace_one_m8 = 1'd0;
-        8'd212: trace_one_m8 = 1'd0;
-        8'd213: trace_one_m8 = 1'd0;
-        8'd214: trace_one_m8 = 1'd0;
-        8'd215: trace_one_m8 = 1'd0;
-        8'd216: trace_one_m8 = 1'd0;
-        8'd217: trace_one_m8 = 1'd0;
-        8'd218: trace_one_m8 = 1'd0;
-        8'd219: trace_one_m8 = 1'd0;
-        8'd220: trace_one_m8 = 1'd0;
-        8'd221: trace_one_m8 = 1'd0;
-        8'd222: trace_one_m8 = 1'd0;
-        8'd223: trace_one_m8 = 1'd0;
-        8'd224: trace_one_m8 = 1'd1;
-        8'd225: trace_one_m8 = 1'd1;
-        8'd226: trace_one_m8 = 1'd1;
-        8'd227: trace_one_m8 = 1'd1;
-        8'd228: trace_one_m8 = 1'd1;
-        8'd229: trace_one_m8 = 1'd1;
-        8'd230: trace_one_m8 = 1'd1;
-        8'd231: trace_one_m8 = 1'd1;
-        8'd232: trace_one_m8 = 1'd1;
-        8'd233: trace_one_m8 = 1'd1;
-        8'd234: trace_one_m8 = 1'd1;
-        8'd235: trace_one_m8 = 1'd1;
-        8'd236: trace_one_m8 = 1'd1;
-        8'd237: trace_one_m8 = 1'd1;
-        8'd238: trace_one_m8 = 1'd1;
-        8'd239: trace_one_m8 = 1'd1;
-        8'd240: trace_one_m8 = 1'd1;
-        8'd241: trace_one_m8 = 1'd1;
-        8'd242: trace_one_m8 = 1'd1;
-        8'd243: trace_one_m8 = 1'd1;
-        8'd244: trace_one_m8 = 1'd1;
-        8'd245: trace_one_m8 = 1'd1;
-        8'd246: trace_one_m8 = 1'd1;
-        8'd247: trace_one_m8 = 1'd1;
-        8'd248: trace_one_m8 = 1'd1;
-        8'd249: trace_one_m8 = 1'd1;
-        8'd250: trace_one_m8 = 1'd1;
-        8'd251: trace_one_m8 = 1'd1;
-        8'd252: trace_one_m8 = 1'd1;
-        8'd253: trace_one_m8 = 1'd1;
-        8'd254: trace_one_m8 = 1'd1;
-        8'd255: trace_one_m8 = 1'd1;
-      endcase
-    end
+    localparam logic [M_MAX-1:0] ROOT_M8[256] = '{
+        8'd0,
+        8'd214,
+        8'd232,
+        8'd62,
+        8'd234,
+        8'd60,
+        8'd2,
+        8'd212,
+        8'd44,
+        8'd250,
+        8'd196,
+        8'd18,
+        8'd198,
+        8'd16,
+        8'd46,
+        8'd248,
+        8'd238,
+        8'd56,
+        8'd6,
+        8'd208,
+        8'd4,
+        8'd210,
+        8'd236,
+        8'd58,
+        8'd194,
+        8'd20,
+        8'd42,
+        8'd252,
+        8'd40,
+        8'd254,
+        8'd192,
+        8'd22,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd36,
+        8'd242,
+        8'd204,
+        8'd26,
+        8'd206,
+        8'd24,
+        8'd38,
+        8'd240,
+        8'd8,
+        8'd222,
+        8'd224,
+        8'd54,
+        8'd226,
+        8'd52,
+        8'd10,
+        8'd220,
+        8'd202,
+        8'd28,
+        8'd34,
+        8'd244,
+        8'd32,
+        8'd246,
+        8'd200,
+        8'd30,
+        8'd230,
+        8'd48,
+        8'd14,
+        8'd216,
+        8'd12,
+        8'd218,
+        8'd228,
+        8'd50,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd80,
+        8'd134,
+        8'd184,
+        8'd110,
+        8'd186,
+        8'd108,
+        8'd82,
+        8'd132,
+        8'd124,
+        8'd170,
+        8'd148,
+        8'd66,
+        8'd150,
+        8'd64,
+        8'd126,
+        8'd168,
+        8'd190,
+        8'd104,
+        8'd86,
+        8'd128,
+        8'd84,
+        8'd130,
+        8'd188,
+        8'd106,
+        8'd146,
+        8'd68,
+        8'd122,
+        8'd172,
+        8'd120,
+        8'd174,
+        8'd144,
+        8'd70,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd116,
+        8'd162,
+        8'd156,
+        8'd74,
+        8'd158,
+        8'd72,
+        8'd118,
+        8'd160,
+        8'd88,
+        8'd142,
+        8'd176,
+        8'd102,
+        8'd178,
+        8'd100,
+        8'd90,
+        8'd140,
+        8'd154,
+        8'd76,
+        8'd114,
+        8'd164,
+        8'd112,
+        8'd166,
+        8'd152,
+        8'd78,
+        8'd182,
+        8'd96,
+        8'd94,
+        8'd136,
+        8'd92,
+        8'd138,
+        8'd180,
+        8'd98,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0,
+        8'd0
+    };
+
+    assign root_m8 = ROOT_M8[constant[7:0]];
+    localparam logic TRACE_ONE_M8[256] = '{
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd0,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1,
+        1'd1
+    };
+
+    assign trace_one_m8 = TRACE_ONE_M8[constant[7:0]];
   end else begin : g_no_m8
     assign root_m8 = '0;
     assign trace_one_m8 = '0;

@@ -186,14 +186,18 @@ def check_tables(m, low_terms):
 # SystemVerilog text
 # -----------------------------------------------------------------------------
 
-def case_block(m, select, target, width, table):
-    lines = [f"    always_comb begin",
-             f"      case ({select}[{m - 1}:0])"]
-    for index, value in enumerate(table):
-        label = f"{m}'d{index}:"
-        lines.append(f"        {label:<8} {target}_m{m} = {width}'d{value};")
-    lines += ["      endcase", "    end"]
-    return lines
+def table_block(m, select, target, width_name, width, table):
+    """Constant array of one m, read at the select's low m bits.
+
+    An array rather than a case statement, because the simulator then reads
+    it as one lookup instead of a tree of branches with a coverage count on
+    every entry.
+    """
+    name = f"{target.upper()}_M{m}"
+    values = ", ".join(f"{width}'d{value}" for value in table)
+    return [f"    localparam logic {vector(width_name)}{name}[{len(table)}] = '{{{values}}};",
+            "",
+            f"    assign {target}_m{m} = {name}[{select}[{m - 1}:0]];"]
 
 
 def vector(width_name):
@@ -244,8 +248,8 @@ def module(name, banner, select, select_doc, target, width_name, width, make_tab
                 "  // " + "=" * 75,
                 ""]
         out.append(f"  if (N_MAX >= {n}) begin : g_m{m}")
-        for t_name, _, w, table in targets:
-            out += case_block(m, select, t_name, w, table(m, polys[m]))
+        for t_name, w_name, w, table in targets:
+            out += table_block(m, select, t_name, w_name, w, table(m, polys[m]))
         out.append(f"  end else begin : g_no_m{m}")
         for t_name, _, _, _ in targets:
             out.append(f"    assign {t_name}_m{m} = '0;")
