@@ -29,34 +29,50 @@ module pz_tpd_locator
   typedef logic [M_MAX-1:0] element_t;
   typedef logic [PRODUCT_W-1:0] product_t;
 
-  // Reduction of a carry-free product by the field polynomial of one m. The
-  // operands are zero above bit m-1, so the product ends at bit 2m-2.
-  function automatic element_t reduce(product_t product, int m, element_t low_terms);
-    product_t remainder;
-    remainder = product;
-    for (int d = PRODUCT_W - 1; d >= M_MIN; d--) begin
-      if (d >= m && remainder[d]) begin
-        remainder[d] = 1'b0;
-        remainder    = remainder ^ (product_t'(low_terms) << (d - m));
+  typedef element_t [PRODUCT_W-1:0] power_row_t;
+
+  // x^d reduced by the field polynomial of one m, for every bit d of a
+  // carry-free product
+  function automatic power_row_t reduced_powers(int m, element_t low_terms);
+    logic [M_MAX:0] value;
+    value = (M_MAX + 1)'(1);
+    for (int d = 0; d < PRODUCT_W; d++) begin
+      reduced_powers[d] = element_t'(value);
+      value             = value << 1;
+      if (value[m]) begin
+        value[m] = 1'b0;
+        value    = value ^ (M_MAX + 1)'(low_terms);
       end
     end
-    return element_t'(remainder);
   endfunction
 
+  localparam power_row_t POWERS_M5 = reduced_powers(5, POLY_M5);
+  localparam power_row_t POWERS_M6 = reduced_powers(6, POLY_M6);
+  localparam power_row_t POWERS_M7 = reduced_powers(7, POLY_M7);
+  localparam power_row_t POWERS_M8 = reduced_powers(8, POLY_M8);
+
+  // The product and its reduction are written without branches, because the
+  // simulator otherwise evaluates and counts coverage on one branch per bit
+  // in every locator.
   function automatic element_t field_multiply(code_t field, element_t a, element_t b);
-    product_t product;
+    product_t   product;
+    power_row_t powers;
+    element_t   result;
     product = '0;
     for (int i = 0; i < M_MAX; i++) begin
-      if (b[i]) begin
-        product = product ^ (product_t'(a) << i);
-      end
+      product = product ^ ((product_t'(a) << i) & {PRODUCT_W{b[i]}});
     end
     case (field)
-      CODE_32:  return reduce(product, 5, POLY_M5);
-      CODE_64:  return reduce(product, 6, POLY_M6);
-      CODE_128: return reduce(product, 7, POLY_M7);
-      default:  return reduce(product, 8, POLY_M8);
+      CODE_32:  powers = POWERS_M5;
+      CODE_64:  powers = POWERS_M6;
+      CODE_128: powers = POWERS_M7;
+      default:  powers = POWERS_M8;
     endcase
+    result = '0;
+    for (int d = 0; d < PRODUCT_W; d++) begin
+      result = result ^ (powers[d] & {M_MAX{product[d]}});
+    end
+    return result;
   endfunction
 
   // ===========================================================================
