@@ -60,48 +60,56 @@ module pz_out_check
     return table_out;
   endfunction
 
-  // images of the basis under multiplication by a^(32*power)
+  // images of the basis under multiplication by a^power
   function automatic shift_table_t shift_table(int code, int power);
     shift_table_t             table_out;
     // verilator lint_off UNUSEDSIGNAL
     logic         [M_MAX-1:0] image;
     // verilator lint_on UNUSEDSIGNAL
     for (int j = 0; j < SYN_W; j++) begin
-      image        = gf_pow(code, power * LANES + j);
-      table_out[j] = image[SYN_W-1:0];
-      if (j >= M_MIN + code) begin
-        table_out[j] = '0;
+      image    = '0;
+      image[j] = 1'b1;
+      for (int p = 0; p < power; p++) begin
+        image = gf_mul_a(code, image);
       end
+      table_out[j] = image[SYN_W-1:0];
     end
     return table_out;
   endfunction
 
-  // one Horner step of a row syndrome, times a^power
-  function automatic logic [SYN_W-1:0] row_shift(code_t code, int power, logic [SYN_W-1:0] value);
-    logic [M_MAX-1:0] product;
-    product = '0;
+  typedef lane_table_t [CODES-1:0] code_lane_tables_t;
+  typedef shift_table_t [CODES-1:0] code_shift_tables_t;
+
+  function automatic code_lane_tables_t code_lane_tables(int power);
     for (int c = 0; c < CODES; c++) begin
-      if (code == code_t'(c)) begin
-        product[SYN_W-1:0] = value;
-        for (int p = 0; p < power; p++) begin
-          product = gf_mul_a(c, product);
-        end
-      end
+      code_lane_tables[c] = lane_table(c, power);
     end
-    return product[SYN_W-1:0];
   endfunction
 
-  // one beat step of a column syndrome, times a^(32*power)
-  function automatic logic [SYN_W-1:0] column_shift(code_t code, int power,
-                                                    logic [SYN_W-1:0] value);
+  function automatic code_shift_tables_t code_shift_tables(int power);
+    for (int c = 0; c < CODES; c++) begin
+      code_shift_tables[c] = shift_table(c, power);
+    end
+  endfunction
+
+  // The tables are constants, because the simulator would otherwise run the
+  // field loops that build them on every cycle.
+  localparam code_lane_tables_t LANE_TABLES_1 = code_lane_tables(1);
+  localparam code_lane_tables_t LANE_TABLES_3 = code_lane_tables(3);
+  localparam code_shift_tables_t ROW_SHIFT_1 = code_shift_tables(1);
+  localparam code_shift_tables_t ROW_SHIFT_3 = code_shift_tables(3);
+  localparam code_shift_tables_t COLUMN_SHIFT_1 = code_shift_tables(LANES);
+  localparam code_shift_tables_t COLUMN_SHIFT_3 = code_shift_tables(3 * LANES);
+
+  // a syndrome times a^power, as the XOR of the images of its set bits
+  function automatic logic [SYN_W-1:0] shift(code_t code, code_shift_tables_t tables,
+                                             logic [SYN_W-1:0] value);
     logic [SYN_W-1:0] product;
     product = '0;
     for (int c = 0; c < CODES; c++) begin
       if (code == code_t'(c)) begin
         for (int j = 0; j < SYN_W; j++) begin
-          if (value[j]) begin
-            product = product ^ shift_table(c, power) [j];
-          end
+          product = product ^ (tables[c][j] & {SYN_W{value[j]}});
         end
       end
     end
@@ -109,16 +117,14 @@ module pz_out_check
   endfunction
 
   // XOR of the weights of the set lanes
-  function automatic logic [SYN_W-1:0] lane_syndrome(code_t code, int power,
+  function automatic logic [SYN_W-1:0] lane_syndrome(code_t code, code_lane_tables_t tables,
                                                      logic [LANES-1:0] bits);
     logic [SYN_W-1:0] sum;
     sum = '0;
     for (int c = 0; c < CODES; c++) begin
       if (code == code_t'(c)) begin
         for (int i = 0; i < LANES; i++) begin
-          if (bits[i]) begin
-            sum = sum ^ lane_table(c, power) [i];
-          end
+          sum = sum ^ (tables[c][i] & {SYN_W{bits[i]}});
         end
       end
     end
@@ -248,8 +254,8 @@ module pz_out_check
           row_syn3[s1_slot][i] <= decision;
           row_par[s1_slot][i]  <= s1_decision[i];
         end else begin
-          row_syn1[s1_slot][i] <= row_shift(s1_row_code, 1, row_syn1[s1_slot][i]) ^ decision;
-          row_syn3[s1_slot][i] <= row_shift(s1_row_code, 3, row_syn3[s1_slot][i]) ^ decision;
+          row_syn1[s1_slot][i] <= shift(s1_row_code, ROW_SHIFT_1, row_syn1[s1_slot][i]) ^ decision;
+          row_syn3[s1_slot][i] <= shift(s1_row_code, ROW_SHIFT_3, row_syn3[s1_slot][i]) ^ decision;
           row_par[s1_slot][i]  <= row_par[s1_slot][i] ^ s1_decision[i];
         end
       end
@@ -266,8 +272,8 @@ module pz_out_check
     end
   end
 
-  assign lane_sum1 = lane_syndrome(s1_col_code, 1, s1_decision);
-  assign lane_sum3 = lane_syndrome(s1_col_code, 3, s1_decision);
+  assign lane_sum1 = lane_syndrome(s1_col_code, LANE_TABLES_1, s1_decision);
+  assign lane_sum3 = lane_syndrome(s1_col_code, LANE_TABLES_3, s1_decision);
 
   always_comb begin
     changed_count = '0;
@@ -335,8 +341,8 @@ module pz_out_check
   // Lane 31 of the last beat is position n-1, which the lane tables weigh
   // by 1 where H1 and H3 hold 0, so it is taken back out at the compare.
   assign last_lane = {{(SYN_W - 1) {1'b0}}, s2_last_lane};
-  assign col_syn1 = (s2_sol ? '0 : column_shift(s2_col_code, 1, col_syn1_q)) ^ s2_lane_sum1;
-  assign col_syn3 = (s2_sol ? '0 : column_shift(s2_col_code, 3, col_syn3_q)) ^ s2_lane_sum3;
+  assign col_syn1 = (s2_sol ? '0 : shift(s2_col_code, COLUMN_SHIFT_1, col_syn1_q)) ^ s2_lane_sum1;
+  assign col_syn3 = (s2_sol ? '0 : shift(s2_col_code, COLUMN_SHIFT_3, col_syn3_q)) ^ s2_lane_sum3;
   assign col_par = (s2_sol ? 1'b0 : col_par_q) ^ s2_parity;
   assign col_fail = s2_eol
       && (col_syn1 != last_lane || (s2_col_t2 && col_syn3 != last_lane) || col_par);
