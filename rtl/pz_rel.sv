@@ -290,7 +290,10 @@ module pz_rel
   rank_t [ENTRIES-1:0][GROUPS-1:0][GROUP-1:0] entry_ranks;
   rank_t [ GROUPS-1:0][ GROUP-1:0]            other_ranks;
 
+  // The simulator leaves this loop rolled unless told, and then divides on
+  // every pass to find the group of each entry.
   always_comb begin
+    /* verilator unroll_full */
     for (int c = 0; c < PATTERNS; c++) begin
       for (int e = 0; e < ENTRIES; e++) begin
         entry_ranks[e][c/GROUP][c%GROUP].none   = !d3_carry.differ[e][c];
