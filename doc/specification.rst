@@ -36,7 +36,7 @@ Parameter       Link    Terminal  Meaning
 N_MAX           128     256       largest component code length
 B_MAX           4       8         beats per line, largest code
 T_MAX           512     2048      cycles per block, largest code
-L_ENG           28      32        engine latency, B_MAX + 24
+L_ENG           32      36        engine latency, B_MAX + 28
 L_TP            520     2056      transpose latency, T_MAX + 8
 L_COMB          10      14        combining store read lead, B_MAX + 6
 P_MAX           1024    65536     largest constant-delay pad
@@ -104,7 +104,7 @@ R          5      -15 to 15           input -16 is read as -15
 W          6      -31 to 31           extrinsic value, symmetric saturation
 R'         7      -63 to 63           R + alpha*W, symmetric saturation
 \|R'|      6      0 to 63             reliability
-metric     9      0 to 315            sum of at most five \|R'| values
+metric     9      0 to 378            sum of at most six \|R'| values
 F          6      0 to 63             reliability after saturation
 alpha      5      0 to 31/16          unsigned, 4 fraction bits
 beta       6      0 to 63             unsigned, metric units
@@ -252,8 +252,8 @@ follow each other with no gap, which is one line per cycle when B = 1, and
 may change B, code or context from one line to the next.
 
 Output beat b of a line leaves exactly L_ENG cycles after input beat b, with
-L_ENG = B_MAX + 24. The latency does not depend on data, pattern count, rule
-or B. Each output beat carries R unchanged, W, the decisions D and the soft
+L_ENG = B_MAX + 28. The latency does not depend on data, pattern count, rule,
+B or the code's t. Each output beat carries R unchanged, W, the decisions D and the soft
 value of every position (section 4, step 11) in ``soft_value``, lane i at
 bits 7i + 6 to 7i. Every engine forms the soft value in the same cycle as D.
 Only the link build uses it, from E8 (section 6.1).
@@ -287,12 +287,13 @@ Cycle                   Stage
 age 1                   input register
 age 2                   alpha*W rounded, shortened lanes of the beat
 age 3                   R', y and mag, written to the line buffer
-age 6                   line scan: framing, syndrome of every code, parity,
+age 6                   line scan: framing, S1 and S3 of every code, parity,
                         ``pz_lrp_sel`` input
 e + 10                  LRP set and line record meet, alignment starts
-s0 + B_MAX + 10         ``pz_tp_dec`` input, mags of the line read from the buffer
-s0 + B_MAX + 16         candidates enter ``pz_rel``
-s0 + B_MAX + 17 to 22   Cd, differing candidates, competitor metrics, F per entry
+s0 + B_MAX + 10         ``pz_tp_dec`` input
+s0 + B_MAX + 18         mags of the line read from the buffer into ``pz_tp_dec``
+s0 + B_MAX + 20         candidates enter ``pz_rel``
+s0 + B_MAX + 21 to 26   Cd, differing candidates, competitor metrics, F per entry
 age L_ENG - 2           decision meets the beat, F and Cd of every lane, and
                         whether F is a measured gap
 age L_ENG - 1           W, D and the soft value
@@ -319,12 +320,12 @@ builds and for the smallest size (N_MAX = 32), at which the engine is proved.
 ==================================  ==========  ==========  ==========
 Quantity                            N_MAX = 32  Link        Terminal
 ==================================  ==========  ==========  ==========
-L_ENG                               25          28          32
-line buffer, ages 3 to L_ENG - 2    21 beats    24 beats    28 beats
+L_ENG                               29          32          36
+line buffer, ages 3 to L_ENG - 2    25 beats    28 beats    32 beats
 alignment stages, B_MAX - 1         0           3           7
-line syndromes accumulated          m = 5       m = 5 to 7  m = 5 to 8
+line syndromes S1 and S3            m = 5       m = 5 to 7  m = 5 to 8
 mags handed to ``pz_tp_dec``        32          128         256
-column and locate tables            m = 5       m = 5 to 7  m = 5 to 8
+field tables (section 17.4)         m = 5       m = 5 to 7  m = 5 to 8
 ==================================  ==========  ==========  ==========
 
 At N_MAX = 32 every line has B_MAX beats, so no line waits for alignment and
@@ -334,24 +335,36 @@ then has no beat to select for a correction.
 A position is 8 bits in both builds, so the selector keys and the
 reliability entries are the same width.
 
-The pattern decoder takes six cycles in both builds, with the stages listed
-below. The locate table of m = 8 has 256 entries and takes most of a cycle,
-so it has a stage of its own. The H columns of the LRPs are registered before
-any pattern syndrome is formed, because the beat-plus-offset add in front of
-the column table leaves no room for the XOR.
+The pattern decoder takes ten cycles in both builds and for every code of
+either t, with the stages listed below. Each table lookup and each field
+multiply has a stage of its own, because a 256-entry table takes most of a
+cycle. The H1 and H3 columns of the LRPs are registered before any pattern
+syndrome is formed, because the beat-plus-offset add in front of the column
+tables leaves no room for the XOR. The engine hands the line's mags to the
+decoder from its line buffer eight cycles after the line, when stage 9
+needs them, so the decoder holds no copy of the line.
 
 =====  ================================================================
 Stage  Work
 =====  ================================================================
 1      code positions of the LRPs (beat part plus grid offset) and their
-       H columns
-2      pattern syndromes and parities, codeword and correction flags
-3      located positions
-4      shortening check of the correction, flip folding, grid position
-       and lane of the correction
-5      beat of the correction, sum of the flipped LRP magnitudes
-6      metric, with the fields of a rejected pattern cleared
+       H1 and H3 columns
+2      pattern S1, S3 and parity
+3      locator: inverse cube of S1
+4      locator: c = S3*S1^-3 + 1
+5      locator: root z of z^2 + z = c and the trace-1 flag
+6      locator: X1 = S1*z and X2 = X1 + S1, case of the table of
+       section 17.3
+7      locator: located positions of both slots
+8      locator: slot order and the shortening check
+9      flip folding of each correction, grid position and lane of each
+       correction
+10     beat of each correction, metric, with the fields of a rejected
+       pattern cleared
 =====  ================================================================
+
+A t = 1 line takes the same stages with z forced to 0, so its single
+correction comes from S1 alone, as in step 5 of section 4.
 
 5.4 Abort
 ---------
@@ -2168,14 +2181,14 @@ b' = q' mod Br', with lane i taken from write line 32*b' + i at position x.
 the ``eol`` beat. ``pz_tp_dec`` takes one line per cycle (line syndrome and
 parity, ``lrp_set_t``, code, shortening, B, pattern count and the line's mag
 at every grid position) and gives a ``cand_t`` for each of the 16 patterns
-exactly TPD_LAT = 6 cycles later. Patterns at and beyond P are returned
-invalid.
+exactly TPD_LAT = 10 cycles later, and reads the mags MAG_LAG = 8 cycles
+after the line. Patterns at and beyond P are returned invalid.
 
 Both units take N_MAX as a parameter, as ``pz_hi_engine`` does. A line of
 either build may have any B from 1 to B_MAX, and a code longer than N_MAX
-is never presented. The column and locate tables of ``pz_tp_dec``
-(``pz_tpd_hcol_rom`` and ``pz_tpd_locate_rom``) are generated from the
-field polynomials of section 2.1 and committed with their generator.
+is never presented. The field tables of ``pz_tp_dec`` (section 17.4) are
+generated from the field polynomials of section 2.1 and committed with
+their generator.
 
 15.7 Output stage
 -----------------
