@@ -249,3 +249,27 @@ built design (specification, section 16).
      - every link and terminal top-level test (first beat at the new
        formula, L_LINK = 4,564); regs, regs_term, regs_32 and regs_64
        (reset values of TOTAL, LATENCY and ID)
+   * - DR21
+     - The root of z^2 + z = c was to come from a half-trace table, which
+       solves the equation only for odd m. On (64,51), pattern 0, errors at
+       positions 0 and 1 give c of trace 0, but the half-trace gives z = 0
+       or 1, so no two-error pattern is corrected at m = 6 or 8.
+     - serious
+     - A root table built by enumeration for every m (root[z^2 + z] = z for
+       each z with bit 0 clear, every other entry flagged trace 1), checked
+       entry by entry by its generator (specification, section 17.4).
+     - tpd_locator (every S1, S3 and parity of every t = 2 code); tp_dec;
+       the locator proof (section 17.9), whose m = 8 rejection task does
+       not finish
+   * - DR22
+     - A longer L_ENG breaks the descriptor store's hand-over to the output
+       holder, which must hold block N+1 when E8 fires it while it fires N
+       itself at s_8 + L_ENG - 1. With L_ENG = 32 and back-to-back blocks
+       of T = 32, such as (32,21)^2, the hand-over fails on every pair.
+     - serious
+     - The output holder's deadline is its own firing, as for the stage
+       holders, and readers are granted lowest first. Every holder is full
+       at least 21 cycles before it fires at any L_ENG (specification,
+       sections 6.3 and 17.8).
+     - iter_seq (back-to-back 32-cycle blocks at N_MAX = 128, a_out_held
+       and a_wait_bound); link_t2; lat_store
