@@ -177,6 +177,18 @@ a known data corruption or a hang.
    * - Terminal sequencer size
      - ``pz_term_seq`` holds about 590 lines of logic in one file, close to
        the team's split limit.
+   * - Double-error-correcting components not closed
+     - The whole test suite, make coverage and a two-core CI run have not
+       run with these components. The top-level runs in Verilator are
+       several times slower than before them, so the two-core CI time is
+       expected to pass 60 minutes. make synth (+83.7 ps) and make
+       synth-term (+258.6 ps) ran before the field tables became constant
+       arrays and were not repeated after. Of the mutant rows drawn on the
+       new lines, three of eleven lie in control logic. The packing-lead
+       proof holds t at 1. The floating-point reference of (64,51)^2 is
+       weaker than the fixed-point model at 2.5 dB (BER 1.94e-3 against
+       1.70e-3), so its 0.25 dB check is a weak check. The README is not
+       yet brought up to date.
    * - Locator rejection at m = 8
      - The m8_reject task of the locator proof (Penzance-TPC
        specification, section 17.9) did not close within its 30-minute
