@@ -188,8 +188,9 @@ accuracy:
 
 # Every proof runs, then any result other than PASS fails the target. Each
 # .sby states its own mode and depth and a timeout, which counts as a failure.
-# A proof with tasks leaves a folder of its own next to the task folders, which
-# holds only sby's status database and is skipped.
+# Each task runs in a folder of its own with its own status database. Tasks of
+# one proof that shared a database cleared it under each other when they
+# started at once, and a passing task then ended with an error.
 FORMAL_BUILD  := $(abspath $(BUILD))/formal
 FORMAL_PROOFS := $(wildcard formal/*/*.sby)
 FORMAL_JOBS   ?= $(NPROC)
@@ -216,7 +217,7 @@ formal:
 	@echo "formal: $$(wc -l < $(FORMAL_BUILD)/runs) runs, $(FORMAL_JOBS) at a time"
 	@xargs -P $(FORMAL_JOBS) -L 1 sh -c '\
 	  run=$$1; name=$$(basename $$2 .sby); task=$${3#-}; echo "formal: $$run"; \
-	  cd $$(dirname $$2) && sby -f --prefix $(FORMAL_BUILD)/$$name $$name.sby $$task \
+	  cd $$(dirname $$2) && sby -f -d $(FORMAL_BUILD)/$$run $$name.sby $$task \
 	    > $(FORMAL_BUILD)/$$run.log 2>&1 || echo $$run >> $(FORMAL_BUILD)/failed' formal \
 	  < $(FORMAL_BUILD)/runs
 	@fail=0; \
