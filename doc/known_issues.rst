@@ -16,19 +16,18 @@ a known data corruption or a hang.
    * - Item
      - Reason
    * - CI time on two cores
-     - ``.ci/run`` took 3,196 s (53.3 minutes) on two cores against an aim
-       of 60 minutes (README, section 4), which leaves less than seven
-       minutes for the features still to come. The simulation builds are
-       2,511 of the test step's 3,899 CPU seconds. The register testbench
-       is built four times (three link sizes and the terminal build) at 78
-       to 191 CPU seconds each, and the link top three times (N_MAX = 128,
-       64 and 32) at 198 to 355. The simulator compiles every test's design
-       again, because its cache is not used with a random two-state start
-       (tools/README.rst). One Verilator build of the terminal register
-       testbench failed once with invalid precompiled headers while a
-       second identical build ran at the same time, outside CI. It was not
-       reproduced, and within one run the test runner builds each top and
-       file list once.
+     - ``.ci/run`` took 3,485 s (58.1 minutes) on two cores against an aim
+       of 60 minutes (README, section 4), which leaves less than two
+       minutes for the features still to come. Layout jobs on the other
+       cores slowed its test step by about a third, so a two-core machine
+       of its own should take less, but no such run was made. The
+       simulation builds are 2,555 of the test step's 4,404 CPU seconds, and
+       the link top alone is built three times (N_MAX = 128, 64 and 32) at
+       287 to 477 CPU seconds. Every testbench but the register bench still
+       copies its tasks into each call, which costs most in the selector
+       and pattern decoder benches. The simulator compiles every test's
+       design again, because its cache is not used with a random two-state
+       start (tools/README.rst).
    * - Hold margin in layout (make pnr)
      - Every unit meets hold at both corners, but only lat_ctrl keeps the
        margin that the hold repair aims at (20 ps, 40 ps on out_release).
