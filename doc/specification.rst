@@ -477,14 +477,14 @@ beat with the sink ready, is therefore the same for every code:
          = 2 + 10 + 8*32 + 8*520 + 194 = 4,622 cycles at N_MAX = 128.
 
 This meets the requirement of at most 5,000 cycles for (128,120) at four
-iterations with 404 cycles of margin. L_OUT must cover more than the first
+iterations with 378 cycles of margin. L_OUT must cover more than the first
 beat. The reader delivers one row word per cycle, and rows whose
 information bits fill only part of their words give fewer than one packed
 beat per read. Every beat j of a frame must still be packed by due + j. At
 N_MAX = 128 the worst case is the (128,120) column code with s1 = 1 and the
-(128,120) row code with s2 = 31 (89 information bits over four words per
-row), whose last beat is packed 160 cycles after the read starts.
-L_OUT = 168 adds the release and FIFO pipeline.
+(128,113) row code with s2 = 31, whose packing lead is 184 cycles, and
+L_OUT = 194 adds the read, the release and eight cycles of margin
+(section 8.5).
 
 A link top built at a smaller N_MAX takes every term of the formula from its
 own size, with L_COMB = B_MAX + 6, L_ENG = B_MAX + 28, L_TP = T_MAX + 8 and
@@ -1467,7 +1467,7 @@ latency L of the shadow configuration, L <= L_TOTAL <= L + P_MAX.
 Build      L                                                   P_MAX
 =========  ==================================================  =========
 link       L_LINK (section 6.2), for every configuration       1,024
-terminal   L_TERM = 16 + (2I - 1)*K*T + 32 + 2,056 + L_OUT_T   65,536
+terminal   L_TERM = 16 + (2I - 1)*K*T + 36 + 2,056 + L_OUT_T   65,536
 =========  ==================================================  =========
 
 In L_TERM, T = 32*Br*Bc with Br = ceil((n2 - s2)/32) and
@@ -1746,7 +1746,7 @@ of the sequencer cover every L_ENG below 64 cycles, since passes start at
 least 32 cycles apart. Blocks between the descriptor hand-over and the end
 of their frame number at most (L_TP + L_OUT_T + P_MAX + T_MAX)/64 + 4, about
 1,100, which sizes the output stage's queues. Its release buffer holds
-38,121 beats of 32 bits (section 8.7), and its output transpose 16 banks of
+38,152 beats of 32 bits (section 8.7), and its output transpose 16 banks of
 256 words of 32 bits on 256x32 macros (section 8.3).
 
 14 Encoder
@@ -2200,10 +2200,10 @@ each block, and drives ``m_axis``. Its parameters are listed below.
 Parameter    Link default                         Terminal top passes
 ===========  ===================================  ==============================
 N_MAX        LINK_N_MAX (128)                     TERM_N_MAX (256)
-L_OUT        L_OUT of N_MAX, section 8.5 (168)    L_OUT of N_MAX (339)
+L_OUT        L_OUT of N_MAX, section 8.5 (194)    L_OUT of N_MAX (400)
 P_MAX        LINK_P_MAX (1,024)                   TERM_P_MAX (65,536)
-BEAT_DEPTH   L_OUT + P_MAX + 64                   section 8.7 (38,121)
-BLOCK_DEPTH  (L_TP + L_OUT + P_MAX)/32 + 2        section 8.7 (1,097)
+BEAT_DEPTH   L_OUT + P_MAX + 64                   section 8.7 (38,152)
+BLOCK_DEPTH  (L_TP + L_OUT + P_MAX)/32 + 2        section 8.7 (1,098)
 FIFO_DEPTH   64                                   64
 MACRO_BITS   4,096                                4,096
 ===========  ===================================  ==============================
