@@ -284,9 +284,12 @@ module pz_enc
     end
   end
 
+  // The free entry at the tail is written in every cycle that the ring has
+  // space, and a push only moves the tail past it. The write enable then
+  // comes from registers alone, off the late path from the source's valid.
   always_ff @(posedge clk) begin
     for (int i = 0; i < WORDS; i++) begin
-      if (push && tail_q == PTR_W'(i)) begin
+      if (space && tail_q == PTR_W'(i)) begin
         word_q[i]       <= push_data;
         word_sob_q[i]   <= push_sob;
         word_shape_q[i] <= start_shape;
