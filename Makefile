@@ -284,7 +284,6 @@ pnr-%: SYNTH_SDC     = syn/pnr/pz_pnr.sdc
 pnr-%: SYNTH_DIR     = $(PNR_DIR)/$*/syn
 pnr-%: SYNTH_STAGES  = $(PNR_DIR)/$*/syn/stages
 pnr-%: SYNTH_THREADS = 2
-pnr-%: SYNTH_COPIES  =
 pnr-%: SYNTH_FILES   = $(if $(filter term_seq,$*),$(TERM_FILES),$(LINK_FILES))
 
 pnr-%:

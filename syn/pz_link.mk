@@ -12,13 +12,6 @@ SYNTH_RESET   := rst_n
 SYNTH_DIR     := $(BUILD)/syn
 SYNTH_THREADS ?= 4
 
-# Each engine's input context register feeds alpha to the multipliers of all
-# 32 lanes. Copies of it, each read by at most 32 cells, keep that fan-out
-# off the age-2 path of the full builds. The units laid out one by one hold
-# no engine input register and take no copies, so their netlists stay paired
-# register for register with the RTL.
-SYNTH_COPIES := 32 *u_engine.a1_ctx*
-
 # Every array above this size sits behind the RAM wrapper on macros.
 SYNTH_MEMORY_MAX_BITS := 4096
 
