@@ -34,12 +34,6 @@ if {[dict exists $option -params]} {
 read_rtl -top [dict get $option -top] -ignore_assertions {*}$parameters [dict get $option -files]
 read_sdc [dict get $option -sdc]
 
-# Registers copied for their fan-out, as a reader limit and name patterns
-if {[dict exists $option -copies]} {
-  set copies [dict get $option -copies]
-  set_register_copies -max_fanout [lindex $copies 0] {*}[lrange $copies 1 end]
-}
-
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------

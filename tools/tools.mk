@@ -48,7 +48,6 @@ set -o pipefail; gatesyn tools/synth.tcl \
   -threads     $(SYNTH_THREADS) \
   $(if $(SYNTH_PARAMS),-params "$(SYNTH_PARAMS)") \
   $(if $(SYNTH_STAGES),-stages $(SYNTH_STAGES)) \
-  $(if $(SYNTH_COPIES),-copies "$(SYNTH_COPIES)") \
   2>&1 | tee $(SYNTH_DIR)/synth.log
 @for report in $(SYNTH_REPORTS); do \
   test -s $(SYNTH_DIR)/$$report || { echo "synth: FAIL, $$report is missing"; exit 1; }; \
