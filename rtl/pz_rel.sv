@@ -139,16 +139,15 @@ module pz_rel
   logic [CORRECTIONS-1:0][CORRECTIONS-1:0] slot_same;
   logic [CORRECTIONS-1:0][PATTERNS-1:0] hit;
 
+  // One comparator serves both orders. The mirror is assigned in the same
+  // pass, because the simulator otherwise keeps the index arithmetic of every
+  // pair and evaluates all of it each cycle.
   always_comb begin
     for (int a = 0; a < CORRECTIONS; a++) begin
-      for (int b = 0; b < CORRECTIONS; b++) begin
-        // one comparator serves both orders
-        int low;
-        int high;
-        low = a < b ? a : b;
-        high = a < b ? b : a;
-        slot_same[a][b] = in_extra[low] && in_extra[high] &&
-            in_extra_pos[low] == in_extra_pos[high];
+      slot_same[a][a] = in_extra[a];
+      for (int b = a + 1; b < CORRECTIONS; b++) begin
+        slot_same[a][b] = in_extra[a] && in_extra[b] && in_extra_pos[a] == in_extra_pos[b];
+        slot_same[b][a] = slot_same[a][b];
       end
     end
     for (int e = 0; e < CORRECTIONS; e++) begin
@@ -571,41 +570,51 @@ module pz_rel
   // as a synchronous use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
 
+  // The checking functions below set a flag and never return from inside a
+  // loop. The simulator unrolls such a loop into nested code about twice the
+  // size, and evaluates it for every engine on every cycle.
+
   // Copies of one position, from several patterns or from an LRP and a
   // correction, must give the lane lookup one F and one flip.
   function automatic logic entries_agree(input rel_entry_t [ENTRIES-1:0] all,
                                          input logic [ENTRIES-1:0] present);
+    logic agree;
+    agree = 1'b1;
     for (int a = 0; a < ENTRIES; a++) begin
       for (int b = a + 1; b < ENTRIES; b++) begin
         if (present[a] && present[b] && all[a].pos == all[b].pos &&
             (all[a].on != all[b].on || all[a].flip != all[b].flip ||
              all[a].on && all[a].f != all[b].f)) begin
-          return 1'b0;
+          agree = 1'b0;
         end
       end
     end
-    return 1'b1;
+    return agree;
   endfunction
 
   function automatic logic differs_anywhere(input logic [ENTRIES-1:0][PATTERNS-1:0] differ,
                                             input logic [PAT_W-1:0] index);
+    logic differs;
+    differs = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (differ[e][index]) begin
-        return 1'b1;
+        differs = 1'b1;
       end
     end
-    return 1'b0;
+    return differs;
   endfunction
 
   // an absent entry must stay out of the lane lookup
   function automatic logic absent_quiet(input rel_entry_t [ENTRIES-1:0] all,
                                         input logic [ENTRIES-1:0] present);
+    logic quiet;
+    quiet = 1'b1;
     for (int e = 0; e < ENTRIES; e++) begin
       if (!present[e] && (all[e].on || all[e].flip)) begin
-        return 1'b0;
+        quiet = 1'b0;
       end
     end
-    return 1'b1;
+    return quiet;
   endfunction
 
   // Slots of a valid candidate name distinct positions off the valid LRPs,
@@ -613,30 +622,34 @@ module pz_rel
   function automatic logic slots_apart(input logic [LRPS-1:0] set_valid,
                                        input logic [LRPS-1:0][POS_W-1:0] set_pos,
                                        input cand_t [PATTERNS-1:0] cands);
+    logic apart;
+    apart = 1'b1;
     for (int t = 0; t < PATTERNS; t++) begin
       for (int i = 0; i < CORR_SLOTS; i++) begin
         if (cands[t].valid && cands[t].extra[i]) begin
           for (int j = 0; j < LRPS; j++) begin
             if (set_valid[j] && set_pos[j] == cands[t].extra_pos[i]) begin
-              return 1'b0;
+              apart = 1'b0;
             end
           end
           if (i > 0 && cands[t].extra[0] && cands[t].extra_pos[0] == cands[t].extra_pos[i]) begin
-            return 1'b0;
+            apart = 1'b0;
           end
         end
       end
     end
-    return 1'b1;
+    return apart;
   endfunction
 
   function automatic logic any_entry_on(input rel_entry_t [ENTRIES-1:0] all);
+    logic on;
+    on = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (all[e].on) begin
-        return 1'b1;
+        on = 1'b1;
       end
     end
-    return 1'b0;
+    return on;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -763,15 +776,17 @@ module pz_rel
   function automatic logic shared_position(input rel_entry_t [CORRECTIONS-1:0] extra,
                                            input logic [CORRECTIONS-1:0] present,
                                            input logic other_slot);
+    logic shared;
+    shared = 1'b0;
     for (int a = 0; a < CORRECTIONS; a++) begin
       for (int b = a + 1; b < CORRECTIONS; b++) begin
         if (present[a] && present[b] && a / CORR_SLOTS != b / CORR_SLOTS &&
             extra[a].pos == extra[b].pos && (a % CORR_SLOTS != b % CORR_SLOTS) == other_slot) begin
-          return 1'b1;
+          shared = 1'b1;
         end
       end
     end
-    return 1'b0;
+    return shared;
   endfunction
 
   logic [      PAT_W-1:0] d6_best_index;
