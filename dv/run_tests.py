@@ -158,6 +158,33 @@ def build_name(test):
 UNOPTIMIZED_BYTES = int(os.environ.get("VERILATOR_O0_BYTES", 6_000_000))
 
 
+def find_clang():
+    """Returns the newest clang++ on the PATH, or None."""
+    found = {}
+    for folder in os.environ.get("PATH", "").split(os.pathsep):
+        for path in Path(folder or ".").glob("clang++*"):
+            match = re.fullmatch(r"clang\+\+(?:-(\d+))?", path.name)
+            if match and os.access(path, os.X_OK):
+                found.setdefault(int(match.group(1) or 0), str(path))
+    return found[max(found)] if found else None
+
+
+# The C++ of the tops compiles in about half the CPU time under clang as under
+# gcc at -O0, and in three quarters at -O1, and runs as fast. VERILATOR_CXX
+# names another compiler, and VERILATOR_CXX=c++ keeps the default one.
+CLANG = os.environ.get("VERILATOR_CXX") or find_clang()
+
+
+def compiler_flags():
+    """Returns the make variables that select the compiler of the models."""
+    if not CLANG or Path(CLANG).name == "c++":
+        return []
+    # Coroutines of the timing runtime need C++20 under clang, and gcc's
+    # warning switches in the runtime's defaults are unknown to it.
+    return [f"CXX={CLANG}", f"LINK={CLANG}", "CFG_CXXFLAGS_COROUTINES=-std=c++20",
+            "CFG_CXXFLAGS_NO_UNUSED=-faligned-new -w"]
+
+
 def runtime_objects(obj, top):
     """Returns the object files of the Verilator runtime that a build links."""
     text = (obj / f"V{top}_classes.mk").read_text()
@@ -209,10 +236,11 @@ def build_verilator(test, root, build, timeout, threads=None, runs=1):
                 command = ["make", "-C", str(obj), "-f", f"V{test['top']}.mk", "-j", jobs,
                            f"OPT_FAST={level}", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0",
                            "-o", f"{header}.fast.gch", "-o", f"{header}.slow.gch",
-                           "VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
+                           "VK_PCH_I_FAST=", "VK_PCH_I_SLOW=", *compiler_flags()]
                 env = None
                 with open(obj / "build.log", "a") as out:
-                    out.write(f"\nper-cycle C++ {fast} bytes, {runs} test(s): OPT_FAST={level}\n")
+                    out.write(f"\nper-cycle C++ {fast} bytes, {runs} test(s): OPT_FAST={level}, "
+                              f"compiler {CLANG or 'c++'}\n")
 
                 # Every build compiles the same Verilator runtime, so with ccache
                 # present it is compiled once a run. The builds take turns at it,
