@@ -663,28 +663,30 @@ module pz_rel
     logic gamma;
   } line_kind_t;
 
-  line_kind_t               d6_kind;
-  line_kind_t               kind_held;
-  line_kind_t               kind_now;
-  line_kind_t               o2_kind;
-  logic                     d6_gap;
-  logic       [  LANES-1:0] out_gap;
-  logic       [  LANES-1:0] out_fixed;
+  line_kind_t             d6_kind;
+  line_kind_t             kind_held;
+  line_kind_t             kind_now;
+  line_kind_t             o2_kind;
+  logic                   d6_gap;
+  logic       [LANES-1:0] out_gap;
+  logic       [LANES-1:0] out_fixed;
 
   // read by the soft value's cover checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  line_kind_t               out_kind;
+  line_kind_t             out_kind;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic       [ENTRIES-1:0] d6_present;
-  logic                     d3_best_differs;
+  logic                   d3_best_differs;
+  logic                   d6_agree;
+  logic                   d6_quiet;
+  logic                   d6_shared_same;
+  logic                   d6_shared_cross;
 
   assign d3_best_differs = differs_anywhere(d3_carry.differ, d3_carry.best.index);
   assign kind_now = beat_req.sol ? d6_kind : kind_held;
   assign d6_gap = any_entry_on({d6_dec.extra, d6_dec.lrp});
 
   always_ff @(posedge clk) begin
-    d6_present       <= {d5_carry.extra, d5_carry.lrp_valid};
     d6_kind.codeword <= !d5_carry.best.none;
     d6_kind.gamma    <= d5_carry.ctx.rule == RULE_SIMPLIFIED && d5_carry.ctx.syn_zero;
     if (beat_valid && beat_req.sol) begin
@@ -694,6 +696,22 @@ module pz_rel
     out_kind  <= o2_kind;
     out_gap   <= o2_gap;
     out_fixed <= o2_fixed;
+  end
+
+  // The checks of the decision record are formed as the record is loaded,
+  // and only for a valid line. Their pair loops, evaluated on every cycle,
+  // took up to half of a terminal top run in the simulator.
+  always_ff @(posedge clk) begin
+    if (d5_valid) begin
+      d6_agree <= entries_agree(
+          {dec_next.extra, dec_next.lrp}, {d5_carry.extra, d5_carry.lrp_valid}
+      );
+      d6_quiet <= absent_quiet(
+          {dec_next.extra, dec_next.lrp}, {d5_carry.extra, d5_carry.lrp_valid}
+      );
+      d6_shared_same <= shared_position(dec_next.extra, d5_carry.extra, 1'b0);
+      d6_shared_cross <= shared_position(dec_next.extra, d5_carry.extra, 1'b1);
+    end
   end
 
   default disable iff (!rst_n);
@@ -709,10 +727,10 @@ module pz_rel
   assert property (line_valid |-> slots_apart(line_req.lrp.valid, line_req.lrp.pos, line_req.cand));
 
   a_entries_agree :
-  assert property (d6_valid |-> entries_agree({d6_dec.extra, d6_dec.lrp}, d6_present));
+  assert property (d6_valid |-> d6_agree);
 
   a_absent_quiet :
-  assert property (d6_valid |-> absent_quiet({d6_dec.extra, d6_dec.lrp}, d6_present));
+  assert property (d6_valid |-> d6_quiet);
 
   // Cd never differs from itself
   a_best_not_other :
@@ -820,10 +838,10 @@ module pz_rel
   cover property (d6_valid && |d6_slot_on && d6_simplified);
 
   c_shared_same_slot :
-  cover property (d6_valid && shared_position(d6_dec.extra, d6_present[ENTRIES-1:LRPS], 1'b0));
+  cover property (d6_valid && d6_shared_same);
 
   c_shared_cross_slot :
-  cover property (d6_valid && shared_position(d6_dec.extra, d6_present[ENTRIES-1:LRPS], 1'b1));
+  cover property (d6_valid && d6_shared_cross);
 
   // another pattern's entry carries a flip of Cd
   c_flip_copy :
