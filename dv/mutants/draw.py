@@ -25,6 +25,12 @@ the other kind.
 With --changed REV, the named units may already hold rows. Each takes one
 row, as with --each, drawn only from the lines that differ from revision
 REV, so that a feature's new logic gets rows of its own.
+
+With --kind, every named unit draws a line of that kind, and a unit
+without one stops the draw. With --decisions, a line that decides also
+counts as control: a comparison, a logical operator, or the condition of an
+if, case or ?: select. Loop headers, generate conditions and elaboration
+messages stay data. A line that already holds a row is never drawn again.
 """
 
 import argparse
@@ -49,6 +55,8 @@ CONTROL = re.compile(r"state|valid|ready|count|last|start|abort|busy|done|enable
 SKIP = re.compile(r"^\s*(//|/\*|\*|`|import|module|endmodule|input|output|inout|logic|wire|"
                   r"localparam|parameter|typedef|genvar|function|endfunction|task)|"
                   r"assert|assume|cover|property|\bif\s*\(\s*!\s*rst_n\s*\)|\$past|\$rose|\$fell|\$stable|\|->|\|=>")
+DECISION = re.compile(r"==|!=|(?<=\s)[<>]=?(?=\s)|&&|\|\||(?:^|[\s(])!(?!=)|\?|\b(if|case)\s*\(")
+STRUCTURE = re.compile(r"\bfor\s*\(|\bbegin\s*:|\$(error|fatal|warning|info|display)\b")
 
 # -----------------------------------------------------------------------------
 # Operators, in fixed order
@@ -102,7 +110,7 @@ OPERATORS = [
 # -----------------------------------------------------------------------------
 
 
-def candidates(path):
+def candidates(path, decisions=False):
     """Yields (line number, kind, text) for each line that an operator changes.
 
     Lines of simulation-only blocks and the continuation lines of a property
@@ -130,7 +138,8 @@ def candidates(path):
             opened = opened or begins > 0
             if opened and depth <= 0 or not opened and code.rstrip().endswith(";"):
                 in_flop = False
-        kind = "control" if was_flop or CONTROL.search(code) else "data"
+        decides = decisions and DECISION.search(code) and not STRUCTURE.search(code)
+        kind = "control" if was_flop or CONTROL.search(code) or decides else "data"
         if code.strip() and not SKIP.search(code) and \
                 any(apply(code) for _, apply in OPERATORS):
             yield number, kind, text
@@ -185,7 +194,13 @@ def main():
     parser.add_argument("--each", action="store_true", help="one row for every named unit")
     parser.add_argument("--changed", metavar="REV",
                         help="one row for every named unit, from its lines changed since REV")
+    parser.add_argument("--kind", choices=("control", "data"),
+                        help="every named unit draws a line of this kind")
+    parser.add_argument("--decisions", action="store_true",
+                        help="count comparisons, logical operators and conditions as control")
     args = parser.parse_args()
+    if args.kind and not (args.each or args.changed):
+        sys.exit("mutants-draw: --kind needs --each or --changed")
     args.each = args.each or bool(args.changed)
 
     rows = list(csv.DictReader(TABLE.open())) if TABLE.exists() else []
@@ -196,7 +211,10 @@ def main():
     if not units:
         sys.exit("mutants-draw: no unit RTL yet, nothing drawn")
 
-    lines = {unit: list(candidates(path)) for unit, path in units.items()}
+    lines = {unit: list(candidates(path, args.decisions)) for unit, path in units.items()}
+    taken = {(row["file"], row["old"]) for row in rows}
+    for unit, path in units.items():
+        lines[unit] = [item for item in lines[unit] if (str(path), item[2]) not in taken]
     tests = run_tests.read_tests("dv/tests.list")
     for row in rows:
         if not row["test"] and row["unit"] in units:
@@ -234,10 +252,13 @@ def main():
         drawn = []
         for index, unit in enumerate(order):
             kinds = ["control", "data"] if index < math.ceil(len(order) / 2) else ["data", "control"]
+            if args.kind:
+                kinds = [args.kind]
             kind = next((kind for kind in kinds
                          if any(found == kind for _, found, _ in lines[unit])), None)
             if kind is None:
-                sys.exit(f"mutants-draw: {unit} has no line that an operator changes")
+                sys.exit(f"mutants-draw: {unit} has no {' or '.join(kinds)} line that an "
+                         "operator changes")
             drawn += shuffle([f"{unit}:{number}" for number, found, _ in lines[unit]
                               if found == kind], 1)
 
