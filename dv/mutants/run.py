@@ -4,8 +4,10 @@
 # =============================================================================
 """Applies each table row of a joined unit to a copy of rtl/ and runs its test.
 
-Only a failing test kills a mutant. A mutant that does not build, whose line
-is gone or that reaches the wall-clock limit is reported and fails the target.
+Only a failing test kills a mutant. A mutant builds when both Verilator's lint
+and slang take it with its test's files. A mutant that does not build, whose
+line is gone or that reaches the wall-clock limit is reported and fails the
+target.
 A survivor fails it too unless its status is waived or equivalent, with a
 reason, and at most two rows are waived.
 """
@@ -69,6 +71,12 @@ def run_mutant(row, tests, build, timeout):
                            "--timing", "-f", test["files"], "--top-module", test["top"]],
                           cwd=root, capture_output=True)
     if lint.returncode != 0:
+        return "build error"
+    # Verilator accepts some constant-function faults, such as an index past
+    # the end of a vector, that the lint's and synthesis's reader refuse.
+    elaborate = subprocess.run(["slang", "-q", "-f", test["files"], "--top", test["top"]],
+                               cwd=root, capture_output=True)
+    if elaborate.returncode != 0:
         return "build error"
     # The simulator compiles and runs at once; Verilator only where the test needs it.
     simulators = ("verilator",) if test["only"] else ("sim",)
