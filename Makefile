@@ -165,14 +165,20 @@ mutants: vectors
 # MUTANT_UNITS names units without rows that a draw takes again, and
 # MUTANT_EACH=1 gives each of them one row instead of its share.
 # MUTANT_CHANGED=REV gives each named unit one row from its lines changed
-# since REV, whether or not it holds rows.
-MUTANT_UNITS   ?=
-MUTANT_EACH    ?=
-MUTANT_CHANGED ?=
+# since REV, whether or not it holds rows. MUTANT_KIND=control or data makes
+# every named unit draw a line of that kind, and MUTANT_DECISIONS=1 counts
+# comparisons, logical operators and conditions as control.
+MUTANT_UNITS     ?=
+MUTANT_EACH      ?=
+MUTANT_CHANGED   ?=
+MUTANT_KIND      ?=
+MUTANT_DECISIONS ?=
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py $(if $(MUTANT_EACH),--each) \
-	  $(if $(MUTANT_CHANGED),--changed $(MUTANT_CHANGED)) $(MUTANT_UNITS)
+	  $(if $(MUTANT_CHANGED),--changed $(MUTANT_CHANGED)) \
+	  $(if $(MUTANT_KIND),--kind $(MUTANT_KIND)) $(if $(MUTANT_DECISIONS),--decisions) \
+	  $(MUTANT_UNITS)
 
 # Lines, branches and the test plan's cover points of the last make test. It
 # fails below 90 % or on a cover point not reached.
