@@ -36,11 +36,11 @@ class Schedule:
 
 
 # Double-error-correcting codes give competitor gaps of six positions or more,
-# and the unsaturated W then outgrows R at alpha = 0.5: on (64,51)^2 the
-# default schedule stops falling below BER 5e-3. This one was the best of a
-# coarse sweep of alpha and beta at 2.25, 2.5 and 2.75 dB on that code.
-SCHEDULE_T2 = Schedule(alpha=(0.0, 0.2, 0.35, 0.35, 0.35, 0.35, 0.35, 0.35),
-                       beta=(1.0, 1.45, 1.75, 1.75, 1.75, 1.75, 1.75, 1.75))
+# so an unsaturated W grows by about alpha*5 times R' in each half-iteration
+# and locks in wrong decisions at alpha = 0.5. Alpha 0.4 from the third
+# half-iteration keeps that growth in check. It was the best of a sweep of
+# alpha and beta on (64,51)^2 at 2.5 dB, and the beta is that of the default.
+SCHEDULE_T2 = Schedule(alpha=(0.0, 0.2, 0.4, 0.4, 0.4, 0.4, 0.4, 0.4))
 
 
 def half_iteration(r_lines, w_lines, code, short, offset, patterns, rule, alpha, beta, gamma):
