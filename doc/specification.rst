@@ -2875,22 +2875,66 @@ library's BCH decoder by this rule.
 -------------------
 
 The floating-point Chase-Pyndiah model, against which the fixed-point model
-is measured, runs the t = 2 codes with the schedule below. With the schedule
-it uses for the t = 1 codes (alpha = 0.5 from the third half-iteration) its
-unsaturated W outgrows R on these codes, and the error rate of (64,51)^2
-stays above 5e-3 at 2.5 and 2.75 dB. The fixed-point model keeps the reset values of
-alpha, beta and gamma.
+is measured, runs the search, decision and reliability steps of section 17.3
+on real values, with no rounding and no saturation. Given the R' that a
+fixed-point engine formed, in units of the quantizer step, it gives the same
+candidates, metrics, decision and F, and the same W wherever the fixed-point
+F and W are not saturated. This was checked on every half-iteration of
+eight noisy (64,51)^2 blocks for each rule, with and without shortening.
+The two models therefore differ only in the quantization of R, the
+saturation of R', W and F, and the schedule.
+
+The fixed-point model keeps the reset values of alpha, beta and gamma. The
+floating-point model runs the t = 2 codes with the schedule below, in which
+beta is in units of the symbol amplitude.
 
 ==============  ======  ======  ===========
 Half-iteration  1       2       3 to 8
 ==============  ======  ======  ===========
-alpha           0       0.2     0.35
-beta            1.0     1.45    1.75
+alpha           0       0.2     0.4
+beta            0.85    1.25    1.5
 ==============  ======  ======  ===========
+
+A competitor of a t = 2 candidate differs from it in six positions or more,
+so an unsaturated W grows by about 5*alpha times R' in every half-iteration.
+At alpha = 0.5, the schedule of the t = 1 codes, wrong decisions lock in,
+whereas the fixed-point model is held back by the saturation of W at 31. The
+table below gives the error rate on the same 1,000 blocks of (64,51)^2 at
+2.5 dB.
+
+==============================================  ===========
+Decoder                                         BER
+==============================================  ===========
+Fixed-point model                               1.56e-3
+Floating point, fixed-point schedule            5.45e-3
+The same, with W bounded at 31 steps            1.46e-3
+Floating point, alpha 0.35, beta 1.0 to 1.75    1.77e-3
+Floating point, schedule above                  1.35e-3
+==============================================  ===========
 
 ``make accuracy`` measures (64,51)^2 under the conditions of the accuracy
 target (16 patterns, four iterations, QPSK over AWGN, 2,000 blocks a point)
-and checks the gap at BER 1e-3 against the same 0.25 dB.
+and checks the gap at BER 1e-3 against the same 0.25 dB. Its two curves are
+given below.
+
+==============  ===========  ===========
+Eb/N0 (dB)      Floating     Fixed
+==============  ===========  ===========
+2.00            4.77e-2      5.30e-2
+2.25            1.55e-2      1.77e-2
+2.50            1.47e-3      1.70e-3
+2.75            7.27e-5      6.34e-5
+3.00            4.52e-5      1.10e-5
+==============  ===========  ===========
+
+BER 1e-3 is crossed at 2.532 dB in floating point and at 2.540 dB in fixed
+point, a gap of 0.008 dB. Above 2.75 dB the floating-point curve flattens.
+At 3.0 dB its 235 bit errors lie in 47 of the 2,000 blocks, three to six
+bits in each, where the fixed-point model has 57 in 11 blocks. With W bounded
+at 31 steps every one of those 47 blocks decodes, so the flattening is taken
+to come from the unsaturated W. The bound is not part of the model, because
+it cost 0.09e-3 at 2.5 dB on the blocks of the table above (1.44e-3 against
+1.35e-3).
 
 17.7 Shared definitions and interfaces
 --------------------------------------
