@@ -185,9 +185,10 @@ a known data corruption or a hang.
        arrays and were not repeated after. Of the mutant rows drawn on the
        new lines, three of eleven lie in control logic. The packing-lead
        proof holds t at 1. The floating-point reference of (64,51)^2 is
-       weaker than the fixed-point model at 2.5 dB (BER 1.94e-3 against
-       1.70e-3), so its 0.25 dB check is a weak check. The README is not
-       yet brought up to date.
+       ahead of the fixed-point model by only 0.008 dB at BER 1e-3, and
+       behind it at 3.0 dB (4.52e-5 against 1.10e-5), where its unsaturated
+       W leaves a few errors uncorrected, so its 0.25 dB check is still a
+       weak check. The README is not yet brought up to date.
    * - Locator rejection at m = 8
      - The m8_reject task of the locator proof (Penzance-TPC
        specification, section 17.9) did not close within its 30-minute
