@@ -36,10 +36,9 @@ class Schedule:
 
 
 # Double-error-correcting codes give competitor gaps of six positions or more,
-# so an unsaturated W grows by about alpha*5 times R' in each half-iteration
-# and locks in wrong decisions at alpha = 0.5. Alpha 0.4 from the third
-# half-iteration keeps that growth in check. It was the best of a sweep of
-# alpha and beta on (64,51)^2 at 2.5 dB, and the beta is that of the default.
+# so an unsaturated W grows fast and locks in wrong decisions at alpha = 0.5.
+# Alpha 0.4 with the default beta was the best of a sweep of both on
+# (64,51)^2 at 2.5 dB.
 SCHEDULE_T2 = Schedule(alpha=(0.0, 0.2, 0.4, 0.4, 0.4, 0.4, 0.4, 0.4))
 
 
