@@ -33,9 +33,9 @@ def stage_lines(cfg, ebn0, blocks, seed):
         contexts = grid.stage_contexts(cfg, stage)
         live = [line for line, context in enumerate(contexts) if not context.void]
         context = contexts[live[0]]
+        w = np.zeros_like(r) if stage == 1 else kept[stage - 2][0]
         r_lines = grid.to_lines(r, stage)[:, live].reshape(-1, context.width)
-        w_lines = (np.zeros_like(r_lines) if stage == 1
-                   else grid.to_lines(kept[stage - 2][0], stage)[:, live].reshape(-1, context.width))
+        w_lines = grid.to_lines(w, stage)[:, live].reshape(-1, context.width)
         out_w, out_d, detail = engine.decode_lines(r_lines, w_lines, context, detail=True)
         yield stage, context, detail.rp, out_w, out_d, detail
 
