@@ -2898,19 +2898,12 @@ beta            0.85    1.25    1.5
 A competitor of a t = 2 candidate differs from it in six positions or more,
 so an unsaturated W grows by about 5*alpha times R' in every half-iteration.
 At alpha = 0.5, the schedule of the t = 1 codes, wrong decisions lock in,
-whereas the fixed-point model is held back by the saturation of W at 31. The
-table below gives the error rate on the same 1,000 blocks of (64,51)^2 at
-2.5 dB.
-
-==============================================  ===========
-Decoder                                         BER
-==============================================  ===========
-Fixed-point model                               1.56e-3
-Floating point, fixed-point schedule            5.45e-3
-The same, with W bounded at 31 steps            1.46e-3
-Floating point, alpha 0.35, beta 1.0 to 1.75    1.77e-3
-Floating point, schedule above                  1.35e-3
-==============================================  ===========
+whereas the fixed-point model is held back by the saturation of W at 31.
+The schedule above was chosen by a sweep of alpha and beta at 2.5 dB, on
+500 to 1,000 blocks a setting, made by hand with scripts that the repository
+does not hold, so its figures are not given here. It is tuned at the
+operating point of the accuracy check, which strengthens the reference there
+and makes the check stricter, not looser.
 
 ``make accuracy`` measures (64,51)^2 under the conditions of the accuracy
 target (16 patterns, four iterations, QPSK over AWGN, 2,000 blocks a point)
@@ -2930,11 +2923,11 @@ Eb/N0 (dB)      Floating     Fixed
 BER 1e-3 is crossed at 2.532 dB in floating point and at 2.540 dB in fixed
 point, a gap of 0.008 dB. Above 2.75 dB the floating-point curve flattens.
 At 3.0 dB its 235 bit errors lie in 47 of the 2,000 blocks, three to six
-bits in each, where the fixed-point model has 57 in 11 blocks. With W bounded
-at 31 steps every one of those 47 blocks decodes, so the flattening is taken
-to come from the unsaturated W. The bound is not part of the model, because
-it cost 0.09e-3 at 2.5 dB on the blocks of the table above (1.44e-3 against
-1.35e-3).
+bits in each, where the fixed-point model has 57 in 11 blocks. In the hand
+sweep a bound on W removed these failures but lost at 2.5 dB, so the model
+keeps W unbounded. The reference is thus only just ahead of the fixed-point
+model at the crossing and behind it above 2.75 dB, and the 0.25 dB check of
+the t = 2 codes is a weak check.
 
 17.7 Shared definitions and interfaces
 --------------------------------------
