@@ -41,8 +41,11 @@ Checker                Bound to              Observes
 =====================  ====================  ==========================================
 ``pz_engine_cover``    ``pz_hi_engine``      line context, R and W in, W and D out
 ``pz_lrp_cover``       ``pz_lrp_sel``        reliabilities of a line and its LRP set
-``pz_decode_cover``    ``pz_tp_dec``         candidates of every pattern
-``pz_input_cover``     ``pz_in_fmt``         block starts, ends, aborts and reset
+``pz_decode_cover``    ``pz_tp_dec``         line syndromes, LRP set, code, shortening
+                                             and pattern count in, candidates of every
+                                             pattern out
+``pz_input_cover``     ``pz_in_fmt``         block starts with their configuration,
+                                             ends, aborts and reset
 ``pz_config_cover``    ``pz_regs``           configuration of every completed block,
                                              COMMIT writes
 ``pz_output_cover``    ``pz_out_stage``      descriptors, ``m_axis`` frames, overruns
@@ -60,10 +63,21 @@ bound, and observes ``m_axis`` with its soft sideband. The FILLING state of a
 buffer is not a port of ``pz_comb``, so ``pz_comb_cover`` rebuilds it from the
 take, the final check and the frame report of each buffer.
 
-Two checkers also assert what they can see. ``pz_engine_cover`` asserts that
+The reliability unit holds six cover points of its own, in the assertion
+section of ``pz_rel``, because the decision and the slots of its
+reliability entries are not seen at any port. They are listed in section
+2.2 under ``pz_rel``.
+
+Three checkers also assert what they can see. ``pz_engine_cover`` asserts that
 every shortened position leaves an engine with W = +31 and D = 0, and
 ``pz_lrp_cover`` asserts that no unselected position of a line is less
-reliable than the fourth LRP.
+reliable than the fourth LRP. ``pz_decode_cover`` builds each field from its
+polynomial, decodes every pattern of every line by the case table of the
+line's t (Penzance-TPC specification, section 4 and section 17.3), and
+asserts that each pattern's candidate is valid exactly when the table gives
+one and that a valid candidate has the LRP flips and extra positions the
+table gives. Its t = 2 cover points count a pattern only when the decoder
+gave that outcome.
 
 2.2 Points
 ----------
@@ -177,6 +191,66 @@ pz_comb_chk.c_combined_beat             link      link_comb_rules    a combined 
 pz_comb_chk.c_combined_beat             terminal  term_comb_rules    as above
 pz_comb_cover.c_reset_held              link      link_comb_reset    reset is asserted while a buffer is HELD
 pz_comb_cover.c_reset_held              terminal  term_comb_reset    as above
+pz_config_cover.cg_block.cp_row_t2      link      link_t2            every t = 2 code of the build is a block's row code
+pz_config_cover.cg_block.cp_row_t2      terminal  term_t2_codes      as above
+pz_config_cover.cg_block.cp_col_t2      link      link_t2            every t = 2 code of the build is a block's column code
+pz_config_cover.cg_block.cp_col_t2      terminal  term_t2_codes      as above
+pz_config_cover.cg_block.x_t            link      link_t2            every pair of row t and column t, so a block mixes
+                                                                     t = 1 and t = 2 both ways
+pz_config_cover.cg_block.x_t            terminal  term_t2_codes      as above
+pz_config_cover.c_t_change              link      link_t2            two completed blocks in a row differ in the t of a code
+pz_config_cover.c_t_change              terminal  term_t2_codes      as above
+pz_config_cover.c_t_back_to_back        link      link_t2            as c_t_change, with the second block starting T cycles
+                                                                     after the first, so ready was never low between them
+pz_engine_cover.c_t2_max_shortening     link      link_t2            a line of a t = 2 code with s = k - 1 enters an engine
+pz_engine_cover.c_t2_max_shortening     terminal  term_t2_codes      as above
+pz_engine_cover.c_t2_tied_lrp           link      link_t2            the fourth and fifth smallest reliabilities of a t = 2
+                                                                     line entering an engine are equal
+pz_engine_cover.c_t2_tied_lrp           terminal  term_t2_codes      as above
+pz_engine_cover.c_t2_saturated_line     link      link_t2            c_saturated_line on a line of a t = 2 code
+pz_engine_cover.c_t2_saturated_line     terminal  term_t2_codes      as above
+pz_decode_cover.c_t2_no_codeword        link      link_t2            no pattern of a t = 2 line yields a codeword
+pz_decode_cover.c_t2_no_codeword        terminal  term_t2_codes      as above
+pz_decode_cover.c_t2_on_flipped_lrp     link      link_t2            a correction of a valid t = 2 pattern falls on an LRP
+                                                                     that the pattern flips, and removes the flip
+pz_decode_cover.c_t2_on_flipped_lrp     terminal  term_t2_codes      as above
+pz_decode_cover.c_t2_shortened          link      link_t2            a t = 2 pattern locates a position below s and is
+                                                                     rejected
+pz_decode_cover.c_t2_shortened          terminal  term_t2_codes      as above
+pz_decode_cover.c_t2_s1_zero_s3         link      link_t2            a t = 2 pattern with S1 = 0 and S3 not 0 is rejected
+pz_decode_cover.c_t2_s1_zero_s3         terminal  term_t2_codes      as above
+pz_decode_cover.c_t2_trace_one          link      link_t2            a t = 2 pattern whose c has trace 1 is rejected
+pz_decode_cover.c_t2_trace_one          terminal  term_t2_codes      as above
+pz_decode_cover.c_t2_single_even        link      link_t2            a valid t = 2 pattern corrects one located error with
+                                                                     even parity, then n-1
+pz_decode_cover.c_t2_single_even        terminal  term_t2_codes      as above
+pz_decode_cover.c_t2_pair               link      link_t2            a valid t = 2 pattern corrects two located errors
+pz_decode_cover.c_t2_pair               terminal  term_t2_codes      as above
+pz_decode_cover.c_t2_pair_odd           link      link_t2            a t = 2 pattern locates two errors with odd parity and
+                                                                     is rejected
+pz_decode_cover.c_t2_pair_odd           terminal  term_t2_codes      as above
+pz_decode_cover.c_t2_same_codeword      link      link_t2            two valid patterns of a t = 2 line have the same flips
+pz_decode_cover.c_t2_same_codeword      terminal  term_t2_codes      as above
+pz_input_cover.c_t2_abort_then_good     link      link_t2            c_abort_then_good after the abort of a block with a
+                                                                     t = 2 code
+pz_input_cover.c_t2_abort_then_good     terminal  term_t2_errors     as above
+pz_output_cover.c_t2_cut_middle         link      link_t2            an overrun cuts a frame of a t = 2 block after its first
+                                                                     beat
+pz_output_cover.c_t2_cut_middle         terminal  term_t2_errors     as above
+pz_output_cover.c_t2_cut_first          terminal  term_t2_errors     an overrun drops a t = 2 block at its first beat
+pz_rel.c_cd_two_corrections             link      link_t2            the decision Cd flips two positions outside the LRPs
+pz_rel.c_cd_two_corrections             terminal  term_t2_codes      as above
+pz_rel.c_slot1_gap_competitor           link      link_t2            a slot 1 correction carries a reliability entry under
+                                                                     the competitor rule
+pz_rel.c_slot1_gap_competitor           terminal  term_t2_codes      as above
+pz_rel.c_slot1_gap_simplified           link      link_t2            as above, under the simplified rule
+pz_rel.c_slot1_gap_simplified           terminal  term_t2_codes      as above
+pz_rel.c_shared_same_slot               link      link_t2            two patterns correct one position in the same slot
+pz_rel.c_shared_same_slot               terminal  term_t2_codes      as above
+pz_rel.c_shared_cross_slot              link      link_t2            two patterns correct one position in different slots
+pz_rel.c_shared_cross_slot              terminal  term_t2_codes      as above
+pz_rel.c_flip_copy                      link      link_t2            another pattern's correction entry carries a flip of Cd
+pz_rel.c_flip_copy                      terminal  term_t2_codes      as above
 ======================================  ========  =================  ========================================================
 
 The terminal build has no encoder, and the rule on lowering the total
@@ -332,6 +406,36 @@ term_t2_errors   aborts at the first, a middle and the last beat of (64,51) by
                  frames of (64,51)^2 cut in the middle and dropped at the first
                  beat
 ===============  ================================================================
+
+The cases that the t = 2 codes must reach at both tops are listed below,
+with the test that runs each and the cover point of section 2.2 that shows
+it reached in the design. A terminal block waits for the pipeline to drain
+before a new configuration, so a change of t there is checked for its own
+latency and not back to back.
+
+=================================  ==============  ==============  ====================================
+Case                               Link            Terminal        Cover point
+=================================  ==============  ==============  ====================================
+every t = 2 code, row and column   link_t2         term_t2_codes   ``cg_block.cp_row_t2``,
+                                                                   ``cg_block.cp_col_t2``
+t = 1 and t = 2 in one block       link_t2         term_t2_codes   ``cg_block.x_t``
+change between t = 1 and t = 2     link_t2         term_t2_codes   ``c_t_change``, and
+                                                                   ``c_t_back_to_back`` (link)
+s = k - 1                          link_t2         term_t2_codes   ``c_t2_max_shortening``
+tied LRPs                          link_t2         term_t2_codes   ``c_t2_tied_lrp``
+line with no codeword              link_t2         term_t2_codes   ``c_t2_no_codeword``
+R' and W saturated                 link_t2         term_t2_codes   ``c_t2_saturated_line``
+abort, then a good block           link_t2         term_t2_errors  ``c_t2_abort_then_good``
+overrun                            link_t2         term_t2_errors  ``c_t2_cut_middle``, and
+                                                                   ``c_t2_cut_first`` (terminal)
+correction on a flipped LRP        link_t2         term_t2_codes   ``c_t2_on_flipped_lrp``
+located position shortened         link_t2         term_t2_codes   ``c_t2_shortened``
+S1 = 0 with S3 not 0               link_t2         term_t2_codes   ``c_t2_s1_zero_s3``
+trace 1                            link_t2         term_t2_codes   ``c_t2_trace_one``
+one error with even parity         link_t2         term_t2_codes   ``c_t2_single_even``
+two errors, even and odd parity    link_t2         term_t2_codes   ``c_t2_pair``, ``c_t2_pair_odd``
+two patterns, one codeword         link_t2         term_t2_codes   ``c_t2_same_codeword``
+=================================  ==============  ==============  ====================================
 
 A COMMIT that names a code larger than the top's N_MAX, of either t, is
 refused in ``link_const_delay``, ``link64_const_delay``, ``link32_const_delay``

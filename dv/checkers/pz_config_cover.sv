@@ -31,16 +31,37 @@ module pz_config_cover
   // Completed blocks
   // ===========================================================================
 
-  pz_cfg_t block;
-  pz_cfg_t previous;
-  logic    open;
-  logic    previous_valid;
-  logic    delay_code_change;
+  pz_cfg_t               block;
+  pz_cfg_t               previous;
+  logic                  open;
+  logic                  previous_valid;
+  logic                  delay_code_change;
+  logic                  t_change;
+  logic                  t_back_to_back;
+  logic [CODE_IDX_W-1:0] row_index;
+  logic [CODE_IDX_W-1:0] col_index;
+  longint                cycle;
+  longint                block_start;
+  longint                previous_start;
+
+  // grid beats of a block (T)
+  function automatic longint block_beats(pz_cfg_t cfg);
+    int row_beats;
+    int col_beats;
+    row_beats = (code_n(cfg.row.code) - int'(cfg.row.short_len) + LANES - 1) / LANES;
+    col_beats = (code_n(cfg.col.code) - int'(cfg.col.short_len) + LANES - 1) / LANES;
+    return longint'(LANES * row_beats * col_beats);
+  endfunction
 
   covergroup cg_block;
     cp_row : coverpoint block.row.code {bins code[] = {[0 : CODE_TOP]};}
     cp_col : coverpoint block.col.code {bins code[] = {[0 : CODE_TOP]};}
     x_codes : cross cp_row, cp_col;
+    cp_row_t2 : coverpoint row_index {bins code[] = {[4 : 4 + CODE_TOP]};}
+    cp_col_t2 : coverpoint col_index {bins code[] = {[4 : 4 + CODE_TOP]};}
+    cp_row_t : coverpoint block.row.t_m1 {bins t[] = {0, 1};}
+    cp_col_t : coverpoint block.col.t_m1 {bins t[] = {0, 1};}
+    x_t : cross cp_row_t, cp_col_t;
     cp_patterns : coverpoint block.patterns {bins patterns[] = {PAT_4, PAT_8, PAT_16};}
     cp_rule : coverpoint block.rule {bins rule[] = {RULE_COMPETITOR, RULE_SIMPLIFIED};}
     cp_iterations : coverpoint block.iterations {bins iterations[] = {[1 : 8]};}
@@ -54,28 +75,48 @@ module pz_config_cover
     open              = 1'b0;
     previous_valid    = 1'b0;
     delay_code_change = 1'b0;
+    t_change          = 1'b0;
+    t_back_to_back    = 1'b0;
+    row_index         = '0;
+    col_index         = '0;
+    cycle             = 0;
+    block_start       = 0;
+    previous_start    = 0;
   end
 
+  // Two completed blocks in a row change t when either axis changes it. They
+  // are back to back when the second starts T cycles after the first, so the
+  // input was ready on every beat between the two starts.
   always @(posedge clk) begin
     delay_code_change = 1'b0;
+    t_change          = 1'b0;
+    t_back_to_back    = 1'b0;
     if (!rst_n) begin
       open           = 1'b0;
       previous_valid = 1'b0;
     end else begin
       if (ev_blk_done && open) begin
+        row_index = {block.row.t_m1, block.row.code};
+        col_index = {block.col.t_m1, block.col.code};
         blocks.sample();
         delay_code_change = previous_valid && previous.const_delay && block.const_delay
                             && (previous.row != block.row || previous.col != block.col);
+        t_change = previous_valid && (previous.row.t_m1 != block.row.t_m1
+                                      || previous.col.t_m1 != block.col.t_m1);
+        t_back_to_back = t_change && block_start - previous_start == block_beats(previous);
         previous       = block;
+        previous_start = block_start;
         previous_valid = 1'b1;
         open           = 1'b0;
       end
       if (ev_blk_abort) open = 1'b0;
       if (blk_start) begin
-        block = cfg_blk;
-        open  = 1'b1;
+        block       = cfg_blk;
+        block_start = cycle;
+        open        = 1'b1;
       end
     end
+    cycle++;
   end
 
   // ===========================================================================
@@ -131,6 +172,12 @@ module pz_config_cover
 
   c_delay_code_change :
   cover property (@(posedge clk) disable iff (!rst_n) delay_code_change);
+
+  c_t_change :
+  cover property (@(posedge clk) disable iff (!rst_n) t_change);
+
+  c_t_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) t_back_to_back);
 
   c_lowered_after_wait :
   cover property (@(posedge clk) disable iff (!rst_n) lowered_after_wait);

@@ -26,16 +26,27 @@ bind pz_lrp_sel pz_lrp_cover u_lrp_cover (
 );
 
 bind pz_tp_dec pz_decode_cover u_decode_cover (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .out_valid(out_valid),
-    .out_cand (out_cand)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (in_valid),
+    .in_t_m1    (in_t_m1),
+    .in_code    (in_code),
+    .in_short   (in_short),
+    .in_beats_m1(in_beats_m1),
+    .in_patterns(in_patterns),
+    .in_syn     (in_syn),
+    .in_syn3    (in_syn3),
+    .in_par     (in_par),
+    .in_lrp     (in_lrp),
+    .out_valid  (out_valid),
+    .out_cand   (out_cand)
 );
 
 bind pz_in_fmt pz_input_cover u_input_cover (
     .clk          (clk),
     .rst_n        (rst_n),
     .s_axis_tready(s_axis_tready),
+    .cfg_blk      (cfg_blk),
     .blk_start    (blk_start),
     .blk_done     (blk_done),
     .blk_abort    (blk_abort)

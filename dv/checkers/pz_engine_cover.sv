@@ -20,9 +20,12 @@ module pz_engine_cover
 
   typedef struct packed {
     logic             valid;
+    logic             t2;
     logic [LANES-1:0] live;
     logic             saturated;
   } beat_note_t;
+
+  localparam int MAGS = RP_MAX + 1;
 
   // ===========================================================================
   // Input beats
@@ -57,13 +60,40 @@ module pz_engine_cover
     return all_lanes;
   endfunction
 
+  function automatic int lane_mag(eng_req_t req, int lane);
+    int r;
+    int sum;
+    r = int'($signed(req.r[lane]));
+    if (r < -R_MAX) r = -R_MAX;
+    sum = r + ((int'(req.ctx.hi.alpha) * int'($signed(req.w[lane])) + 8) >>> ALPHA_FRAC);
+    if (sum < 0) sum = -sum;
+    return sum > RP_MAX ? RP_MAX : sum;
+  endfunction
+
   beat_note_t history[HISTORY];
   int         now;
 
+  // Reliabilities of the t = 2 line at the input, kept as a histogram until
+  // its eol beat, where the fourth and fifth smallest are compared.
+  int   line_mags[MAGS];
+  logic tied_t2;
+
   initial begin
-    now = 0;
+    now     = 0;
+    tied_t2 = 1'b0;
     for (int i = 0; i < HISTORY; i++) history[i] = '0;
+    foreach (line_mags[m]) line_mags[m] = 0;
   end
+
+  function automatic logic fourth_tied();
+    int below;
+    below = 0;
+    for (int m = 0; m < MAGS; m++) begin
+      if (below < LRPS && below + line_mags[m] > LRPS) return 1'b1;
+      below += line_mags[m];
+    end
+    return 1'b0;
+  endfunction
 
   // ===========================================================================
   // Output beats
@@ -73,12 +103,14 @@ module pz_engine_cover
   logic       line_live;
   logic       line_saturated;
   logic       saturated_line;
+  logic       saturated_line_t2;
   logic       shortened_ok;
 
   initial begin
-    line_live      = 1'b0;
-    line_saturated = 1'b0;
-    saturated_line = 1'b0;
+    line_live         = 1'b0;
+    line_saturated    = 1'b0;
+    saturated_line    = 1'b0;
+    saturated_line_t2 = 1'b0;
   end
 
   always_comb begin
@@ -112,20 +144,34 @@ module pz_engine_cover
 
     output_note = history[(now + HISTORY - L_ENG) % HISTORY];
     saturated_line = 1'b0;
+    saturated_line_t2 = 1'b0;
     if (rst_n && out_valid && output_note.valid) begin
       live      = (out_rsp.sol ? 1'b0 : line_live) || |output_note.live;
       saturated = (out_rsp.sol ? 1'b1 : line_saturated) && output_note.saturated
                   && w_saturated(out_rsp, output_note.live);
-      if (out_rsp.eol) saturated_line = live && saturated;
+      if (out_rsp.eol) begin
+        saturated_line    = live && saturated;
+        saturated_line_t2 = live && saturated && output_note.t2;
+      end
       line_live      = live;
       line_saturated = saturated;
     end
 
     input_note.valid     = in_valid && rst_n;
+    input_note.t2        = in_req.ctx.t_m1;
     input_note.live      = live_lanes(in_req);
     input_note.saturated = rp_saturated(in_req, input_note.live);
     history[now%HISTORY] = input_note;
     now++;
+
+    tied_t2 = 1'b0;
+    if (in_valid && rst_n && in_req.ctx.t_m1) begin
+      if (in_req.sol) foreach (line_mags[m]) line_mags[m] = 0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (input_note.live[lane]) line_mags[lane_mag(in_req, lane)]++;
+      end
+      if (in_req.eol) tied_t2 = fourth_tied();
+    end
   end
 
   // ===========================================================================
@@ -139,6 +185,17 @@ module pz_engine_cover
 
   c_saturated_line :
   cover property (@(posedge clk) disable iff (!rst_n) saturated_line);
+
+  c_t2_max_shortening :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_req.sol && !in_req.ctx.void_line && in_req.ctx.t_m1
+      && int'(in_req.ctx.short_len) == code_k(in_req.ctx.code, 1'b1) - 1);
+
+  c_t2_saturated_line :
+  cover property (@(posedge clk) disable iff (!rst_n) saturated_line_t2);
+
+  c_t2_tied_lrp :
+  cover property (@(posedge clk) disable iff (!rst_n) tied_t2);
 
   a_shortened_unflipped :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -21,6 +21,7 @@ module pz_output_cover
   typedef struct {
     logic [TAG_W-1:0] tag;
     int               beats;
+    logic             t2;
   } frame_t;
 
   function automatic int frame_beats(blk_cfg_t cfg);
@@ -45,6 +46,8 @@ module pz_output_cover
   logic   cut_first;
   logic   cut_middle;
   logic   cut_last;
+  logic   cut_first_t2;
+  logic   cut_middle_t2;
   logic   stall_absorbed;
 
   initial begin
@@ -54,8 +57,10 @@ module pz_output_cover
     cut_first      = 1'b0;
     cut_middle     = 1'b0;
     cut_last       = 1'b0;
+    cut_first_t2   = 1'b0;
+    cut_middle_t2  = 1'b0;
     stall_absorbed = 1'b0;
-    current        = '{tag: '0, beats: 0};
+    current        = '{tag: '0, beats: 0, t2: 1'b0};
   end
 
   always @(posedge clk) begin
@@ -64,6 +69,8 @@ module pz_output_cover
     cut_first      = 1'b0;
     cut_middle     = 1'b0;
     cut_last       = 1'b0;
+    cut_first_t2   = 1'b0;
+    cut_middle_t2  = 1'b0;
     stall_absorbed = 1'b0;
     if (!rst_n) begin
       frames.delete();
@@ -78,19 +85,21 @@ module pz_output_cover
       if (m_axis_tvalid && m_axis_tready) begin
         if (beat == 0) begin
           while (frames.size() != 0 && frames[0].tag != m_axis_tuser[95:32]) begin
-            void'(frames.pop_front());
+            entry = frames.pop_front();
             if (overruns > 0) begin
-              cut_first = 1'b1;
+              cut_first    = 1'b1;
+              cut_first_t2 = cut_first_t2 || entry.t2;
               overruns--;
             end
           end
-          current = frames.size() != 0 ? frames.pop_front() : '{tag: '0, beats: 0};
+          current = frames.size() != 0 ? frames.pop_front() : '{tag: '0, beats: 0, t2: 1'b0};
         end
         beat++;
         if (m_axis_tlast) begin
           if (m_axis_tuser[96]) begin
             cut_last   = beat == current.beats - 1;
             cut_middle = beat >= 1 && beat < current.beats - 1;
+            cut_middle_t2 = cut_middle && current.t2;
             if (overruns > 0) overruns--;
           end
           beat = 0;
@@ -100,6 +109,7 @@ module pz_output_cover
       if (desc_valid) begin
         entry.tag   = desc.tag;
         entry.beats = frame_beats(desc.cfg);
+        entry.t2    = desc.cfg.row.t_m1 || desc.cfg.col.t_m1;
         frames.push_back(entry);
       end
     end
@@ -117,6 +127,12 @@ module pz_output_cover
 
   c_cut_last :
   cover property (@(posedge clk) disable iff (!rst_n) cut_last);
+
+  c_t2_cut_first :
+  cover property (@(posedge clk) disable iff (!rst_n) cut_first_t2);
+
+  c_t2_cut_middle :
+  cover property (@(posedge clk) disable iff (!rst_n) cut_middle_t2);
 
   c_stall_absorbed :
   cover property (@(posedge clk) disable iff (!rst_n) stall_absorbed);
