@@ -123,8 +123,9 @@ def read_cover(path):
         fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if "\x02" in part)
         kind = fields.get("t")
         if kind == "user":
-            # Verilator appends the parameters to the name of a specialized module
-            module = fields.get("page", "").rpartition("/")[2].partition("__")[0]
+            # Verilator appends the parameters to the name of a specialized module,
+            # and ends the name of one specialized by a type parameter with "_"
+            module = fields.get("page", "").rpartition("/")[2].partition("__")[0].rstrip("_")
             key = (module, fields.get("h", "").rpartition(".")[2], "")
         elif kind == "covergroup":
             group, _, rest = fields.get("h", "").partition(".")
