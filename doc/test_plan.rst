@@ -403,8 +403,9 @@ term_t2_codes    seven configurations, each committed after the drain: every
                  line case above, and every frame leaves at its own L_TERM
 term_t2_errors   aborts at the first, a middle and the last beat of (64,51) by
                  (128,113) blocks, each followed directly by a good block, and
-                 frames of (64,51)^2 cut in the middle and dropped at the first
-                 beat
+                 five frames of (64,51)^2, the second cut in the middle and the
+                 fourth dropped at its first beat, so that a frame follows
+                 the dropped one
 ===============  ================================================================
 
 The cases that the t = 2 codes must reach at both tops are listed below,
