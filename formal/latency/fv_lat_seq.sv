@@ -24,7 +24,7 @@ module fv_lat_seq
   localparam int STAGE_STEP = L_ENG + L_TP;
   localparam int OUT_OFFSET = in_lat(N_MAX) + (STAGES - 1) * STAGE_STEP + L_ENG;
   localparam int T_BLOCK = t_max(N_MAX);
-  localparam int L_NATURAL = link_latency();
+  localparam int L_NATURAL = link_latency(N_MAX);
   localparam int AGE_W = $clog2(T_BLOCK + 1);
 
   function automatic logic [TIME_W-1:0] stage_offset(int stage);
