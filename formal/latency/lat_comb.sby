@@ -7,7 +7,9 @@
 # the request, the codes, the rule, every R value, the write side in blocks
 # of T beats, the final check, the report and the release. Every beat must
 # leave with its framing and sequence number exactly L_COMB cycles after it
-# came in, and every abort likewise, whatever the buffers hold.
+# came in, and every abort likewise, whatever the buffers hold. L_COMB comes
+# from the package (7 cycles at N_MAX = 32). Induction closes at 8 steps, one
+# past the harness delay line of L_COMB stages, so a depth of 10 suffices.
 
 [options]
 mode prove

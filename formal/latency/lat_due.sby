@@ -6,7 +6,9 @@
 # output lead, against the formula of the terminal natural latency computed
 # in the harness. Every code, shortening and iteration count that a commit
 # accepts is free, and so are the delay mode and total. Starts are at least
-# 8 cycles apart, the unit's own rule. Induction closes at 8 steps.
+# 8 cycles apart, the unit's own rule. L_ENG, L_TP and L_OUT_T come from the
+# package. The due cycle leaves 7 cycles after its start, and induction
+# closes at 8 steps, one past that pipeline, so a depth of 10 suffices.
 
 [options]
 mode prove

@@ -6,7 +6,9 @@
 # t, one beat each. R, W, t, the shortening, the pattern count, the rule and
 # the half-iteration parameters are free, so the valid and framing path is
 # shown not to depend on them. Reset is held high after the first cycle.
-# Induction closes at 30 steps, one past L_ENG = 29.
+# L_ENG comes from the package. The expected framing is a delay line of
+# L_ENG stages, and induction closes at 30 steps, one past L_ENG = 29, so a
+# depth of 31 suffices with a step to spare.
 
 [options]
 mode prove

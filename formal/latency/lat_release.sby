@@ -10,7 +10,8 @@
 # of the proof. Its lead is taken as a contract at the buffer: each beat
 # is there when the release needs it. The block queue's entries and
 # pointers are renamed and exposed, so that the harness invariants can name
-# them. Induction closes at 3 steps.
+# them. The invariants state every queue entry and pointer, so induction
+# closes at 3 steps and a depth of 8 suffices.
 
 [options]
 mode prove
