@@ -11,10 +11,10 @@
 # stored block reaches every holder in time is not part of this proof. The
 # store is built with 8 descriptors to keep the model small, since no
 # property reads its history. The offsets, L_ENG, L_COMB and the natural
-# latency come from the package. Every property compares a holder with the
-# block it holds, and the L_COMB delay of stage 1 lies inside the
-# sequencer, so induction closes at 3 steps (a run at depth 2 fails it).
-# The depth of 11 leaves 8 steps spare.
+# latency come from the package. Every property compares a holder, the
+# descriptor or the due cycle with the block it carries. Induction closes
+# at 3 steps, and a run at depth 2 fails it, so the depth of 11 leaves 8
+# steps spare.
 
 [options]
 mode prove
