@@ -8,7 +8,8 @@
 # only, so the rows issued to the parity datapath are checked with the
 # datapath left free. Each block's shape is checked against the setting
 # offered at its start. The harness states the sequencer's own invariants,
-# which makes the proof unbounded.
+# which makes the proof unbounded. Induction closes at 2 steps, and a run at
+# depth 1 fails it, so the depth of 6 leaves 4 steps spare.
 
 [options]
 mode prove
