@@ -28,6 +28,12 @@ module fv_lat_pack
   localparam int BEATS_W = 5;
   localparam int STEP_W = $clog2(BLK_STEP + 1);
 
+  // The release takes beat j at due + j - 1, so the size's L_OUT must cover
+  // the proved lead plus two.
+  if (out_lat(N_MAX) < LEAD + 2) begin : g_lead_check
+    $error("fv_lat_pack: L_OUT of the package is below LEAD + 2");
+  end
+
   // ===========================================================================
   // Time base and blocks
   // ===========================================================================
