@@ -9,13 +9,14 @@
 # state and checker sum, so the proof is an induction over one cycle: the
 # assertions are clocked and compare the values before each edge, which makes
 # depth 2 a one-cycle step. With yices the step did not finish in 600 s, and
-# bitwuzla closes it in about 110 s of processor time (290 s elapsed on a
-# loaded machine).
+# bitwuzla closes it in about 160 s of processor time. On a shared core that
+# took 490 s elapsed, and a run under a limit of 600 s ran out, so the limit
+# is 900 s, as for the long latency runs.
 
 [options]
 mode prove
 depth 2
-timeout 600
+timeout 900
 
 [engines]
 smtbmc bitwuzla
