@@ -616,7 +616,7 @@ lat_seq          1, 3  ``pz_iter_seq`` with             smtbmc,          prove  
 lat_store        2     ``pz_iter_seq``, N_MAX = 32,     smtbmc,          prove  2      two stages, tag of 4 bits,
                        two stages, store of 3 entries   bitwuzla                       codes and shortenings, other
                        in flops                                                        fields zero
-lat_engine       4     ``pz_hi_engine``, N_MAX = 32,    smtbmc, yices    prove  27     reset after the first cycle
+lat_engine       4     ``pz_hi_engine``, N_MAX = 32,    smtbmc, yices    prove  31     reset after the first cycle
                        lines of 32-by-32 codes
 lat_pack         6     ``pz_out_reader`` and            abc bmc3         bmc    130    two blocks, data zero
                        ``pz_out_pack``, N_MAX = 32
@@ -644,16 +644,40 @@ the formatter and E1 (or pass 0), which gives every formatter beat and
 abort on exactly L_COMB cycles later. Parts 3 and T take that delay for
 stage 1's holder, E1's abort and the engine side of every pass, and their
 harnesses give the sequencers the formatter's abort L_COMB cycles late.
-lat_seq needs a depth of 11, because stage 1's holder is loaded from the
-start delayed by L_COMB (7 cycles at N_MAX = 32) and the induction must
-reach past that delay. Reset is held high after the first cycle in every
-run. The times of every run are printed by ``make formal``.
+Every harness takes L_ENG, L_COMB, L_TP, RD_LAT, L_OUT and the natural
+latency of its size from the package, and every harness that sets codes
+leaves t free beside the shortening. Reset is held high after the first
+cycle in every run. The times of every run are printed by ``make formal``.
+
+The runs were last made on the present design one at a time, each on one
+core of a shared machine, at L_ENG = 29. The table below gives each result,
+the length at which each induction closed (a shorter one fails) and the
+processor time of the run and its solvers.
+
+=======================  ======  ==========================  ========
+Run                      Result  Induction closes, or bound  CPU time
+=======================  ======  ==========================  ========
+lat_seq                  pass    3 steps                     14 s
+lat_store                pass    2 steps                     60 s
+lat_engine               pass    30 steps                    59 s
+lat_pack                 pass    130 cycles                  136 s
+lat_release_ram_buffer   pass    2 steps                     25 s
+lat_release_ram_queue    pass    2 steps                     79 s
+lat_release_ram_release  pass    18 cycles                   74 s
+lat_release_ram_reach    pass    covered by cycle 30         61 s
+lat_release              pass    3 steps                     17 s
+lat_due                  pass    8 steps                     6 s
+lat_pass                 pass    3 steps                     147 s
+lat_comb                 pass    8 steps                     7 s
+=======================  ======  ==========================  ========
 
 The engine is proved at N_MAX = 32 (L_ENG = 29), where every line is one
-beat. Its R, W, shortening, pattern count, rule and half-iteration
-parameters are free. In the lat_release run, frames hold up to 22 beats,
-the longest at 32-by-32 codes, their due cycles are at least 32 cycles
-apart and the blocks are queued 8 to 2,048 cycles ahead. The sink's full
+beat. Its R, W, t, shortening, pattern count, rule and half-iteration
+parameters are free. The expected framing is a delay line of L_ENG stages,
+and the induction closes at 30 steps, one past L_ENG. In the lat_release
+run, frames hold up to 22 beats, the longest at 32-by-32 codes, their due
+cycles are at least 32 cycles apart and the blocks are queued 8 to 2,048
+cycles ahead. The sink's full
 and pop are free in every cycle, so every stall and every cut is covered.
 
 The inductive runs of the store, the RAM queues and the pass schedule hold
@@ -716,10 +740,13 @@ proved with the property, and none is assumed.
 * lat_pack. Two blocks of any shortening arrive in the first or second
   cycle and 32 or 33 cycles later, each in either slot phase, which covers
   both frames end to end (the second frame's last beat is due by cycle
-  128). The smallest LEAD that holds is 32 cycles, as the run fails with
-  LEAD = 31. The first bank read comes one cycle after the read start, so
-  this is the lead of 31 that section 8.5 gives at N_MAX = 32, and
-  L_OUT = 41 at that size meets L_OUT >= LEAD + 2 = 34.
+  128). The row and column codes of each block are (32,26) or (32,21),
+  free. The smallest LEAD that holds is 32 cycles, as the run fails with
+  LEAD = 31 (at cycle 74). The first bank read comes one cycle after the
+  read start, so this is the lead of 31 that section 8.5 gives at
+  N_MAX = 32, and L_OUT = 41 at that size meets L_OUT >= LEAD + 2 = 34.
+  The harness reads L_OUT from the package and stops at elaboration if it
+  falls below LEAD + 2.
 
 Each of these runs was seen to fail on faults planted in a copy of its
 unit. The store run fails on an inverted tag at the open entry, a stage
@@ -1929,32 +1956,34 @@ The proof is split at the input of the parity datapath (stage 2). The
 whole-encoder run shows that every row entering the datapath is the next row
 of its block's grid. In simulation the same rule runs as an assertion of
 ``pz_enc`` (``a_grid_order``) at every code size. The datapath run shows that
-such rows give zero syndromes. Both are unbounded (k-induction). The depth
-of the whole-encoder run spans the four datapath stages and the issue
-register. The datapath harness states the contents of every stage register,
-so its induction is over one cycle, which is depth 2 because the clocked
-properties compare the values before each edge. The runs are given in the
-table below, with the processor time that sby reports and the elapsed time
-of a run of sby alone on a shared machine.
+such rows give zero syndromes. Both are unbounded (k-induction). The
+whole-encoder harness states the sequencer's invariants, so its induction
+closes at 2 steps and fails at 1, within its depth of 6. The datapath
+harness states the contents of every stage register, so its induction is
+over one cycle, which is depth 2 because the clocked properties compare the
+values before each edge. Both runs pass on the present design. The table
+below gives the processor time of each last run and its elapsed time, each
+run alone on one core of a shared machine.
 
 ==========  =====================================  =================  =====  =====  ===================
 Run         Checked                                Engine             Mode   Depth  Time
 ==========  =====================================  =================  =====  =====  ===================
-enc         rows issued to the datapath follow     smtbmc (yices)     prove  6      2 s (4 s elapsed)
+enc         rows issued to the datapath follow     smtbmc (yices)     prove  6      5 s (11 s elapsed)
             the grid of the setting offered at
             their block's start, in order, with
             nothing skipped
-enc_path    every row and column of every block,   smtbmc (bitwuzla)  prove  2      111 s (291 s
+enc_path    every row and column of every block,   smtbmc (bitwuzla)  prove  2      157 s (488 s
             shortened positions and framing at                                          elapsed)
             the datapath output
 ==========  =====================================  =================  =====  =====  ===================
 
-The datapath run's induction step did not finish within 600 s with yices
-or within 400 s with boolector, and abc pdr had not closed the harness after
-300 s, so it runs on bitwuzla. The harness parameter T_MODE can hold both
-codes at t = 1 (0) or t = 2 (1), and the shipped run leaves each block's row
-and column t free (2), so changes between t = 1 and t = 2 codes on
-back-to-back blocks are covered.
+The datapath run's induction step did not finish within 600 s with yices or
+within 400 s with boolector, and abc pdr had not closed the harness after
+300 s, so it runs on bitwuzla. A run under a limit of 600 s ran out of time
+on a more heavily shared core, so the limit is 900 s. The harness parameter
+T_MODE can hold both codes at t = 1 (0) or t = 2 (1), and the shipped run
+leaves each block's row and column t free (2), so changes between t = 1 and
+t = 2 codes on back-to-back blocks are covered.
 
 The test of S3 was checked on a copy of the datapath whose t = 2 codes use
 an LFSR of m1(x) alone (m parity bits in each t = 2 row and m column parity
@@ -2979,15 +3008,17 @@ release buffer and block queue sizes of both builds (section 8.7), which
 follow from L_OUT, L_TP, P_MAX and T_MAX, the spread of L_TERM (61,344
 cycles, in which L_ENG cancels) and P_MAX.
 
-The proofs of section 6.4 take L_ENG from the package. lat_seq (depth 11),
-lat_store (depth 2), lat_pass (depth 3), lat_due (depth 10) and lat_comb
-(depth 10) were run at N_MAX = 32 with L_ENG = 29 and close at their old
-depths, because none of them reaches back over an engine latency. The
-assertions that take L_ENG read it from the package as well: the stage
-timing of ``pz_iter_seq`` (``a_stage_start``, ``a_out_held``,
-``a_desc_with_e8``), the first-output checks of ``pz_seq_stage``
-(``a_sob_due``, ``a_sob_time``) and the checkers ``pz_lat_seq_chk``,
-``pz_lat_pass_chk`` and ``pz_lat_top_chk`` of section 6.4.
+The proofs of section 6.4 take L_ENG and the figures derived from it from
+the package. Every latency run of that section was made at N_MAX = 32 with
+L_ENG = 29 and passed at the depth of its table. Only lat_engine follows a
+beat through an engine, and its induction closes at 30 steps, one past
+L_ENG. The other inductions close within 8 steps, because none of them
+reaches back over an engine latency. The assertions that take L_ENG read it
+from the package as well: the stage timing of ``pz_iter_seq``
+(``a_stage_start``, ``a_out_held``, ``a_desc_with_e8``), the first-output
+checks of ``pz_seq_stage`` (``a_sob_due``, ``a_sob_time``) and the checkers
+``pz_lat_seq_chk``, ``pz_lat_pass_chk`` and ``pz_lat_top_chk`` of section
+6.4.
 
 17.9 Locator proof
 ------------------
