@@ -11,7 +11,9 @@
 # the invariants that close the induction: the slot bitmap and its owners
 # against the passes still to run, and the entries, the delay to the engine,
 # the holders and the idle tracking against the same schedule. Aborts are
-# left out, and the tag, due cycle and combining fields are zero.
+# left out, and the tag, due cycle and combining fields are zero. L_COMB,
+# L_ENG and T come from the package. With the invariants the induction
+# closes at 3 steps, the depth of the run.
 
 # The shape register is read through its low 68 bits only (run_low), whose
 # fields keep their place whatever the width of the grid field above them.

@@ -13,7 +13,7 @@
 # with its data. The invariants tie each slot of the input end, the RAM, the
 # pair being read and the output end to its place from the head, the pointers
 # to the counts, the macro port to the slot, and the output end to the
-# entries behind it. Both close in one step.
+# entries behind it. Both close by induction at depth 2, one step.
 #
 # The release and reach tasks take the whole unit with both queues in RAM,
 # frames of one or two beats due two cycles apart and queued 8 to 23 cycles
