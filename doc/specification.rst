@@ -748,15 +748,18 @@ proved with the property, and none is assumed.
   The harness reads L_OUT from the package and stops at elaboration if it
   falls below LEAD + 2.
 
-Each of these runs was seen to fail on faults planted in a copy of its
-unit. The store run fails on an inverted tag at the open entry, a stage
-holder loaded to fire one cycle late, a store read granted in the cycle of
-a write and pointers that wrap one entry early. The RAM queue tasks fail
-on a read pointer that skips a pair and on a pair whose later entry is
-replaced by the earlier one, and the release task on a due compare one
-cycle early (cycle 8). The pass run fails on a pass chosen one cycle
-early, a holder that fires one cycle late, the slots of passes 2 and later
-moved by one, and pass 0 carrying the next block's sequence number.
+Each of these runs was seen to fail on faults planted in a copy of its unit.
+The store run fails on an inverted tag at the open entry, a stage holder
+loaded to fire one cycle late, a store read granted in the cycle of a write
+and pointers that wrap one entry early. The RAM queue tasks fail on a read
+pointer that skips a pair and on a pair whose later entry is replaced by the
+earlier one, and the release task on a due compare one cycle early (cycle
+8). The pass run fails on a pass chosen one cycle early, a holder that fires
+one cycle late, the slots of passes 2 and later moved by one, and pass 0
+carrying the next block's sequence number. At L_ENG = 29, the engine run
+fails (at cycle 30) when its harness expects every beat one cycle early, and
+the induction of lat_seq fails when its harness expects the output holder to
+fire one cycle early.
 
 The following parts are therefore checked in full in simulation only:
 
