@@ -22,9 +22,10 @@
 # Two stages leave two readers on the store port, so the wait behind up to
 # seven other readers is not covered here. The invariants are written for
 # any number of stages. With three stages and five entries the run also
-# closes at depth 2, in about 420 s of CPU. A four-stage run with seven
-# entries closed in about 1,090 s before the output holder's deadline
-# became its own firing, and was not repeated. The store of three entries
+# closes at depth 2, in 499 s of CPU. A four-stage run with seven entries
+# had not closed after 41 minutes of CPU, where it closed in about
+# 1,090 s before the output holder's deadline became its own firing. The
+# depth of 2 is that of the induction. The store of three entries
 # covers a wrap of the pointers that is not a power of two, and the run
 # proves that it never holds more than two blocks at two stages.
 #
