@@ -39,27 +39,33 @@ a known data corruption or a hang.
        takes part of it back (section 3).
    * - Exact latency proof
      - The property is proved in parts (Penzance-TPC specification,
-       section 6.4). The descriptor store passage is proved by k-induction
-       for any number of blocks, but on a sequencer of two stages, so a
-       store reader's wait behind up to seven others is checked only in the
-       top-level tests. The same harness closes at three stages (about
-       450 s of CPU) and four stages (about 1,090 s), too long for CI, and
-       did not close at eight stages within 14 minutes. The RAM queues of
-       the release are proved by k-induction for any number of entries, and
-       the whole release unit on RAM queues only to 18 cycles at narrowed
-       timing (frames of one or two beats due two cycles apart), which
-       covers two frames end to end and a pair read back from each RAM. The
-       release at the builds' frame lengths is proved on flop queues, and
-       holds on RAM queues because both give the release the same ports, an
-       argument that no single run proves. An induction of the whole release
-       unit on RAM queues gave no answer within 10 minutes. The terminal
-       pass schedule is proved by k-induction for every I from 1 to 8, but
-       without aborts, and no cover run shows two blocks at I = 2 reached
-       from reset; the schedule around an aborted block is checked by the
-       pass checker in the top-level tests. The store and pass harnesses
-       read internal registers of their units by name, so a rename stops
-       them with an error. The packing lead is proved for two blocks end to
-       end at 32-by-32 codes only. No proof runs on a whole top.
+       section 6.4), at N_MAX = 32 and L_ENG = 29, where every engine
+       line is one beat. The engine's latency on lines of two to eight
+       beats is checked only by its own assertion in the tests. The
+       descriptor store passage is proved by k-induction for any number
+       of blocks, but on a sequencer of two stages, so a store reader's
+       wait behind up to seven others is checked only in the top-level
+       tests. The same harness closes at three stages (499 s of CPU),
+       too long for CI. At four stages its induction had not closed
+       after 41 minutes of CPU with the output holder's deadline at its
+       own firing, and an earlier run did not close at eight stages
+       within 14 minutes. The RAM queues of the release are proved by
+       k-induction for any number of entries, and the whole release
+       unit on RAM queues only to 18 cycles at narrowed timing (frames
+       of one or two beats due two cycles apart), which covers two
+       frames end to end and a pair read back from each RAM. The
+       release at the builds' frame lengths is proved on flop queues,
+       and holds on RAM queues because both give the release the same
+       ports, an argument that no single run proves. An induction of
+       the whole release unit on RAM queues gave no answer within 10
+       minutes. The terminal pass schedule is proved by k-induction for
+       every I from 1 to 8, but without aborts, and no cover run shows
+       two blocks at I = 2 reached from reset; the schedule around an
+       aborted block is checked by the pass checker in the top-level
+       tests. The store and pass harnesses read internal registers of
+       their units by name, so a rename stops them with an error. The
+       packing lead is proved for two blocks end to end at 32-by-32
+       codes of either t only. No proof runs on a whole top.
    * - Tops below the shipped sizes
      - Link tops at N_MAX = 64 and 32 and a terminal top at N_MAX = 64 run
        in the tests (link64_*, link32_b2b, link32_const_delay, term64_*),
@@ -139,10 +145,13 @@ a known data corruption or a hang.
        the specification, section 5.5. A proof of the whole selector in one
        run was not attempted again.
    * - Encoder proof scope
-     - The placement of each information bit, the output queue and
-       ``m_axis_code`` framing, codes (128,120) and (256,247) and rows of
-       more than one beat are checked in simulation only (specification,
-       section 14.5).
+     - The encoder proofs run at N_MAX = 32, with the (32,26) and (32,21)
+       codes free in each direction. The placement of each information bit,
+       the output queue and ``m_axis_code`` framing, the codes of n = 64 and
+       128 of either t and rows of more than one beat are checked in
+       simulation only (specification, section 14.5). The datapath run
+       takes about 160 s of processor time and ran out of a 600 s limit on
+       a shared core, so its limit is now 900 s of elapsed time.
    * - Read start of the transpose read generator
      - The read generator's own assertion allows a read start in the cycle
        of the previous block's last access, which would make two blocks'
@@ -183,8 +192,8 @@ a known data corruption or a hang.
        expected to pass 60 minutes. make synth (+83.7 ps) and make
        synth-term (+258.6 ps) ran before the field tables became constant
        arrays and were not repeated after. Of the mutant rows drawn on the
-       new lines, three of eleven lie in control logic. The packing-lead
-       proof holds t at 1. The floating-point reference of (64,51)^2 is
+       new lines, three of eleven lie in control logic. The floating-point
+       reference of (64,51)^2 is
        weaker than the fixed-point model at 2.5 dB (BER 1.94e-3 against
        1.70e-3), so its 0.25 dB check is a weak check. The README is not
        yet brought up to date.

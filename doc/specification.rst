@@ -695,12 +695,13 @@ proved with the property, and none is assumed.
   apart, the newest being the last written), each reader's position,
   holder and wait for the port to the others, and the picked block to its
   place. The run closes at depth 2, so it holds for any number of blocks.
-  The same harness closes at three stages with five entries in about
-  420 s of CPU, which is too long for ``make formal``. That run was
-  repeated at L_ENG = 29 with the store read lowest reader first. A run at
-  four stages with seven entries closed in about 1,090 s of CPU before the
-  output holder's deadline moved to its own firing, and it was not
-  repeated since. The harness was not closed at eight stages.
+  On the present design (L_ENG = 29, the output holder's deadline its own
+  firing and the store read lowest reader first) the same harness closes
+  at three stages with five entries in 499 s of CPU, which is too long
+  for ``make formal``. At four stages with seven entries its induction had
+  not closed after 41 minutes of CPU, where it closed in about 1,090 s
+  before the output holder's deadline moved. The harness was not closed at
+  eight stages.
 * lat_release_ram. The buffer and queue tasks take ``pz_fifo`` alone at
   the widths of the beat buffer (34 bits) and of the block queue (120
   bits, with its head register), 12 entries deep, so that pairs pass
