@@ -6,12 +6,12 @@ module fv_tpd_locator
   import pz_pkg::*;
   import pz_eng_pkg::*;
 #(
-    parameter int N_MAX    = TERM_N_MAX,
-    parameter int CODE     = 3,
-    parameter bit SOUND    = 1'b1,
-    parameter bit COMPLETE = 1'b1,
-    parameter bit LOCATE   = 1'b1,
-    parameter bit REJECT   = 1'b1
+    parameter int N_MAX  = TERM_N_MAX,
+    parameter int CODE   = 3,
+    parameter bit SOUND  = 1'b1,
+    parameter bit LOCATE = 1'b1,
+    parameter bit REJECT = 1'b1,
+    parameter bit LEMMA  = 1'b0
 ) (
     input logic               clk,
     input logic               t_m1,
@@ -60,6 +60,10 @@ module fv_tpd_locator
     return result;
   endfunction
 
+  function automatic element_t cube(element_t a);
+    return multiply(multiply(a, a), a);
+  endfunction
+
   // a^e by repeated multiplication by x, for constant e only
   function automatic element_t alpha_power(int exponent);
     element_t result;
@@ -80,7 +84,7 @@ module fv_tpd_locator
     localparam element_t H1 = j == N - 1 ? '0 : alpha_power(N - 2 - j);
 
     assign h1_table[j] = H1;
-    assign h3_table[j] = multiply(multiply(H1, H1), H1);
+    assign h3_table[j] = cube(H1);
   end
 
   function automatic element_t h1(logic [POS_W-1:0] position);
@@ -122,6 +126,12 @@ module fv_tpd_locator
       .corr_pos (corr_pos)
   );
 
+  // Checks start at LOC_LAT + 1, one cycle after the pipeline first fills,
+  // so that the base case checks nothing and the solver meets the locator
+  // once, in the induction step. The locator has no reset and takes a free
+  // request every cycle, so from that cycle on it gives every output it can.
+  localparam int FIRST_CHECK = LOC_LAT + 1;
+
   request_t               request;
   request_t [LOC_LAT-1:0] past;
   logic     [        2:0] filled = '0;
@@ -130,7 +140,7 @@ module fv_tpd_locator
 
   always_ff @(posedge clk) begin
     past <= {past[LOC_LAT-2:0], request};
-    if (filled != 3'(LOC_LAT)) begin
+    if (filled != 3'(FIRST_CHECK)) begin
       filled <= filled + 1'b1;
     end
   end
@@ -139,7 +149,7 @@ module fv_tpd_locator
   logic     check;
 
   assign asked = past[LOC_LAT-1];
-  assign check = filled == 3'(LOC_LAT);
+  assign check = filled == 3'(FIRST_CHECK);
 
   // ===========================================================================
   // What the returned corrections flip
@@ -182,22 +192,31 @@ module fv_tpd_locator
   // asked are its own.
   element_t error_s1;
   element_t error_s3;
+  logic     error_distinct;
   logic     error_valid;
+  logic     error_sorted;
 
   always_comb begin
-    error_s1    = '0;
-    error_s3    = '0;
-    error_valid = 1'b1;
+    error_s1       = '0;
+    error_s3       = '0;
+    error_distinct = 1'b1;
+    error_valid    = 1'b1;
+    error_sorted   = 1'b1;
     for (int i = 0; i < 3; i++) begin
       if (i < int'(weight)) begin
         error_s1 = error_s1 ^ h1(error_pos[i]);
         error_s3 = error_s3 ^ h3(error_pos[i]);
-        error_valid &= error_pos[i] >= asked.short_len && int'(error_pos[i]) < N;
+        error_distinct &= int'(error_pos[i]) < N;
+        error_valid &= error_pos[i] >= asked.short_len;
         for (int j = 0; j < i; j++) begin
-          error_valid &= error_pos[i] != error_pos[j];
+          error_distinct &= error_pos[i] != error_pos[j];
+        end
+        if (i > 0) begin
+          error_sorted &= error_pos[i] > error_pos[i-1];
         end
       end
     end
+    error_valid &= error_distinct;
   end
 
   logic error_asked;
@@ -221,11 +240,17 @@ module fv_tpd_locator
   end
 
   // every error up to t is located, and one of weight t + 1 is rejected
-  logic complete;
+  logic locate_ok;
+  logic reject_ok;
 
-  assign complete = !error_asked
-      || (int'(weight) <= int'(asked.t_m1) + 1 ? !LOCATE || located
-          : int'(weight) == int'(asked.t_m1) + 2 ? !REJECT || !ok : 1'b1);
+  assign locate_ok = !error_asked || int'(weight) > int'(asked.t_m1) + 1 || located;
+  assign reject_ok = !error_asked || int'(weight) != int'(asked.t_m1) + 2 || !ok;
+
+  // Three distinct positions never have S3 = S1^3, because the sum of
+  // their cubes differs from the cube of their sum by (a+b)(b+c)(c+a).
+  logic three_apart;
+
+  assign three_apart = weight != 2'd3 || !error_distinct || error_s3 != cube(error_s1);
 
   // ===========================================================================
   // Properties
@@ -237,11 +262,24 @@ module fv_tpd_locator
     assume (int'(short_len) < code_k(FIELD, t_m1));
   end
 
-  // Immediate checks hold in the step they read, so the first filled step is
-  // checked at depth LOC_LAT + 1.
+  // The reject tasks take the lemma, which the lemma task proves alone. The
+  // syndromes of an error do not depend on the order of its positions, so
+  // both take them in increasing order.
+  always_comb begin
+    if (LEMMA || REJECT) begin
+      a_sorted : assume (error_sorted);
+    end
+    if (LEMMA) begin
+      f_three_apart : assert (three_apart);
+    end else if (REJECT) begin
+      a_three_apart : assume (three_apart);
+    end
+  end
+
   always_comb begin
     f_sound : assert (!SOUND || !check || sound);
-    f_complete : assert (!COMPLETE || !check || complete);
+    f_locate : assert (!LOCATE || !check || locate_ok);
+    f_reject : assert (!REJECT || !check || reject_ok);
     c_double : cover (check && ok && corr_on == 2'b11 && asked.t_m1);
   end
 
