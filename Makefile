@@ -199,11 +199,20 @@ FORMAL_JOBS   ?= $(NPROC)
 
 # Every task of a proof file runs on its own, so that the runs below, which
 # take minutes, start first and the short ones fill the cores at the end.
-FORMAL_FIRST  := comb_unit tmem_write_n256 comb_store_write_n256 comb_store_write_n128 \
-                 lat_pack tmem_read_addr_n256 lat_pass enc_path comb_store_addr_n256 \
-                 comb_store_data_n32 lat_store lat_release_ram_queue tmem_read_data_n32
+FORMAL_FIRST  := tpd_locator_m8 comb_unit tmem_write_n256 comb_store_write_n256 \
+                 comb_store_write_n128 lat_pack tmem_read_addr_n256 lat_pass \
+                 tpd_locator_m7_lemma enc_path comb_store_addr_n256 comb_store_data_n32 \
+                 lat_store lat_release_ram_queue tmem_read_data_n32 tpd_locator_m7
 
-formal:
+# Runs too long for CI, made by make formal-long. The field lemma at m = 8
+# reads no design file, so it changes only with the field polynomial.
+FORMAL_LONG   := tpd_locator_m8_lemma
+
+.PHONY: formal-long
+
+formal-long: FORMAL_BUILD := $(abspath $(BUILD))/formal-long
+
+formal formal-long:
 	@rm -rf $(FORMAL_BUILD) && mkdir -p $(FORMAL_BUILD)
 	@for proof in $(FORMAL_PROOFS); do \
 	  name=$$(basename $$proof .sby); \
@@ -212,7 +221,11 @@ formal:
 	  for task in $${tasks:--}; do \
 	    if test $$task = -; then echo "$$name $$proof -"; else echo "$${name}_$$task $$proof $$task"; fi; \
 	  done; \
-	done > $(FORMAL_BUILD)/runs.all
+	done > $(FORMAL_BUILD)/runs.every
+	@long=$$(test $@ = formal-long && echo 1 || echo 0); \
+	awk -v long=$$long -v list="$(FORMAL_LONG)" \
+	  'BEGIN { n = split(list, names); for (i = 1; i <= n; i++) slow[names[i]] = 1 } \
+	   (($$1 in slow) ? 1 : 0) == long' $(FORMAL_BUILD)/runs.every > $(FORMAL_BUILD)/runs.all
 	@for run in $(FORMAL_FIRST); do grep "^$$run " $(FORMAL_BUILD)/runs.all; done \
 	  > $(FORMAL_BUILD)/runs || true
 	@grep -v -x -F -f $(FORMAL_BUILD)/runs $(FORMAL_BUILD)/runs.all >> $(FORMAL_BUILD)/runs || true
