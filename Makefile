@@ -205,7 +205,7 @@ FORMAL_FIRST  := tpd_locator_m8 comb_unit tmem_write_n256 comb_store_write_n256 
                  lat_store lat_release_ram_queue tmem_read_data_n32 tpd_locator_m7
 
 # Runs too long for CI, made by make formal-long. The field lemma at m = 8
-# reads no design file, so it changes only with the field polynomial.
+# depends on no logic of the design, only on the field polynomial.
 FORMAL_LONG   := tpd_locator_m8_lemma
 
 .PHONY: formal-long
