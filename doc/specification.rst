@@ -3009,37 +3009,62 @@ request the locator must give, LOC_LAT cycles later, one of two answers.
 Every register of the locator loads from the stage before in every cycle
 and none feeds back, so each output is a function of the request LOC_LAT
 cycles earlier and of nothing else. The harness keeps that request in a
-delay line of its own. The k-induction therefore closes at depth
-LOC_LAT + 1 = 7, where both the locator and the delay line have been
-refilled from free requests, and the result holds in every cycle of every
-run. The properties are immediate assertions, which hold in the step they
-read. The tables are mapped to logic before the proof, so the induction
-reads the tables that the base case reads.
+delay line of its own and checks the outputs from cycle LOC_LAT + 1 on, one
+cycle after the pipeline first fills. The base case of the k-induction then
+checks nothing, and the solver meets the locator once, in the induction
+step, which closes at depth LOC_LAT + 1 = 7. The locator has no reset and
+starts from a free state, so the outputs checked are every output it can
+give, and the result holds in every cycle of every run. For the same reason
+a fault appears as an induction counterexample (status UNKNOWN), and that
+trace is a real run. The properties are immediate assertions, which hold in
+the step they read. The tables are mapped to logic before the proof, so the
+induction reads the tables that the base case reads.
 
 The tasks m5 to m8 check the first property and the location of every error
 of weight 0 to t. The reject tasks check the rejection of every error of
-weight t + 1 on their own, because the solver spends most of its time on
-that free error of three positions. Each run closes by k-induction at depth
-7 with the smtbmc engine and the Bitwuzla solver. The wall times were
-measured one run at a time beside other work, at a load average of about
-20.
+weight t + 1. At t = 2 the rejection rests on one fact of the field, which
+the lemma task of each m proves on its own: three distinct positions never
+have S3 = S1^3, because
 
-==============  ===  ========  ==============  ===  ========
-Task            m    Wall      Task            m    Wall
-==============  ===  ========  ==============  ===  ========
-m5              5    7 s       m5_reject       5    8 s
-m6              6    10 s      m6_reject       6    21 s
-m7              7    49 s      m7_reject       7    341 s
-m8              8    244 s     m8_reject       8    not closed
-==============  ===  ========  ==============  ===  ========
+   (a + b + c)^3 + a^3 + b^3 + c^3 = (a + b)(b + c)(c + a)
 
-The m8_reject task had not closed after 30 minutes. An error of weight
-t + 1 that the locator accepted would differ from the returned positions by
-a nonzero codeword of weight at most 2t + 1, which the code's minimum
-distance of 2t + 2 rules out, so the m8 task already implies the rejection.
-The direct check at m = 8 is listed as a known issue until it closes. The runs
-were seen to fail on faults planted in a copy of the locator: the trace-1
-flag ignored (m6), the shortening check one position off (m6), a t = 1
-pattern taken whatever its syndrome (m5), a single error with odd parity
-given a second correction at n-1 (m8) and the parity ignored in the
-two-error case (m6_reject).
+is nonzero for distinct a, b and c (position n-1 gives the value 0). The
+reject task assumes the lemma for its free error, so the solver needs only
+the locator's rejection of an odd parity with S3 != S1^3. The lemma reads
+no register, so one step of bounded model checking covers every input. The
+reject and lemma tasks take the error's positions in increasing order,
+which loses no error, because its syndromes do not depend on the order.
+Every case of the rejection is therefore covered: the lemma holds for
+every three distinct positions, and the reject task checks the locator on
+every error whose syndromes the lemma allows.
+
+Every run uses the smtbmc engine with the Bitwuzla solver. The table
+gives each run's CPU time in ``make formal`` on two cores beside other work,
+211 s in all, and that of m8_lemma run alone.
+
+==============  ===  =====  ======  =========
+Task            m    Mode   Depth   CPU (s)
+==============  ===  =====  ======  =========
+m5              5    prove  7       8
+m6              6    prove  7       11
+m7              7    prove  7       27
+m8              8    prove  7       104
+m5_reject       5    prove  7       6
+m6_reject       6    prove  7       6
+m7_reject       7    prove  7       8
+m8_reject       8    prove  7       11
+m5_lemma        5    bmc    1       1
+m6_lemma        6    bmc    1       3
+m7_lemma        7    bmc    1       26
+m8_lemma        8    bmc    1       336
+==============  ===  =====  ======  =========
+
+The m8_lemma task takes too long for every change and runs in
+``make formal-long``. It reads only the field polynomial of section 2.1, so
+it must be run again only when that polynomial changes. The runs were seen
+to fail on faults planted in a copy of the locator or of the harness: the
+trace-1 flag ignored (m6), the shortening check one position off (m6), a
+t = 1 pattern taken whatever its syndrome (m5), a single error with odd
+parity given a second correction at n-1 (m6), the parity ignored in the two-error
+case (m6_reject), a t = 1 pattern taken on even parity in place of odd
+(m5_reject), and the lemma stated without distinct positions (m5_lemma).
