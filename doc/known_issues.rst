@@ -188,15 +188,21 @@ a known data corruption or a hang.
        weaker than the fixed-point model at 2.5 dB (BER 1.94e-3 against
        1.70e-3), so its 0.25 dB check is a weak check. The README is not
        yet brought up to date.
-   * - Locator rejection at m = 8
-     - The m8_reject task of the locator proof (Penzance-TPC
-       specification, section 17.9) did not close within its 30-minute
-       limit, so ``make formal`` fails on it. The m8 task closes, and with
-       the minimum distance of the code it implies the rejection.
+   * - Locator field lemma at m = 8
+     - The locator's rejection tasks at t = 2 assume a lemma of the field,
+       that three distinct positions never have S3 = S1^3, which the lemma
+       task of each m proves (Penzance-TPC specification, section 17.9). At
+       m = 8 the lemma took 336 CPU seconds, more than the formal step can
+       spend on the locator, so it runs in ``make formal-long`` and not in
+       ``make formal``. It depends on no logic of the design, only on the
+       field polynomial. The same rejection also follows from the m8 task
+       and the minimum distance of the code.
    * - Locator proof time
-     - The locator tasks that close took about 11 minutes of wall time
-       one at a time on a shared machine, m7_reject (341 s) and m8 (244 s)
-       the longest, which the CI time on two cores does not yet include.
+     - The locator tasks of ``make formal`` took 211 CPU seconds in all,
+       m8 (104 s) the longest, in a run of the whole step on two cores
+       that took 1,128 s of wall time and 2,206 CPU seconds. That run shared
+       the machine with other work, and the CI time on two cores of the
+       README was not measured again.
 
 2 Timing
 ========
