@@ -192,7 +192,7 @@ a known data corruption or a hang.
      - The locator's rejection tasks at t = 2 assume a lemma of the field,
        that three distinct positions never have S3 = S1^3, which the lemma
        task of each m proves (Penzance-TPC specification, section 17.9). At
-       m = 8 the lemma took 336 CPU seconds, more than the formal step can
+       m = 8 the lemma took 322 CPU seconds, more than the formal step can
        spend on the locator, so it runs in ``make formal-long`` and not in
        ``make formal``. It depends on no logic of the design, only on the
        field polynomial. The same rejection also follows from the m8 task

@@ -3040,7 +3040,7 @@ every error whose syndromes the lemma allows.
 
 Every run uses the smtbmc engine with the Bitwuzla solver. The table
 gives each run's CPU time in ``make formal`` on two cores beside other work,
-211 s in all, and that of m8_lemma run alone.
+211 s in all, and that of m8_lemma in ``make formal-long``.
 
 ==============  ===  =====  ======  =========
 Task            m    Mode   Depth   CPU (s)
@@ -3056,7 +3056,7 @@ m8_reject       8    prove  7       11
 m5_lemma        5    bmc    1       1
 m6_lemma        6    bmc    1       3
 m7_lemma        7    bmc    1       26
-m8_lemma        8    bmc    1       336
+m8_lemma        8    bmc    1       322
 ==============  ===  =====  ======  =========
 
 The m8_lemma task takes too long for every change and runs in
