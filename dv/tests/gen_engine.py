@@ -19,6 +19,7 @@ default.
 """
 
 import argparse
+import itertools
 import json
 import sys
 from pathlib import Path
@@ -289,6 +290,7 @@ def add_void(stream, rng):
 def add_ties(stream, rng, count):
     stream.start_case("tied least reliable values")
     for code in stream.build.codes:
+        boundary = 0
         for b in beat_choices(code):
             seq = stream.next_seq()
             for trial in range(count):
@@ -306,6 +308,10 @@ def add_ties(stream, rng, count):
                     r[spots[:2]] = rng.choice([-1, 1], size=2)
                 r[:cut] = rng.integers(-16, 16, cut)
                 stream.line(ctx, r, np.zeros(ctx.width, dtype=np.int64))
+                live = np.sort(np.abs(engine.soft_input(r[cut:], 0, 0)))
+                boundary += int(len(live) > LRPS and live[LRPS - 1] == live[LRPS])
+        if boundary == 0:
+            raise SystemExit(f"no tie of the fourth and fifth LRP for code {code}")
 
 
 def add_no_codeword(stream, rng, count):
@@ -459,7 +465,8 @@ PATTERN_BITS = ((np.arange(PATTERNS)[:, None] >> np.arange(LRPS)) & 1).astype(bo
 
 CASE_TABLE = ("located position on a flipped LRP", "located position shortened",
               "S1 = 0 with S3 not 0", "c of trace 1", "one error with even parity",
-              "two patterns giving the same codeword")
+              "two patterns giving the same codeword", "two errors located",
+              "two errors with odd parity", "zero syndrome with odd parity")
 
 
 def pattern_outcomes(ctx, detail):
@@ -483,6 +490,7 @@ def pattern_outcomes(ctx, detail):
         flips = {int(detail.lrp_pos[i]) for i in range(LRPS) if detail.cand_lrp_flip[p, i]}
         flips |= {int(detail.cand_extra_pos[p, k]) for k in range(2) if detail.cand_extra[p, k]}
         flip_sets.append(frozenset(flips))
+    two_errors = (s1 != 0) & (c != 0) & ~tab.trace_one[c]
     reached = {
         CASE_TABLE[0]: unflipped.any(),
         CASE_TABLE[1]: (used & located & slot_short).any(),
@@ -490,8 +498,18 @@ def pattern_outcomes(ctx, detail):
         CASE_TABLE[3]: (used & (s1 != 0) & (c != 0) & tab.trace_one[c]).any(),
         CASE_TABLE[4]: (valid & (s1 != 0) & (c == 0) & (q == 0)).any(),
         CASE_TABLE[5]: len(set(flip_sets)) < len(flip_sets),
+        CASE_TABLE[6]: (valid & two_errors & (q == 0) & (second >= 0)).any(),
+        CASE_TABLE[7]: (used & two_errors & (q == 1) & ~detail.cand_valid).any(),
+        CASE_TABLE[8]: (valid & (s1 == 0) & (s3 == 0) & (q == 1)).any(),
     }
     return {name for name, hit in reached.items() if hit}
+
+
+def first_line(detail):
+    """The first line of a LineDetail of several."""
+    return engine.LineDetail(**{
+        field: None if getattr(detail, field) is None else getattr(detail, field)[0]
+        for field in engine.LineDetail.__dataclass_fields__})
 
 
 def crafted_line(rng, ctx, errors):
@@ -524,6 +542,12 @@ def case_errors(rng, ctx, name):
         return [int(rng.choice(live))]
     if name == CASE_TABLE[4]:
         return [int(rng.choice(live)), n - 1]
+    if name == CASE_TABLE[6]:
+        return [int(x) for x in rng.choice(live, size=2, replace=False)]
+    if name == CASE_TABLE[7]:
+        return [int(x) for x in rng.choice(live, size=2, replace=False)] + [n - 1]
+    if name == CASE_TABLE[8]:
+        return [n - 1]
     if name == CASE_TABLE[2]:
         # With n-1 as well the line has S1 = 0 and even parity, which must
         # not take gamma under the simplified rule.
@@ -553,28 +577,25 @@ def case_errors(rng, ctx, name):
 
 
 def add_case_table(stream, rng):
-    """Every outcome of the t = 2 case table, reached by a pattern of a line."""
+    """Every outcome of the t = 2 case table, reached by a pattern of a line
+    at every pattern count and rule."""
     for name in CASE_TABLE:
         stream.start_case(f"t = 2 case table: {name}")
-        for code in stream.build.codes_t2:
-            for rule in (0, 1):
-                seq = stream.next_seq()
-                for _ in range(200):
-                    ctx = make_ctx(rng, code, rule=rule, patterns=int(rng.choice([4, 8, 16])),
-                                   seq=seq)
-                    errors = case_errors(rng, ctx, name)
-                    if errors is None:
-                        continue
-                    r, w = crafted_line(rng, ctx, errors)
-                    _, _, detail = engine.decode_lines(r[None], w[None], ctx, detail=True)
-                    line_detail = engine.LineDetail(**{
-                        field: None if getattr(detail, field) is None else getattr(detail, field)[0]
-                        for field in engine.LineDetail.__dataclass_fields__})
-                    if name in pattern_outcomes(ctx, line_detail):
-                        stream.line(ctx, r, w)
-                        break
-                else:
-                    raise SystemExit(f"case '{name}' not reached for code {code}")
+        for code, rule, patterns in itertools.product(stream.build.codes_t2, (0, 1), (4, 8, 16)):
+            seq = stream.next_seq()
+            for _ in range(200):
+                ctx = make_ctx(rng, code, rule=rule, patterns=patterns, seq=seq)
+                errors = case_errors(rng, ctx, name)
+                if errors is None:
+                    continue
+                r, w = crafted_line(rng, ctx, errors)
+                _, _, detail = engine.decode_lines(r[None], w[None], ctx, detail=True)
+                if name in pattern_outcomes(ctx, first_line(detail)):
+                    stream.line(ctx, r, w)
+                    break
+            else:
+                raise SystemExit(f"case '{name}' not reached for code {code}, rule {rule}, "
+                                 f"P={patterns}")
 
 
 def add_aborts(stream, rng):
