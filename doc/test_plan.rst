@@ -333,6 +333,37 @@ term_t2_errors   aborts at the first, a middle and the last beat of (64,51) by
                  beat
 ===============  ================================================================
 
+The engine testbenches run the t = 2 codes of their size (hi_engine_32 the
+code (32,21), hi_engine the codes up to (128,113) and hi_engine_256 all
+four) and check every output beat against the model in its cycle. Each
+t = 2 code runs noisy lines at 4, 8 and 16 patterns under both rules, tied
+least reliable values, lines without a codeword and saturated lines. Each
+code, rule and pattern count also gets a line whose patterns reach each
+outcome of the table below. The generator fails when a line misses its
+outcome, or when no line of a code ties the fourth and fifth smallest
+reliabilities.
+
+======================================  ==============================================
+Engine line case                        Reached when
+======================================  ==============================================
+located position on a flipped LRP       a correction falls on an LRP that the pattern
+                                        flips
+located position shortened              a pattern locates a position below s
+S1 = 0 with S3 not 0                    a pattern has S1 = 0 and S3 not 0
+c of trace 1                            a pattern's c has trace 1
+one error with even parity              a valid pattern corrects X = S1 and n-1
+two patterns giving the same codeword   two valid patterns have the same flip set
+two errors located                      a valid pattern corrects two positions
+two errors with odd parity              a pattern of the two-error case has odd parity
+                                        and is rejected
+zero syndrome with odd parity           a valid pattern corrects n-1 alone
+======================================  ==============================================
+
+The pattern decoder testbench (tp_dec) runs lines of every code at N_MAX =
+32, 128 and 256 against the model's 16 candidates, and ``tpd_locator`` runs
+every (S1, S3, parity) of every t = 2 code, each at a shortening of 0,
+k - 1 or one drawn between them.
+
 A COMMIT that names a code larger than the top's N_MAX, of either t, is
 refused in ``link_const_delay``, ``link64_const_delay``, ``link32_const_delay``
 and ``term64_const_delay``, and one with a t = 2 shortening of k in the three
