@@ -402,6 +402,36 @@ module pz_tp_dec
 
   assign settled = settle == SETTLE_W'(TPD_LAT);
 
+  // line inputs TPD_LAT cycles back
+  typedef struct packed {
+    logic               valid;
+    logic               t_m1;
+    pat_t               patterns;
+    lrp_set_t           lrp;
+    logic [HIGH_W-1:0]  grid_offset;
+    logic [SHORT_W-1:0] short_len;
+  } line_inputs_t;
+
+  line_inputs_t               line_now;
+  line_inputs_t [TPD_LAT-1:0] line_history;
+  line_inputs_t               line_past;
+
+  // The output checks share this history instead of taking a $past each,
+  // which the simulator kept as a delay line per pattern, slot and LRP.
+  assign line_now = '{
+          valid: in_valid,
+          t_m1: in_t_m1,
+          patterns: in_patterns,
+          lrp: in_lrp,
+          grid_offset: grid_offset,
+          short_len: in_short
+      };
+  assign line_past = line_history[TPD_LAT-1];
+
+  always_ff @(posedge clk) begin
+    line_history <= {line_history[TPD_LAT-2:0], line_now};
+  end
+
   default disable iff (!rst_n);
 
   default clocking @(posedge clk);
@@ -423,66 +453,92 @@ module pz_tp_dec
   assert property (in_valid |-> int'(grid_offset) * LANES <= int'(in_short));
 
   a_fixed_depth :
-  assert property (settled |-> out_valid == $past(in_valid, TPD_LAT));
+  assert property (settled |-> out_valid == line_past.valid);
+
+  // Each entry's result is formed below and asserted once for all entries,
+  // because the simulator's cost follows the number of assertions rather
+  // than their width. A failing entry is the clear bit of its vector.
+  logic [    LRPS-1:0][      LRPS-1:0]           lrp_apart;
+  logic [PATTERNS-1:0]                           second_located;
+  logic [PATTERNS-1:0]                           second_extra;
+  logic [PATTERNS-1:0]                           hits_apart;
+  logic [PATTERNS-1:0]                           in_limit;
+  logic [PATTERNS-1:0]                           flips_on_valid;
+  logic [PATTERNS-1:0]                           metric_bounded;
+  logic [PATTERNS-1:0]                           extras_apart;
+  logic [PATTERNS-1:0][CORR_SLOTS-1:0]           extra_unshortened;
+  logic [PATTERNS-1:0][CORR_SLOTS-1:0][LRPS-1:0] extra_off_lrp;
 
   for (genvar i = 0; i < LRPS; i++) begin : g_lrp
-    for (genvar k = i + 1; k < LRPS; k++) begin : g_pair
-      a_lrp_distinct :
-      assert property (in_valid && in_lrp.valid[i] && in_lrp.valid[k] |->
-        in_lrp.pos[i] != in_lrp.pos[k]);
+    for (genvar k = 0; k < LRPS; k++) begin : g_pair
+      if (k > i) begin : g_checked
+        assign lrp_apart[i][k] = !(in_lrp.valid[i] && in_lrp.valid[k]) ||
+            in_lrp.pos[i] != in_lrp.pos[k];
+      end else begin : g_unused
+        assign lrp_apart[i][k] = 1'b1;
+      end
     end
   end
 
   for (genvar t = 0; t < PATTERNS; t++) begin : g_cand
     // Each correction folds into at most one LRP, and two corrections never
     // fold into the same one.
-    a_slots_hit_apart :
-    assert property (fold_valid |-> $onehot0(
+    assign hits_apart[t] = $onehot0(
         slot_hit[t][0]
     ) && $onehot0(
         slot_hit[t][1]
-    ) && (slot_hit[t][0] & slot_hit[t][1]) == '0);
+    ) && (slot_hit[t][0] & slot_hit[t][1]) == '0;
 
-    a_t1_one_slot_located :
-    assert property (fold_valid && !fold.t_m1 |-> !located_on[t][1]);
-
-    a_t1_one_slot :
-    assert property (out_valid && !$past(in_t_m1, TPD_LAT) |-> !out_cand[t].extra[1]);
-
-    a_pattern_limit :
-    assert property (out_valid && out_cand[t].valid |-> t < 4 << $past(in_patterns, TPD_LAT));
-
-    a_flips_valid_lrps :
-    assert property (out_valid && out_cand[t].valid |-> (out_cand[t].lrp_flip & ~$past(
-        in_lrp.valid, TPD_LAT
-    )) == '0);
-
-    a_metric_bound :
-    assert property (out_valid |-> int'(out_cand[t].metric) <= MET_BOUND);
-
-    a_extras_apart :
-    assert property (out_valid && out_cand[t].extra == '1 |->
-        out_cand[t].extra_pos[0] != out_cand[t].extra_pos[1]);
+    assign second_located[t] = located_on[t][1];
+    assign second_extra[t] = out_cand[t].extra[1];
+    assign in_limit[t] = !out_cand[t].valid || t < 4 << line_past.patterns;
+    assign flips_on_valid[t] = !out_cand[t].valid ||
+        (out_cand[t].lrp_flip & ~line_past.lrp.valid) == '0;
+    assign metric_bounded[t] = int'(out_cand[t].metric) <= MET_BOUND;
+    assign extras_apart[t] = out_cand[t].extra != '1 ||
+        out_cand[t].extra_pos[0] != out_cand[t].extra_pos[1];
 
     for (genvar i = 0; i < CORR_SLOTS; i++) begin : g_slot
-      a_extra_unshortened :
-      assert property (out_valid && out_cand[t].extra[i] |->
-        int'(out_cand[t].extra_pos[i]) + LANES * int'($past(
-          grid_offset, TPD_LAT
-      )) >= int'($past(
-          in_short, TPD_LAT
-      )));
+      assign extra_unshortened[t][i] = !out_cand[t].extra[i] ||
+          int'(out_cand[t].extra_pos[i]) + LANES * int'(line_past.grid_offset) >=
+          int'(line_past.short_len);
 
       for (genvar k = 0; k < LRPS; k++) begin : g_extra
-        a_extra_off_lrp :
-        assert property (out_valid && out_cand[t].extra[i] && $past(
-            in_lrp.valid[k], TPD_LAT
-        ) |-> out_cand[t].extra_pos[i] != $past(
-            in_lrp.pos[k], TPD_LAT
-        ));
+        assign extra_off_lrp[t][i][k] = !(out_cand[t].extra[i] && line_past.lrp.valid[k]) ||
+            out_cand[t].extra_pos[i] != line_past.lrp.pos[k];
       end
     end
   end
+
+  a_lrp_distinct :
+  assert property (in_valid |-> &lrp_apart);
+
+  a_slots_hit_apart :
+  assert property (fold_valid |-> &hits_apart);
+
+  a_t1_one_slot_located :
+  assert property (fold_valid && !fold.t_m1 |-> second_located == '0);
+
+  a_t1_one_slot :
+  assert property (out_valid && !line_past.t_m1 |-> second_extra == '0);
+
+  a_pattern_limit :
+  assert property (out_valid |-> &in_limit);
+
+  a_flips_valid_lrps :
+  assert property (out_valid |-> &flips_on_valid);
+
+  a_metric_bound :
+  assert property (out_valid |-> &metric_bounded);
+
+  a_extras_apart :
+  assert property (out_valid |-> &extras_apart);
+
+  a_extra_unshortened :
+  assert property (out_valid |-> &extra_unshortened);
+
+  a_extra_off_lrp :
+  assert property (out_valid |-> &extra_off_lrp);
 
   /* verilator lint_on SYNCASYNCNET */
 
