@@ -711,10 +711,15 @@ module pz_hi_engine
   // Code position of lane i of beat b is n - 32*B + 32*b + i.
   logic [LANES-1:0] in_shortened;
 
+  int in_first_position;
+
+  assign in_first_position = code_n(
+      in_req.ctx.code
+  ) - LANES * (int'(in_req.ctx.beats_m1) + 1) + LANES * int'(in_req.beat);
+
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      in_shortened[lane] = code_n(in_req.ctx.code) - LANES * (int'(in_req.ctx.beats_m1) + 1) +
-          LANES * int'(in_req.beat) + lane < int'(in_req.ctx.short_len);
+      in_shortened[lane] = in_first_position + lane < int'(in_req.ctx.short_len);
     end
   end
 
@@ -764,14 +769,22 @@ module pz_hi_engine
   a_short_not_flipped :
   assert property (out_valid |-> (out_rsp.d & shadow[L_ENG].shortened) == '0);
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_short_w
-    a_short_w_max :
-    assert property (out_valid && shadow[L_ENG].shortened[lane] |-> out_rsp.w[lane] == W_SHORT);
+  // Each lane's result is a bit of a vector that one assertion covers,
+  // because the simulator's cost follows the number of assertions.
+  logic [LANES-1:0] short_w_max;
+  logic [LANES-1:0] short_soft_max;
 
-    a_short_soft_max :
-    assert property (out_valid && (shadow[L_ENG].shortened[lane] || shadow[L_ENG].void_line) |->
-                     out_rsp.soft_value[lane] == SOFT_W'(SOFT_MAX));
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_short_w
+    assign short_w_max[lane] = !shadow[L_ENG].shortened[lane] || out_rsp.w[lane] == W_SHORT;
+    assign short_soft_max[lane] = !(shadow[L_ENG].shortened[lane] || shadow[L_ENG].void_line) ||
+        out_rsp.soft_value[lane] == SOFT_W'(SOFT_MAX);
   end
+
+  a_short_w_max :
+  assert property (out_valid |-> &short_w_max);
+
+  a_short_soft_max :
+  assert property (out_valid |-> &short_soft_max);
 
   /* verilator lint_on SYNCASYNCNET */
 
