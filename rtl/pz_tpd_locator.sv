@@ -341,10 +341,16 @@ module pz_tpd_locator
   a_rejected_clear :
   assert property (!ok_next |-> corr_on_next == '0 && corr_pos_next == '0);
 
+  // one assertion for both slots, because the simulator's cost follows the
+  // number of assertions
+  logic [CORR_SLOTS-1:0] slot_unshortened;
+
   for (genvar i = 0; i < CORR_SLOTS; i++) begin : g_slot
-    a_unshortened :
-    assert property (corr_on_next[i] |-> corr_pos_next[i] >= st5_short);
+    assign slot_unshortened[i] = !corr_on_next[i] || corr_pos_next[i] >= st5_short;
   end
+
+  a_unshortened :
+  assert property (&slot_unshortened);
 
 `endif
 
