@@ -33,7 +33,7 @@ module pz_tpd_locator
 
   // x^d reduced by the field polynomial of one m, for every bit d of a
   // carry-free product
-  function automatic power_row_t reduced_powers(int m, element_t low_terms);
+  function automatic power_row_t reduced_powers(logic [3:0] m, element_t low_terms);
     logic [M_MAX:0] value;
     value = (M_MAX + 1)'(1);
     for (int d = 0; d < PRODUCT_W; d++) begin
@@ -46,10 +46,10 @@ module pz_tpd_locator
     end
   endfunction
 
-  localparam power_row_t POWERS_M5 = reduced_powers(5, POLY_M5);
-  localparam power_row_t POWERS_M6 = reduced_powers(6, POLY_M6);
-  localparam power_row_t POWERS_M7 = reduced_powers(7, POLY_M7);
-  localparam power_row_t POWERS_M8 = reduced_powers(8, POLY_M8);
+  localparam power_row_t POWERS_M5 = reduced_powers(4'd5, POLY_M5);
+  localparam power_row_t POWERS_M6 = reduced_powers(4'd6, POLY_M6);
+  localparam power_row_t POWERS_M7 = reduced_powers(4'd7, POLY_M7);
+  localparam power_row_t POWERS_M8 = reduced_powers(4'd8, POLY_M8);
 
   // The product and its reduction are written without branches, because the
   // simulator otherwise evaluates and counts coverage on one branch per bit
