@@ -185,19 +185,37 @@ a known data corruption or a hang.
    * - Terminal sequencer size
      - ``pz_term_seq`` holds about 590 lines of logic in one file, close to
        the team's split limit.
-   * - Double-error-correcting components not closed
-     - The whole test suite, make coverage and a two-core CI run have not
-       run with these components. The top-level runs in Verilator are
-       several times slower than before them, so the two-core CI time is
-       expected to pass 60 minutes. make synth (+83.7 ps) and make
-       synth-term (+258.6 ps) ran before the field tables became constant
-       arrays and were not repeated after. Of the mutant rows drawn on the
-       new lines, three of eleven lie in control logic. The floating-point
-       reference of (64,51)^2 is ahead of the fixed-point model by only
-       0.008 dB at BER 1e-3, and behind it at 3.0 dB (4.52e-5 against
-       1.10e-5), where its unsaturated W leaves a few errors uncorrected,
-       so its 0.25 dB check is still a weak check. The README is not yet
-       brought up to date.
+   * - Link build setup slack in synthesis
+     - make synth misses zero slack at 2,083 ps. The best of two attempts
+       is -46.3 ps (total negative slack -1,355.9 ps), on the engine's
+       alpha*W stage (age 2), where each bit of alpha drives the
+       multipliers of all 32 lanes through nets of up to 107 loads that
+       synthesis times by fan-out before any buffering. The first run
+       missed by 117.1 ps at the encoder's word ring, whose write enable
+       came from the source's valid; the ring now writes its free entry in
+       every cycle with space. Copies of the engine's input context
+       register for fan-out, the second attempt, moved the worst path
+       elsewhere and gave -93.0 ps, so they were taken back. The layout
+       estimate of the same runs met the clock, and synthesis spends spare
+       slack on area, so the worst path moves from run to run. make
+       synth-term meets the clock (+135.0 ps).
+   * - Floating-point reference of the t = 2 codes
+     - The floating-point model of (64,51)^2 crosses BER 1e-3 only
+       0.008 dB ahead of the fixed-point model and is behind it above
+       2.75 dB (4.52e-5 against 1.10e-5 at 3.0 dB), where its unbounded W
+       leaves a few errors uncorrected. Its schedule was chosen by a sweep
+       at 2.5 dB made by hand (Penzance-TPC specification, section 17.6).
+       The 0.25 dB check of make accuracy is therefore a weak check for
+       the t = 2 codes.
+   * - Mutant row 87
+     - The fault in the reliability unit's pair comparison is caught in
+       hi_engine only by the unit's own assertion a_entries_agree, not by
+       the comparison of the output beats with the model.
+   * - Locator proof start and order
+     - The locator tasks check the outputs from cycle LOC_LAT + 1 on, and
+       the rejection tasks take the three positions of a free error in
+       increasing order. Both rest on arguments given in the Penzance-TPC
+       specification, section 17.9, which no run proves.
    * - Locator field lemma at m = 8
      - The locator's rejection tasks at t = 2 assume a lemma of the field,
        that three distinct positions never have S3 = S1^3, which the lemma
