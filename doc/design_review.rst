@@ -259,8 +259,8 @@ built design (specification, section 16).
        each z with bit 0 clear, every other entry flagged trace 1), checked
        entry by entry by its generator (specification, section 17.4).
      - tpd_locator (every S1, S3 and parity of every t = 2 code); tp_dec;
-       the locator proof (section 17.9), whose m = 8 rejection task does
-       not finish
+       the locator proof (section 17.9), whose rejection at m = 8 rests on
+       a field lemma run by make formal-long
    * - DR22
      - A longer L_ENG breaks the descriptor store's hand-over to the output
        holder, which must hold block N+1 when E8 fires it while it fires N
