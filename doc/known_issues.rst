@@ -244,27 +244,21 @@ before layout repair.
 Figure                                      make synth (link)  make synth-term
 ==========================================  =================  =================
 Clock target                                2,083 ps           2,083 ps
-Worst setup slack                           +25.2 ps           +62.9 ps
-Total negative slack                        0                  0
-Cells                                       986,631            257,770
+Worst setup slack                           -46.3 ps           +135.0 ps
+Total negative slack                        -1,355.9 ps        0
+Cells                                       1,377,162          334,420
 Macros                                      838                137
 Hold                                        not timed          not timed
 ==========================================  =================  =================
 
-Both builds meet the clock. The terminal build missed it by 352.9 ps in
-release 1.1, at the write enable pins of the transpose memory's 64 macros,
-which one inverter drove. The RAM wrapper now gates each macro row's write
-enable with its row select, so each macro takes a write enable net of its own, and the
-terminal build meets the clock with 62.9 ps to spare. The link build's
-margin fell from 76.5 ps to 25.2 ps, with its worst path in the
-sequencer's open descriptor entry.
-
-Synthesis spends spare slack on area, so the worst path moves between runs.
-Paths that surfaced in earlier runs and were fixed in the RTL are the
-encoder's beat sequencer, the pattern decoder's partial syndrome and
-located position, the release buffer's RAM queue, the output FIFO's RAM
-queue behind the sink ready, the input formatter's block end and the
-terminal latency controller's due cycle.
+The terminal build meets the clock and the link build misses it by 46.3 ps
+(section 1, link build setup slack in synthesis). Synthesis spends spare
+slack on area, so the worst path moves between runs. Paths that surfaced in
+earlier runs and were fixed in the RTL are the encoder's beat sequencer and
+word ring, the pattern decoder's partial syndrome and located position, the
+release buffer's RAM queue, the output FIFO's RAM queue behind the sink
+ready, the input formatter's block end, the terminal latency controller's
+due cycle and the terminal transpose memory's write enable.
 
 3 Layout
 ========
