@@ -31,12 +31,12 @@ a known data corruption or a hang.
    * - Hold margin in layout (make pnr)
      - Every unit meets hold at both corners, but only lat_ctrl keeps the
        margin that the hold repair aims at (20 ps, 40 ps on out_release).
-       At the fast corner the others end between 10.68 ps (tmem) and
-       19.55 ps (in_fmt), with comb (10.78 ps), out_tp (12.83 ps),
-       iter_seq (12.84 ps) and out_fifo (13.85 ps) next, and out_release
-       ends at 16.51 ps in its layout on the present RTL. The repair
-       reaches its margin on global route parasitics, and detailed routing
-       takes part of it back (section 3).
+       At the fast corner the combining unit ends at 1.16 ps in the last
+       run (10.78 ps in release 1.1), and the others between 10.68 ps
+       (tmem) and 20.17 ps (out_release), with rel (11.95 ps), out_tp
+       (12.83 ps) and out_fifo (13.85 ps) next. The repair reaches its
+       margin on global route parasitics, and detailed routing takes part
+       of it back (section 3).
    * - Exact latency proof
      - The property is proved in parts (Penzance-TPC specification,
        section 6.4), at N_MAX = 32 and L_ENG = 29, where every engine
@@ -264,7 +264,7 @@ due cycle and the terminal transpose memory's write enable.
 ========
 
 ``make pnr`` lays out every unit at the sizes of the README, at both corners
-and at 2,083 ps. In the last runs, unit by unit, every unit
+and at 2,083 ps. In the last run, on the present RTL, every unit
 routes with no DRC violation and no unrouted net, meets setup and hold at
 both corners and is proved equal to its RTL. The units of the output stage
 run with soft output, and the combining unit runs at (64,57) with its
@@ -281,5 +281,6 @@ out_fifo -4.60 ps, out_tp -3.78 ps, term_seq -0.72 ps, out_release
 the clock tree and after global route, and every unit meets. On the
 release buffer detailed routing then took 18 ps of the 20 ps margin, on
 wires into the macro data pins, and left 2.22 ps at BC. Its repair now aims
-at 40 ps, and it ends at 16.51 ps in the layout on the present RTL. The engine and the output stage are laid
-out unit by unit, because each passes 40,000 cells at (64,57).
+at 40 ps, and it ends at 20.17 ps in the last run. The engine and the
+output stage are laid out unit by unit, because each passes 40,000 cells at
+(64,57).
