@@ -16,18 +16,18 @@ a known data corruption or a hang.
    * - Item
      - Reason
    * - CI time on two cores
-     - ``.ci/run`` took 3,485 s (58.1 minutes) on two cores against an aim
-       of 60 minutes (README, section 4), which leaves less than two
-       minutes for the features still to come. Layout jobs on the other
-       cores slowed its test step by about a third, so a two-core machine
-       of its own should take less, but no such run was made. The
-       simulation builds are 2,555 of the test step's 4,404 CPU seconds, and
-       the link top alone is built three times (N_MAX = 128, 64 and 32) at
-       287 to 477 CPU seconds. Every testbench but the register bench still
-       copies its tasks into each call, which costs most in the selector
-       and pattern decoder benches. The simulator compiles every test's
-       design again, because its cache is not used with a random two-state
-       start (tools/README.rst).
+     - ``.ci/run`` took 3,789 s (63.2 minutes) on two cores against an aim
+       of 60 minutes (README, section 4), after two attempts to cut the
+       test step with the double-error-correcting components in. The
+       other cores ran a second CI run and then synthesis and layout
+       during it, so a two-core machine of its own may take less, but the
+       figure is the one measured. The test step took 2,385 s. Its
+       simulator runs of the link top cost about 8 ms a cycle, and the
+       link-top tests run some 228,000 cycles, most of them filling the
+       4,622-cycle pipeline. The three link-top builds took 1,170 of the
+       2,727 CPU seconds of builds in the six-core run, with clang. The
+       simulator compiles every test's design again, because its cache is
+       not used with a random two-state start (tools/README.rst).
    * - Hold margin in layout (make pnr)
      - Every unit meets hold at both corners, but only lat_ctrl keeps the
        margin that the hold repair aims at (20 ps, 40 ps on out_release).
@@ -226,11 +226,8 @@ a known data corruption or a hang.
        field polynomial. The same rejection also follows from the m8 task
        and the minimum distance of the code.
    * - Locator proof time
-     - The locator tasks of ``make formal`` took 211 CPU seconds in all,
-       m8 (104 s) the longest, in a run of the whole step on two cores
-       that took 1,128 s of wall time and 2,206 CPU seconds. That run shared
-       the machine with other work, and the CI time on two cores of the
-       README was not measured again.
+     - The locator tasks of ``make formal`` took 196 s of the formal
+       step's CPU time in the two-core CI run, m8 (101 s) the longest.
 
 2 Timing
 ========
