@@ -225,9 +225,6 @@ a known data corruption or a hang.
        ``make formal``. It depends on no logic of the design, only on the
        field polynomial. The same rejection also follows from the m8 task
        and the minimum distance of the code.
-   * - Locator proof time
-     - The locator tasks of ``make formal`` took 196 s of the formal
-       step's CPU time in the two-core CI run, m8 (101 s) the longest.
 
 2 Timing
 ========
