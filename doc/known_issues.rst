@@ -135,7 +135,10 @@ a known data corruption or a hang.
        every code pair and shortening of the size, as the shipped figures
        do. The packing lead proof covers 32-by-32 codes only. At N_MAX = 32
        the top also runs the worst packing shape, (32,26) with s1 = 0 and
-       s2 = 25, at L_OUT = 41 in link32_b2b.
+       s2 = 25, at L_OUT = 41 in link32_b2b. The shipped L_OUT at
+       N_MAX = 128 and 256 rests on runs of the same testbench made by hand
+       outside make test (about 3 and 52 minutes), the one at 256 against a
+       bound of 420 cycles.
    * - Transpose proof scope
      - The slot counter and bank port registers of ``pz_tmem``, the RAM
        wrapper and the reorder buffer's data path at N_MAX = 128 and 256 are
