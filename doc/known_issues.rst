@@ -20,9 +20,9 @@ a known data corruption or a hang.
        of 60 minutes (README, section 4), after two attempts to cut the
        test step with the double-error-correcting components in. The
        other cores ran a second CI run and then synthesis and layout
-       during it. A second run on the same code with the other cores idle
-       took 3,709 s (61.8 minutes), with a test step of 2,283 s. The test step took 2,385 s. Its
-       simulator runs of the link top cost about 8 ms a cycle, and the
+       during it, and its test step took 2,385 s. A second run on the same
+       code with the other cores idle took 3,709 s (61.8 minutes), with a
+       test step of 2,283 s. The simulator runs of the link top cost about 8 ms a cycle, and the
        link-top tests run some 228,000 cycles, most of them filling the
        4,622-cycle pipeline. The three link-top builds took 1,170 of the
        2,727 CPU seconds of builds in the six-core run, with clang. The
