@@ -45,6 +45,8 @@ module pz_hi_engine
   localparam int ALIGN_MAX = B_MAX - 1;
   localparam int ALIGN_W = $clog2(ALIGN_MAX + 1);
   localparam int PROD_W = ALPHA_W + W_W + 1;
+  localparam int ALPHA_COPIES = 8;
+  localparam int COPY_LANES = LANES / ALPHA_COPIES;
 
   // ===========================================================================
   // Field constants
@@ -133,6 +135,15 @@ module pz_hi_engine
     a1_w    <= in_req.w;
   end
 
+  // Alpha is registered once per group of COPY_LANES lanes and kept apart in
+  // synthesis, because a single register driving the multipliers of all 32
+  // lanes misses the clock on its fan-out.
+  (* keep *) logic [ALPHA_COPIES-1:0][ALPHA_W-1:0] a1_alpha;
+
+  always_ff @(posedge clk) begin
+    a1_alpha <= {ALPHA_COPIES{in_req.ctx.hi.alpha}};
+  end
+
   // ===========================================================================
   // Age 2: alpha*W and shortened lanes
   // ===========================================================================
@@ -142,11 +153,15 @@ module pz_hi_engine
 
   // aw = (alpha*W + 8) >>> 4, rounding half up
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic signed [PROD_W-1:0] product;
-      product        = $signed({1'b0, a1_ctx.hi.alpha}) * $signed(a1_w[lane]);
-      product        = product + PROD_W'(1 << (ALPHA_FRAC - 1));
-      scaled_w[lane] = RP_W'(product >>> ALPHA_FRAC);
+    for (int copy = 0; copy < ALPHA_COPIES; copy++) begin
+      for (int offset = 0; offset < COPY_LANES; offset++) begin
+        logic signed [PROD_W-1:0] product;
+        int                       lane;
+        lane           = copy * COPY_LANES + offset;
+        product        = $signed({1'b0, a1_alpha[copy]}) * $signed(a1_w[lane]);
+        product        = product + PROD_W'(1 << (ALPHA_FRAC - 1));
+        scaled_w[lane] = RP_W'(product >>> ALPHA_FRAC);
+      end
     end
   end
 
@@ -600,6 +615,8 @@ module pz_hi_engine
 
   initial begin
     if (SCAN_AGE < LINE_AGE) $error("pz_hi_engine: pipeline does not fit in L_ENG");
+    if (ALPHA_COPIES * COPY_LANES != LANES)
+      $error("pz_hi_engine: alpha copies do not split the lanes");
     if (MAG_IDX >= DEPTH || MAG_LAG > TPD_LAT)
       $error("pz_hi_engine: mag read past the line buffer");
   end
@@ -663,6 +680,13 @@ module pz_hi_engine
   assert property (in_in_line && !in_req.eol ##1 in_valid && !in_req.sol |-> in_req.beat == $past(
       in_req.beat
   ) + 1'b1);
+
+  // ---------------------------------------------------------------------------
+  // Alpha copies
+  // ---------------------------------------------------------------------------
+
+  a_alpha_copies :
+  assert property (a1_valid |-> a1_alpha == {ALPHA_COPIES{a1_ctx.hi.alpha}});
 
   // ---------------------------------------------------------------------------
   // Unit alignment
