@@ -460,7 +460,6 @@ module pz_regs
   logic [COUNTERS-1:0] count_event;
   logic [COUNTERS-1:0] count_clear;
   logic [DATA_W-1:0] count_q[COUNTERS];
-  logic [TAG_W-1:0] abort_tag_q;
 
   assign count_event[CNT_BLOCKS] = ev_blk_done;
   assign count_event[CNT_ABORTS] = ev_blk_abort;
@@ -515,13 +514,32 @@ module pz_regs
     end
   end
 
+  // Abort tag
+  // The tag is staged for a cycle before it is loaded, to keep the 64 enables
+  // of ABORT_TAG off the abort event, which comes late from the input port.
+  // Reads take the staged tag while it waits.
+  logic             abort_staged_q;
+  logic [TAG_W-1:0] abort_tag_staged_q;
+  logic [TAG_W-1:0] abort_tag_q;
+  logic [TAG_W-1:0] abort_tag;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abort_tag_q <= '0;
-    end else if (ev_blk_abort) begin
-      abort_tag_q <= ev_abort_tag;
+      abort_staged_q <= 1'b0;
+      abort_tag_q    <= '0;
+    end else begin
+      abort_staged_q <= ev_blk_abort;
+      if (abort_staged_q) begin
+        abort_tag_q <= abort_tag_staged_q;
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    abort_tag_staged_q <= ev_abort_tag;
+  end
+
+  assign abort_tag = abort_staged_q ? abort_tag_staged_q : abort_tag_q;
 
   // ===========================================================================
   // Interrupts
@@ -625,8 +643,8 @@ module pz_regs
         read_hit  = HAS_ENC;
         read_data = HAS_ENC ? count_q[CNT_ENC_DISCARDS] : '0;
       end
-      ADDR_ABORT_TAG_LO: read_data = abort_tag_q[31:0];
-      ADDR_ABORT_TAG_HI: read_data = abort_tag_q[63:32];
+      ADDR_ABORT_TAG_LO: read_data = abort_tag[31:0];
+      ADDR_ABORT_TAG_HI: read_data = abort_tag[63:32];
       ADDR_LATENCY: read_data = DATA_W'(lat_natural);
       ADDR_ACTIVE_TOTAL: read_data = DATA_W'(active_total);
       ADDR_COMB_HELD: read_data = DATA_W'(comb_held);
@@ -734,6 +752,16 @@ module pz_regs
 
   a_unbuilt_irq_clear :
   assert property (@(posedge clk) disable iff (!rst_n) (irq_status_q & ~IRQ_BUILT) == '0);
+
+  a_abort_tag_loads :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_blk_abort |=> abort_tag == $past(
+      ev_abort_tag
+  ));
+
+  a_abort_tag_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !ev_blk_abort |=> abort_tag == $past(
+      abort_tag
+  ));
 
   for (genvar i = 0; i < COUNTERS; i++) begin : g_count_assert
     a_count_saturates :
