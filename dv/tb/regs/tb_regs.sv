@@ -4,7 +4,7 @@
 
 module tb_regs #(
     parameter int BUILD = 1,
-    // a link register block of smaller N_MAX, 0 for the shipped size
+    // a register block of smaller N_MAX, 0 for the shipped size
     parameter int N_MAX = 0
 );
   import pz_pkg::*;
@@ -13,27 +13,31 @@ module tb_regs #(
   localparam bit LINK = BUILD == 1;
   localparam bit REDUCED = N_MAX != 0;
   localparam int N_LIMIT = REDUCED ? N_MAX : LINK ? 128 : 256;
-  localparam string NAME = N_MAX == 32 ? "regs_32" : N_MAX == 64 ? "regs_64" : LINK ? "regs" : "regs_term";
+  localparam string NAME = N_MAX == 32 ? "regs_32" : N_MAX == 64 ? (LINK ? "regs_64" : "regs_term64")
+      : LINK ? "regs" : "regs_term";
 
-  // L_LINK = L_FMT + L_COMB + 8*L_ENG + 8*L_TP + L_OUT with B = N_MAX/32,
-  // L_COMB = B + 6, L_ENG = B + 28, L_TP = 32*B*B + 8 and L_OUT of each size
-  // as the specification lists it. The terminal build's TOTAL resets to the
-  // link build's figure at N_MAX = 128.
-  localparam int B_LINK = N_LIMIT / 32;
-  localparam int L_OUT_LINK = N_LIMIT == 32 ? 41 : N_LIMIT == 64 ? 96 : 194;
-  localparam int L_LINK = LINK ? 2 + (B_LINK + 6) + 8 * (B_LINK + 28)
-      + 8 * (32 * B_LINK * B_LINK + 8) + L_OUT_LINK : 4622;
+  // Latency terms of the size with B = N_MAX/32: L_FMT, L_COMB = B + 6,
+  // L_ENG = B + 28, L_TP = 32*B*B + 8 and the output lead L_OUT, which
+  // depends on N_MAX alone.
+  localparam int B_MAX = N_LIMIT / 32;
+  localparam int L_FMT = 2;
+  localparam int L_COMB = B_MAX + 6;
+  localparam int L_ENG = B_MAX + 28;
+  localparam int L_TP = 32 * B_MAX * B_MAX + 8;
+  localparam int L_OUT = N_LIMIT == 32 ? 41 : N_LIMIT == 64 ? 96 : N_LIMIT == 128 ? 194 : 400;
+
+  // L_LINK = L_FMT + L_COMB + 8*L_ENG + 8*L_TP + L_OUT. The terminal build's
+  // TOTAL resets to the link build's figure at N_MAX = 128.
+  localparam int L_LINK = LINK ? L_FMT + L_COMB + 8 * L_ENG + 8 * L_TP + L_OUT : 4622;
   localparam int P_MAX = LINK ? 1024 : 65536;
   localparam int ITER_LIMIT = 8;
   localparam int NB = LINK ? 8 : 4;
   localparam logic [31:0] VERSION = 32'h0003;
 
-  // terminal latency terms: L_FMT, L_COMB, L_ENG, L_TP and a packing lead L_OUT_T
-  localparam int L_FMT = 2;
-  localparam int L_COMB_T = 14;
-  localparam int L_ENG_T = 36;
-  localparam int L_TP_T = 2056;
-  localparam int L_OUT_T = 400;
+  // LATENCY and TOTAL out of reset, as the register map lists them
+  localparam int RESET_LATENCY = LINK ? (N_LIMIT == 32 ? 602 : N_LIMIT == 64 ? 1434 : 4622)
+      : N_LIMIT == 64 ? 944 : 3180;
+  localparam int RESET_TOTAL = LINK ? RESET_LATENCY : 4622;
 
   // cycles from blk_start to blk_due_valid, and from the access cycle of a
   // write that changes a checked field to the earliest COMMIT completion
@@ -232,8 +236,8 @@ module tb_regs #(
       .irq           (irq)
   );
 
-  // The output lead is left at the package's figure, as the terminal top
-  // leaves it, so that L_OUT_T above checks it.
+  // The output lead is left at the package's figure, so that L_OUT above
+  // checks it.
   pz_lat_ctrl #(
       .BUILD(BUILD),
       .N_MAX(N_LIMIT),
@@ -373,7 +377,7 @@ module tb_regs #(
       return CODE_K[{code_cfg.t_m1, code_cfg.code}];
     endfunction
 
-    // L_TERM = L_FMT + (2I - 1)*K*T + L_ENG + L_TP + L_OUT_T
+    // L_TERM = L_FMT + L_COMB + (2I - 1)*K*T + L_ENG + L_TP + L_OUT
     function int natural(pz_cfg_t cfg);
       int rows;
       int cols;
@@ -384,8 +388,8 @@ module tb_regs #(
       cols       = (length(cfg.col) - int'(cfg.col.short_len) + 31) / 32;
       block_time = 32 * rows * cols;
       interleave = block_time == 32 ? 3 : 2;
-      return L_FMT + L_COMB_T + (2 * int'(cfg.iterations) - 1) * interleave * block_time + L_ENG_T
-          + L_TP_T + L_OUT_T;
+      return L_FMT + L_COMB + (2 * int'(cfg.iterations) - 1) * interleave * block_time + L_ENG
+          + L_TP + L_OUT;
     endfunction
 
     function int effective(pz_cfg_t cfg);
@@ -917,6 +921,30 @@ module tb_regs #(
       drained = 1'b0;
     endtask
 
+    // Totals just outside the range of the shadow's natural latency are
+    // refused, both ends are applied, then constant delay is turned off.
+    task total_range();
+      int low;
+      low = natural(shadow_cfg());
+      write(IRQ_STATUS, IRQ_MASK);
+      irq_status = 0;
+      set_delay(1, low - 1);
+      commit();
+      set_delay(1, low + P_MAX + 1);
+      commit();
+      read(IRQ_STATUS, 32'h04);
+      check_cfg_blk(0, "total outside the range");
+      set_delay(1, low);
+      term_apply();
+      read(ACTIVE_TOTAL, low);
+      set_delay(1, low + P_MAX);
+      term_apply();
+      set_delay(0, low);
+      term_apply();
+      read(LATENCY, low);
+      read(ACTIVE_TOTAL, low);
+    endtask
+
     task run_terminal();
       int low;
       side_t side;
@@ -1063,24 +1091,7 @@ module tb_regs #(
             set_iterations(2);
           end
         endcase
-        low = natural(shadow_cfg());
-        write(IRQ_STATUS, IRQ_MASK);
-        irq_status = 0;
-        set_delay(1, low - 1);
-        commit();
-        set_delay(1, low + P_MAX + 1);
-        commit();
-        read(IRQ_STATUS, 32'h04);
-        check_cfg_blk(0, "total outside the range");
-        set_delay(1, low);
-        term_apply();
-        read(ACTIVE_TOTAL, low);
-        set_delay(1, low + P_MAX);
-        term_apply();
-        set_delay(0, low);
-        term_apply();
-        read(LATENCY, low);
-        read(ACTIVE_TOTAL, low);
+        total_range();
       end
 
       // natural latency and due cycle over random configurations
@@ -1422,6 +1433,56 @@ module tb_regs #(
       idle(2);
     endtask
 
+    // A terminal block of smaller N_MAX takes every latency term from its own
+    // size. Codes up to N_MAX of either t are drawn, with 1 to 8 iterations.
+    task reduced_terminal();
+      int top;
+      int low;
+      top = $clog2(N_MAX / 32);
+
+      // the largest and smallest grids, and grids of 2 and 4 beats
+      for (int i = 0; i < 4; i++) begin
+        case (i)
+          0: begin
+            set_code(top, 0, top, 0);
+            set_iterations(8);
+          end
+          1: begin
+            set_code(0, 0, 0, 0);
+            set_iterations(1);
+          end
+          2: begin
+            set_code(top + 4, 31, top, 32);
+            set_iterations(5);
+          end
+          default: begin
+            set_code(top, 0, top + 4, 0);
+            set_iterations(2);
+          end
+        endcase
+        total_range();
+      end
+
+      // natural latency and due cycle over random configurations
+      repeat (40) begin
+        int row_code;
+        int col_code;
+        row_code = $urandom_range(0, top) + 4 * $urandom_range(0, 1);
+        col_code = $urandom_range(0, top) + 4 * $urandom_range(0, 1);
+        set_code(row_code, $urandom_range(0, CODE_K[row_code] - 1), col_code, $urandom_range(
+                 0, CODE_K[col_code] - 1));
+        set_iterations($urandom_range(1, 8));
+        low = natural(shadow_cfg());
+        set_delay(1'($urandom_range(0, 1)), low + int'($urandom_range(0, P_MAX)));
+        if ($urandom_range(0, 1) == 1) idle($urandom_range(0, 9));
+        term_apply();
+        read(LATENCY, natural(active));
+        start_block(0);
+      end
+      read_all();
+      idle(2);
+    endtask
+
     task finish_run();
       if (errors == 0 && checks > 0) $display("PASS %s checks=%0d", NAME, checks);
       else $display("FAIL %s errors=%0d checks=%0d", NAME, errors, checks);
@@ -1465,10 +1526,22 @@ module tb_regs #(
       read_all();
       check_cfg_blk(0, "after reset");
 
+      // the register map's figures, apart from the model's latency formula
+      check(natural(active) == RESET_LATENCY, $sformatf(
+            "model latency %0d out of reset, the register map gives %0d", natural(active),
+            RESET_LATENCY));
+      read(LATENCY, RESET_LATENCY);
+      read(ACTIVE_TOTAL, RESET_LATENCY);
+      read(TOTAL, RESET_TOTAL);
+
       if (REDUCED) begin
         code_table();
-        enc_code_table();
-        reduced_size();
+        if (LINK) begin
+          enc_code_table();
+          reduced_size();
+        end else begin
+          reduced_terminal();
+        end
         finish_run();
       end
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_regs_sizes.sv : register testbench of every build and link size
+// tb_regs_sizes.sv : register testbench of every build and size
 // =============================================================================
 
 module tb_regs_sizes;
@@ -17,5 +17,10 @@ module tb_regs_sizes;
   ) link_64 ();
 
   tb_regs #(.BUILD(2)) terminal ();
+
+  tb_regs #(
+      .BUILD(2),
+      .N_MAX(64)
+  ) terminal_64 ();
 
 endmodule
