@@ -63,6 +63,17 @@ bound, and observes ``m_axis`` with its soft sideband. The FILLING state of a
 buffer is not a port of ``pz_comb``, so ``pz_comb_cover`` rebuilds it from the
 take, the final check and the frame report of each buffer.
 
+Every checker, the assertion checkers of the transpose memory, selector,
+combining store, latency and encoder included, counts the cycles that it ran
+out of reset. At the end of a test, the testbench of each top and of each
+unit that carries a checker requires every count of its checkers to be above
+zero, and an error line names each checker whose count is zero. In the tops
+the counts are read by ``pz_link_ran_chk`` and ``pz_term_ran_chk``, which are
+bound into the top and name every bound checker instance by its
+hierarchical path. A bind whose unit was renamed therefore stops the build,
+where Verilator would drop the bind without an error. The gate-level run of
+the terminal top has no bound checkers and leaves this check out.
+
 The reliability unit holds six cover points of its own, in the assertion
 section of ``pz_rel``, because the decision and the slots of its
 reliability entries are not seen at any port. They are listed in section

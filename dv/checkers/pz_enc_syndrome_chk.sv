@@ -267,6 +267,17 @@ module pz_enc_syndrome_chk
   assign first_marked = tuser == !in_block_q;
   assign last_marked  = tlast == block_end;
 
+`ifndef FORMAL
+  // ===========================================================================
+  // Run count
+  // ===========================================================================
+
+  // cycles out of reset, which the testbench requires above zero
+  int unsigned checked_cycles = 0;
+
+  always @(posedge clk) if (rst_n === 1'b1) checked_cycles <= checked_cycles + 1;
+`endif
+
   // ===========================================================================
   // Properties
   // ===========================================================================

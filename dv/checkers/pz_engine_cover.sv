@@ -175,6 +175,15 @@ module pz_engine_cover
   end
 
   // ===========================================================================
+  // Run count
+  // ===========================================================================
+
+  // cycles out of reset, which the testbench requires above zero
+  int unsigned checked_cycles = 0;
+
+  always @(posedge clk) if (rst_n === 1'b1) checked_cycles <= checked_cycles + 1;
+
+  // ===========================================================================
   // Cover points and assertions
   // ===========================================================================
 

@@ -158,6 +158,15 @@ module pz_lat_seq_chk
   end
 
   // ===========================================================================
+  // Run count
+  // ===========================================================================
+
+  // cycles out of reset, which the testbench requires above zero
+  int unsigned checked_cycles = 0;
+
+  always @(posedge clk) if (rst_n === 1'b1) checked_cycles <= checked_cycles + 1;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 

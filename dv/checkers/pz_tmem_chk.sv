@@ -272,6 +272,15 @@ module pz_tmem_chk
   assign start_spaced = !win_valid[0] || cycle - win_start[0] >= WIDE_LANES * win_bw[0] * win_rb[0];
 
   // ===========================================================================
+  // Run count
+  // ===========================================================================
+
+  // cycles out of reset, which the testbench requires above zero
+  int unsigned checked_cycles = 0;
+
+  always @(posedge clk) if (rst_n === 1'b1) checked_cycles <= checked_cycles + 1;
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 

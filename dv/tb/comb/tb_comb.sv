@@ -1179,6 +1179,7 @@ module tb_comb #(
              dropped_reports, releases_in_read, releases_on_abort, snipes);
     $display("tb_comb: %0d missed on t alone, %0d combined with a t = 2 code", t_missed_blocks,
              t2_combined_blocks);
+    if (u_dut.u_comb_chk.checked_cycles == 0) report("pz_comb_chk checked no cycle out of reset");
     $display("tb_comb: %0d resets, %0d errors", resets, errors);
     coverage_checks();
     if (errors == 0 && checks > 0) begin

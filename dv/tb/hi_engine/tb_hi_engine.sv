@@ -315,6 +315,9 @@ module tb_hi_engine
     $display("tb_hi_engine: %0d records, %0d beats checked, %0d quiet cycles, %0d beats dropped",
              records, checks, quiet_checks, dropped_beats);
     if (records == 0 || reset_cycles == 0) $fatal(1, "tb_hi_engine: vector file is incomplete");
+    if (u_dut.u_lrp_sel.u_lrp_sel_chk.checked_cycles == 0) begin
+      fail("pz_lrp_sel_chk checked no cycle out of reset");
+    end
     if (errors != 0) $fatal(1, "tb_hi_engine: %0d errors", errors);
     $display("PASS %s checks=%0d", TEST, checks);
     $finish;

@@ -25,5 +25,6 @@ dv/checkers/pz_soft_cover.sv
 dv/checkers/pz_soft_cover_bind.sv
 dv/checkers/pz_comb_chk.sv
 dv/checkers/pz_comb_chk_bind.sv
+dv/checkers/pz_link_ran_chk.sv
 dv/tb/link_top/tb_link_top.sv
 dv/tb/link_top/tb_link_top_n32.sv

@@ -46,6 +46,7 @@ module tb_lrp_sel;
   // ===========================================================================
 
   initial begin
+    bit checker_idle;
     fork
       wait (link_done === 1'b1 && term_done === 1'b1);
       begin
@@ -57,7 +58,11 @@ module tb_lrp_sel;
 
     $display("link build: %0d checks, %0d errors", link_checks, link_errors);
     $display("terminal build: %0d checks, %0d errors", term_checks, term_errors);
-    if (link_errors == 0 && term_errors == 0 && link_checks > 0 && term_checks > 0) begin
+    checker_idle = u_link.u_dut.u_lrp_sel_chk.checked_cycles == 0
+        || u_term.u_dut.u_lrp_sel_chk.checked_cycles == 0;
+    if (checker_idle) $display("ERROR: pz_lrp_sel_chk checked no cycle out of reset");
+    if (!checker_idle && link_errors == 0 && term_errors == 0 && link_checks > 0
+        && term_checks > 0) begin
       $display("PASS lrp_sel checks=%0d", link_checks + term_checks);
     end else begin
       $error("FAIL lrp_sel");

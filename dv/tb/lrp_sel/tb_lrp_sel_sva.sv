@@ -38,6 +38,13 @@ module tb_lrp_sel_sva;
   // Verdict
   // ===========================================================================
 
+  // cycles that the selector checker of each bench ran out of reset
+  int unsigned checker_cycles[SIZES];
+
+  for (genvar size = 0; size < SIZES; size++) begin : g_checker
+    assign checker_cycles[size] = g_size[size].u_bench.u_harness.u_dut.u_lrp_sel_chk.checked_cycles;
+  end
+
   // A failed harness assertion stops the run with an error of its own.
   initial begin
     int total;
@@ -57,6 +64,9 @@ module tb_lrp_sel_sva;
       $display("N_MAX %0d: %0d results checked, %0d with a ranked probe", N_MAX_OF[size],
                checks[size], ranked[size]);
       empty |= checks[size] == 0 || ranked[size] == 0;
+      if (checker_cycles[size] == 0) begin
+        $fatal(1, "N_MAX %0d: pz_lrp_sel_chk checked no cycle out of reset", N_MAX_OF[size]);
+      end
       total += checks[size];
     end
     if (empty) $fatal(1, "a build size had no result checked");

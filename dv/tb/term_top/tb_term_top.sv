@@ -494,11 +494,27 @@ module tb_term_top
     report_windows();
     $display("tb_term_top: %0d cycles, %0d output beats, %0d ready cycles, %0d register accesses",
              cycle + 1, transfers, ready_checks, apb_checks);
+`ifndef PZ_GATE_LEVEL
+    errors += g_ran.missing();
+`endif
     if (transfers == 0 || apb_checks == 0) $fatal(1, "tb_term_top: the case checked nothing");
     if (errors != 0) $fatal(1, "tb_term_top: %0d errors", errors);
     $display("PASS %s checks=%0d", NAME, checks);
     $finish;
   end
+
+  // checkers bound into the top, of which the gate-level netlist has none
+`ifndef PZ_GATE_LEVEL
+  if (N_MAX == TERM_N_MAX) begin : g_ran
+    function automatic int missing();
+      return g_shipped.u_dut.u_ran_chk.missing();
+    endfunction
+  end else begin : g_ran
+    function automatic int missing();
+      return g_reduced.u_dut.u_ran_chk.missing();
+    endfunction
+  end
+`endif
 
   // ===========================================================================
   // Assertions

@@ -438,6 +438,7 @@ module tb_tmem;
       check_read();
     end
 
+    if (u_dut.u_tmem_chk.checked_cycles == 0) report("pz_tmem_chk checked no cycle out of reset");
     $display("tb_tmem: %0d cycles, %0d blocks read, %0d aborted, %0d errors", cycle, blocks_read,
              blocks_aborted, errors);
     if (errors == 0 && checks > 0) begin

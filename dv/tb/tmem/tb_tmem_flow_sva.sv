@@ -98,6 +98,13 @@ module tb_tmem_flow_sva;
   // Verdict
   // ===========================================================================
 
+  // cycles that the transpose checker of each harness ran out of reset
+  int unsigned checker_cycles[SIZES];
+
+  for (genvar size = 0; size < SIZES; size++) begin : g_checker
+    assign checker_cycles[size] = g_size[size].u_harness.u_dut.u_tmem_chk.checked_cycles;
+  end
+
   // A failed harness assertion stops the run with an error of its own.
   initial begin
     int total;
@@ -105,6 +112,9 @@ module tb_tmem_flow_sva;
     total = 0;
     for (int size = 0; size < SIZES; size++) begin
       $display("DEPTH %0d: %0d read beats checked", DEPTH_OF[size], checks[size]);
+      if (checker_cycles[size] == 0) begin
+        $fatal(1, "DEPTH %0d: pz_tmem_chk checked no cycle out of reset", DEPTH_OF[size]);
+      end
       if (checks[size] != TRIALS * LANES) begin
         $fatal(1, "DEPTH %0d: %0d read beats checked, %0d expected", DEPTH_OF[size],
                checks[size], TRIALS * LANES);

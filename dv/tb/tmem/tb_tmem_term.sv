@@ -582,6 +582,7 @@ module tb_tmem_term;
 
     $display("tb_tmem_term: %0d cycles, %0d groups, %0d resets, %0d blocks, %0d aborted",
              cycle, groups_run, resets, blocks_started, blocks_aborted);
+    if (u_dut.u_tmem_chk.checked_cycles == 0) report("pz_tmem_chk checked no cycle out of reset");
     $display("tb_tmem_term: %0d passes read, %0d errors", passes_read, errors);
     if (errors == 0 && checks > 0) begin
       $display("PASS tmem_term checks=%0d", checks);
