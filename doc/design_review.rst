@@ -247,8 +247,8 @@ built design (specification, section 16).
        stays at most 5,000, and the reset values, ID version and figures
        follow the new formulas.
      - every link and terminal top-level test (first beat at the new
-       formula, L_LINK = 4,564); regs, regs_term, regs_32 and regs_64
-       (reset values of TOTAL, LATENCY and ID)
+       formula, L_LINK = 4,564); regs, regs_term, regs_32, regs_64 and
+       regs_term64 (reset values of TOTAL, LATENCY and ID)
    * - DR21
      - The root of z^2 + z = c was to come from a half-trace table, which
        solves the equation only for odd m. On (64,51), pattern 0, errors at
