@@ -2,9 +2,9 @@
 // pz_term_ran_chk.sv : run counts of the checkers in the terminal top
 // =============================================================================
 
-// The checker names below resolve upward from the terminal top, where this module
-// is bound. A bind that matched no unit leaves its name unresolved, which stops
-// the build, where Verilator would drop the bind without an error.
+// The checker names below resolve upward from the terminal top, where this
+// module is bound. A bind that matched no unit leaves its name unresolved, which
+// stops the build, where Verilator would drop the bind without an error.
 module pz_term_ran_chk ();
 
   function automatic int idle(string name, int unsigned cycles);
@@ -21,7 +21,8 @@ module pz_term_ran_chk ();
     count += idle("pz_comb_chk in u_comb", u_comb.u_comb_chk.checked_cycles);
     count += idle("pz_lat_pass_chk in u_term_seq", u_term_seq.u_lat_pass_chk.checked_cycles);
     count += idle("pz_engine_cover in u_engine", u_engine.u_engine_cover.checked_cycles);
-    count += idle("pz_lrp_cover in u_engine.u_lrp_sel", u_engine.u_lrp_sel.u_lrp_cover.checked_cycles);
+    count += idle("pz_lrp_cover in u_engine.u_lrp_sel",
+                  u_engine.u_lrp_sel.u_lrp_cover.checked_cycles);
     count += idle("pz_lrp_sel_chk in u_engine.u_lrp_sel",
                   u_engine.u_lrp_sel.u_lrp_sel_chk.checked_cycles);
     count += idle("pz_decode_cover in u_engine.u_tp_dec",

@@ -566,7 +566,9 @@ module tb_enc
              ready_low, ready_bound);
     $display("tb_enc: %0d cycles, %0d grid beats, %0d blocks done, %0d starts, %0d prompt checks, %0d idle starts",
              cycle + 1, out_beats, dones, starts, prompt_checks, idle_starts);
-    if (u_syndrome_chk.checked_cycles == 0) fail("pz_enc_syndrome_chk checked no cycle out of reset");
+    if (u_syndrome_chk.checked_cycles == 0) begin
+      fail("pz_enc_syndrome_chk checked no cycle out of reset");
+    end
     if (out_beats == 0) $fatal(1, "tb_enc: the case checked no grid beat");
     if (errors != 0) $fatal(1, "tb_enc: %0d errors", errors);
     $display("PASS %s checks=%0d", TEST, checks);

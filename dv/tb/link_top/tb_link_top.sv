@@ -662,8 +662,12 @@ module tb_link_top
              code_beats, loop_used, idle_starts);
     $display("tb_link_top: %0d encoder parity windows checked", parity_windows);
     errors += u_dut.u_ran_chk.missing();
-    if (u_syndrome_chk.checked_cycles == 0) fail("pz_enc_syndrome_chk checked no cycle out of reset");
-    if (u_soft_port_cover.checked_cycles == 0) fail("pz_soft_port_cover checked no cycle out of reset");
+    if (u_syndrome_chk.checked_cycles == 0) begin
+      fail("pz_enc_syndrome_chk checked no cycle out of reset");
+    end
+    if (u_soft_port_cover.checked_cycles == 0) begin
+      fail("pz_soft_port_cover checked no cycle out of reset");
+    end
     if (transfers == 0 || apb_checks == 0) $fatal(1, "tb_link_top: the case checked nothing");
     if (errors != 0) $fatal(1, "tb_link_top: %0d errors", errors);
     $display("PASS %s checks=%0d", NAME, checks);

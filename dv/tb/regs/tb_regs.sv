@@ -13,8 +13,8 @@ module tb_regs #(
   localparam bit LINK = BUILD == 1;
   localparam bit REDUCED = N_MAX != 0;
   localparam int N_LIMIT = REDUCED ? N_MAX : LINK ? 128 : 256;
-  localparam string NAME = N_MAX == 32 ? "regs_32" : N_MAX == 64 ? (LINK ? "regs_64" : "regs_term64")
-      : LINK ? "regs" : "regs_term";
+  localparam string NAME = N_MAX == 32 ? "regs_32"
+      : N_MAX == 64 ? (LINK ? "regs_64" : "regs_term64") : LINK ? "regs" : "regs_term";
 
   // Latency terms of the size with B = N_MAX/32: L_FMT, L_COMB = B + 6,
   // L_ENG = B + 28, L_TP = 32*B*B + 8 and the output lead L_OUT, which
