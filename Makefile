@@ -332,8 +332,8 @@ gatelevel:
 	rm -rf $(GATE_DIR)
 	$(SYNTH_RUN)
 	$(PYTHON) dv/tests/gen_term.py --out $(VECTORS)/term $(GATE_CASE)
-	printf '%s\n' "+define+PZ_GATE_LEVEL" "-f rtl/sim_models.f" $(GATE_CELLS) $(GATE_DIR)/syn/pz_term_top.v \
-	  rtl/pz_pkg.sv dv/tb/term_top/tb_term_top.sv > $(GATE_DIR)/files.f
+	printf '%s\n' "+define+PZ_GATE_LEVEL" "-f rtl/sim_models.f" $(GATE_CELLS) \
+	  $(GATE_DIR)/syn/pz_term_top.v rtl/pz_pkg.sv dv/tb/term_top/tb_term_top.sv > $(GATE_DIR)/files.f
 	set -o pipefail; $(call GATE_SIM,$(GATE_DIR)/files.f,tb_term_top,20,+vectors=$(VECTORS)/term/$(GATE_CASE)) \
 	  2>&1 | tee $(GATE_DIR)/sim.log
 
