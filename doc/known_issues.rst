@@ -125,10 +125,14 @@ a known data corruption or a hang.
        most the last three blocks started are in flight, so that a start
        never takes a busy entry of the four, but without aborts. With
        aborts an assertion checks it in every terminal test.
-   * - Bound checkers
-     - The combining checker and cover points are bound to ``pz_comb`` by
-       module name. Verilator drops a bind to a module that does not exist
-       without an error, so a renamed unit would lose them silently.
+   * - Bound checker run counts
+     - Every bound checker counts the cycles it checked out of reset, and
+       the testbenches of the tops and of the bound units fail a test in
+       which a checker counted none. The tops reach each checker by its
+       path, so a bind to a renamed unit stops the build. The count shows
+       that a checker is present, clocked and out of reset, not that it
+       saw traffic, so a checker whose valid input was tied off would
+       still pass it.
    * - Output latency of reduced sizes
      - L_OUT at N_MAX = 32 and 64 (Penzance-TPC specification, section 8.5)
        rests on packing leads measured by simulating the output stage over
@@ -188,20 +192,17 @@ a known data corruption or a hang.
    * - Terminal sequencer size
      - ``pz_term_seq`` holds about 590 lines of logic in one file, close to
        the team's split limit.
-   * - Link build setup slack in synthesis
-     - make synth misses zero slack at 2,083 ps. The best of two attempts
-       is -46.3 ps (total negative slack -1,355.9 ps), on the engine's
-       alpha*W stage (age 2), where each bit of alpha drives the
-       multipliers of all 32 lanes through nets of up to 107 loads that
-       synthesis times by fan-out before any buffering. The first run
-       missed by 117.1 ps at the encoder's word ring, whose write enable
-       came from the source's valid; the ring now writes its free entry in
-       every cycle with space. Copies of the engine's input context
-       register for fan-out, the second attempt, moved the worst path
-       elsewhere and gave -93.0 ps, so they were taken back. The layout
-       estimate of the same runs met the clock, and synthesis spends spare
-       slack on area, so the worst path moves from run to run. make
-       synth-term meets the clock (+135.0 ps).
+   * - Synthesis margins
+     - Both builds meet 2,083 ps in synthesis, but by little: the link
+       build by +22.7 ps on the netlist and +19 ps on the layout estimate,
+       the terminal build by +83.7 ps and +9 ps (make synth, make
+       synth-term). Synthesis spends spare slack on area, and an unrelated
+       change moved the worst path by tens of picoseconds in both builds
+       (the terminal build from +135.0 ps on its sequencer to +83.7 ps on
+       the block counter). The next weakest paths are the block and abort
+       counters of the register block behind input port events, the
+       locators of the pattern decoder and the output FIFO behind
+       ``m_axis_tready``.
    * - Floating-point reference of the t = 2 codes
      - The floating-point model of (64,51)^2 crosses BER 1e-3 only
        0.008 dB ahead of the fixed-point model and is behind it above
@@ -241,21 +242,22 @@ before layout repair.
 Figure                                      make synth (link)  make synth-term
 ==========================================  =================  =================
 Clock target                                2,083 ps           2,083 ps
-Worst setup slack                           -46.3 ps           +135.0 ps
-Total negative slack                        -1,355.9 ps        0
-Cells                                       1,377,162          334,420
+Worst setup slack, netlist                  +22.7 ps           +83.7 ps
+Total negative slack                        0                  0
+Worst setup slack, layout estimate          +19 ps             +9 ps
+Cells                                       1,377,361          333,866
 Macros                                      838                137
 Hold                                        not timed          not timed
 ==========================================  =================  =================
 
-The terminal build meets the clock and the link build misses it by 46.3 ps
-(section 1, link build setup slack in synthesis). Synthesis spends spare
-slack on area, so the worst path moves between runs. Paths that surfaced in
-earlier runs and were fixed in the RTL are the encoder's beat sequencer and
-word ring, the pattern decoder's partial syndrome and located position, the
+Both builds meet the clock on both figures (section 1, synthesis
+margins). Synthesis spends spare slack on area, so the worst path moves
+between runs. Paths that surfaced in earlier runs and were fixed in the RTL
+are the encoder's beat sequencer and word ring, the pattern decoder's partial syndrome and located position, the
 release buffer's RAM queue, the output FIFO's RAM queue behind the sink
 ready, the input formatter's block end, the terminal latency controller's
-due cycle and the terminal transpose memory's write enable.
+due cycle, the terminal transpose memory's write enable, the engine's
+alpha*W stage and the register block's abort tag.
 
 3 Layout
 ========
