@@ -22,12 +22,18 @@ against the same 0.25 dB, with its own floating-point schedule and its
 4, 8 and 16 pattern curves under both rules for information. ``--only``
 runs one of the two codes.
 
+``--sweep`` runs instead the sweep that chose the floating-point schedule of
+(64,51)^2, on blocks of its own, prints the table of every setting and exits
+non-zero when its choice is not ``floatmodel.SCHEDULE_T2``.
+
     python3 dv/model/accuracy.py [--blocks 2000] [--info-blocks 1000]
                                  [--soft-blocks 1000] [--comb-blocks 1000]
                                  [--jobs 2] [--only t1|t2]
+                                 [--sweep [--sweep-blocks 1000]]
 """
 
 import argparse
+import itertools
 import math
 import sys
 import time
@@ -61,6 +67,12 @@ COMB_DB    = (-0.25, 0.0, 0.25, 0.5, 2.5, 2.75, 3.0, 3.25, 3.5)
 CFG_T2       = BlockConfig(row_code=code_index(6, 2), col_code=code_index(6, 2), hi=HI_TUNED)
 POINTS_T2_DB = (2.0, 2.25, 2.5, 2.75, 3.0)
 INFO_T2_DB   = (2.0, 2.25, 2.5, 2.75, 3.0, 3.25, 3.5)
+
+# Corners of floatmodel.ramp, swept on (64,51)^2 at POINTS_T2_DB
+SWEEP_ALPHA_FIRST = (0.1, 0.15, 0.2)
+SWEEP_ALPHA_LAST  = (0.25, 0.3, 0.35)
+SWEEP_BETA_FIRST  = (0.55, 0.7, 0.85)
+SWEEP_BETA_LAST   = (2.0, 2.25, 2.5)
 
 COMB_CURVES = (
     ("one transmission", None),
@@ -194,6 +206,75 @@ def run_curves(pool, curves, blocks, points, t2=False):
 
 
 # -----------------------------------------------------------------------------
+# Schedule sweep of the t = 2 floating-point model
+# -----------------------------------------------------------------------------
+
+def count_sweep(job):
+    """Bit errors of one chunk, fixed-point for corners None."""
+    corners, ebn0, chunk, blocks = job
+    rng = channel.generator(f"sweep/64x64-t2/{ebn0:.2f}dB/{chunk}")
+    info, _, y = channel.random_blocks(CFG_T2, blocks, ebn0, rng)
+    if corners is None:
+        decisions = decoder.decode_blocks(channel.quantize(y), CFG_T2)
+    else:
+        decisions = floatmodel.decode_blocks(y, CFG_T2, floatmodel.ramp(*corners))
+    decoded = code.info_bits(grid.grid_to_code(decisions, CFG_T2), CFG_T2)
+    return int(np.count_nonzero(decoded != info)), int(info.size)
+
+
+def sweep_score(errors, fixed):
+    """Worst ratio over the points of float to fixed errors, each plus one."""
+    return max((mine + 1) / (theirs + 1) for mine, theirs in zip(errors, fixed))
+
+
+def run_sweep(pool, blocks):
+    settings = [None] + list(itertools.product(SWEEP_ALPHA_FIRST, SWEEP_ALPHA_LAST,
+                                               SWEEP_BETA_FIRST, SWEEP_BETA_LAST))
+    jobs = [(corners, ebn0, chunk, min(CHUNK, blocks - start))
+            for corners in settings for ebn0 in POINTS_T2_DB
+            for chunk, start in enumerate(range(0, blocks, CHUNK))]
+    errors, bits = {}, {}
+    for (corners, ebn0, *_), (seen, total) in zip(jobs, pool.map(count_sweep, jobs,
+                                                                   chunksize=1)):
+        errors[(corners, ebn0)] = errors.get((corners, ebn0), 0) + seen
+        bits[ebn0] = bits.get(ebn0, 0) + total
+    bits = {ebn0: total // len(settings) for ebn0, total in bits.items()}
+    table = {corners: [errors[(corners, ebn0)] for ebn0 in POINTS_T2_DB]
+             for corners in settings}
+    return table, bits
+
+
+def show_sweep(table, bits, blocks):
+    fixed = table[None]
+    print(f"Schedule sweep, (64,51)^2, floatmodel.ramp, {blocks} blocks per point, "
+          "bit errors on the same blocks for every setting")
+    header = "".join(f"{ebn0:>10.2f}" for ebn0 in POINTS_T2_DB)
+    print(f"{'alpha HI1':>9s}{'alpha HI7':>10s}{'beta HI0':>9s}{'beta HI7':>9s}{header}"
+          f"{'score':>10s}")
+    print(f"{'fixed-point':<37s}" + "".join(f"{e:>10d}" for e in fixed))
+    scored = []
+    for corners, errors in table.items():
+        if corners is None:
+            continue
+        score = sweep_score(errors, fixed)
+        scored.append((score, sum(errors), corners))
+        a0, a1, b0, b1 = corners
+        print(f"{a0:>9g}{a1:>10g}{b0:>9g}{b1:>9g}" + "".join(f"{e:>10d}" for e in errors)
+              + f"{score:>10.3f}")
+    print("bits per point: " + ", ".join(f"{bits[e]}" for e in POINTS_T2_DB))
+    score, _, corners = min(scored)
+    chosen = floatmodel.ramp(*corners)
+    print(f"choice: ramp{corners}, score {score:.3f}, alpha "
+          + " ".join(f"{a:g}" for a in chosen.alpha) + ", beta "
+          + " ".join(f"{b:g}" for b in chosen.beta))
+    if chosen != floatmodel.SCHEDULE_T2:
+        print("sweep: FAIL, the choice is not floatmodel.SCHEDULE_T2")
+        return 1
+    print("sweep: PASS, the choice is floatmodel.SCHEDULE_T2")
+    return 0
+
+
+# -----------------------------------------------------------------------------
 # Crossing of the target BER
 # -----------------------------------------------------------------------------
 
@@ -313,7 +394,18 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--no-info", action="store_true", help="skip the information curves")
     parser.add_argument("--only", choices=("t1", "t2"), help="measure one code only")
+    parser.add_argument("--sweep", action="store_true",
+                        help="rerun the sweep of the t = 2 floating-point schedule")
+    parser.add_argument("--sweep-blocks", type=int, default=1000)
     args = parser.parse_args()
+
+    if args.sweep:
+        started = time.time()
+        with Pool(args.jobs) as pool:
+            table, bits = run_sweep(pool, args.sweep_blocks)
+        status = show_sweep(table, bits, args.sweep_blocks)
+        print(f"\nran in {time.time() - started:.0f} s on {args.jobs} processes")
+        return status
     if args.blocks < 2000:
         print(f"accuracy: {args.blocks} blocks per point is below the 2,000 the target needs")
         return 1

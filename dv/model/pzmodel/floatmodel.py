@@ -4,16 +4,15 @@
 """Floating-point Chase-Pyndiah decoder with the structure of the engine.
 
 Each half-iteration forms R' = R + alpha*W on unquantized channel values,
-runs the same Chase search (four LRPs, P patterns, single-error correction
-with the extended parity), and gives W = F*(1 - 2*Cd) - R' with F = Mc - Md
-or beta, unsaturated. R is the received value at unit symbol amplitude, so
-beta is in the same units. The default schedule was tuned for the lowest
-BER at 2.75 and 3.0 dB on the (64,57) product code, and ``SCHEDULE_T2``
-serves the double-error-correcting codes. Pyndiah's normalization
-of W by its mean magnitude is available (``normalize``). With his published
-alpha and beta it decoded worse than the raw channel under this weighting,
-so it is off. ``decode_blocks(y_grids, cfg, schedule)`` returns the final
-decision grids.
+runs the same Chase search (four LRPs, P patterns, algebraic decoding with
+the extended parity), and gives W = F*(1 - 2*Cd) - R' with F = Mc - Md or
+beta, unsaturated. R is the received value at unit symbol amplitude, so beta
+is in the same units. With ``normalize`` set, W is scaled to unit mean
+magnitude over the transmitted positions of each block before it is
+weighted, in every half-iteration. The default schedule serves the
+single-error-correcting codes without normalization, and ``SCHEDULE_T2``
+serves the double-error-correcting codes with it. ``decode_blocks(y_grids,
+cfg, schedule)`` returns the final decision grids.
 """
 
 from dataclasses import dataclass
@@ -35,11 +34,26 @@ class Schedule:
     normalize: bool = False
 
 
-# Double-error-correcting codes give competitor gaps of six positions or more,
-# so an unsaturated W grows fast and locks in wrong decisions at alpha = 0.5.
-# Alpha 0.4 with the default beta was the best of a sweep of both on
-# (64,51)^2 at 2.5 dB.
-SCHEDULE_T2 = Schedule(alpha=(0.0, 0.2, 0.4, 0.4, 0.4, 0.4, 0.4, 0.4))
+def ramp(alpha_first, alpha_last, beta_first, beta_last):
+    """Normalized schedule, alpha linear over HI1 to HI7 after HI0, beta over all."""
+    alpha = np.linspace(alpha_first, alpha_last, HALF_ITERATIONS - 1)
+    beta = np.linspace(beta_first, beta_last, HALF_ITERATIONS)
+    return Schedule(alpha=(0.0,) + tuple(round(float(a), 6) for a in alpha),
+                    beta=tuple(round(float(b), 6) for b in beta), normalize=True)
+
+
+# Corners of the schedule sweep's choice for (64,51)^2 (Penzance-TPC
+# specification, section 17.6)
+SCHEDULE_T2 = ramp(0.15, 0.25, 0.7, 2.0)
+
+
+def normalized(w, empty):
+    """W over mean |W| of the transmitted positions of each block, (N, rows, cols)."""
+    sent = ~empty
+    scale = np.abs(w[:, sent]).mean(axis=1)
+    out = w.copy()
+    out[:, sent] = w[:, sent] / np.maximum(scale, 1e-12)[:, None]
+    return out
 
 
 def half_iteration(r_lines, w_lines, code, short, offset, patterns, rule, alpha, beta, gamma):
@@ -54,8 +68,13 @@ def half_iteration(r_lines, w_lines, code, short, offset, patterns, rule, alpha,
     return out_w, out_d
 
 
-def decode_blocks(y_grids, cfg, schedule=Schedule(), patterns=None, rule=RULE_COMPETITOR):
-    """Final decision grids of a stack of received grids, (N, rows, cols)."""
+def decode_blocks(y_grids, cfg, schedule=Schedule(), patterns=None, rule=RULE_COMPETITOR,
+                  trace=None):
+    """Final decision grids of a stack of received grids, (N, rows, cols).
+
+    A list passed as ``trace`` receives the W grids that are weighted by
+    alpha in each half-iteration, after normalization.
+    """
     patterns = cfg.patterns if patterns is None else patterns
     y = np.array(y_grids, dtype=np.float64)
     empty = grid.empty_mask(cfg)
@@ -67,8 +86,9 @@ def decode_blocks(y_grids, cfg, schedule=Schedule(), patterns=None, rule=RULE_CO
         else:
             code, short, offset, void = cfg.col_code, cfg.s1, grid.row_offset(cfg), grid.void_cols(cfg)
         if schedule.normalize and stage > 1:
-            scale = np.abs(w[:, ~empty]).mean(axis=1)
-            w = w / np.maximum(scale, 1e-12)[:, None, None]
+            w = normalized(w, empty)
+        if trace is not None:
+            trace.append(w.copy())
         r_lines = grid.to_lines(y, stage)
         w_lines = grid.to_lines(w, stage)
         blocks, count, width = r_lines.shape
