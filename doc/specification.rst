@@ -2915,28 +2915,72 @@ candidates, metrics, decision and F, and the same W wherever the fixed-point
 F and W are not saturated. This was checked on every half-iteration of
 eight noisy (64,51)^2 blocks for each rule, with and without shortening.
 The two models therefore differ only in the quantization of R, the
-saturation of R', W and F, and the schedule.
+saturation of R', W and F, the scaling of W below and the schedule.
 
-The fixed-point model keeps the reset values of alpha, beta and gamma. The
-floating-point model runs the t = 2 codes with the schedule below, in which
-beta is in units of the symbol amplitude.
+For the t = 2 codes the floating-point model scales W to unit mean magnitude
+before it is weighted. In every half-iteration from the second on, W is
+divided by the mean of \|W| over the transmitted positions of the block.
+F and W are formed before the scaling, so beta is in units of the symbol
+amplitude, while alpha weights a W of unit mean magnitude. The t = 1 codes
+are measured without the scaling, with alpha 0, 0.25 and then 0.5 and beta
+0.85, 1.25 and then 1.5. The fixed-point model keeps the reset values of
+alpha, beta and gamma for both.
 
-==============  ======  ======  ===========
-Half-iteration  1       2       3 to 8
-==============  ======  ======  ===========
-alpha           0       0.2     0.4
-beta            0.85    1.25    1.5
-==============  ======  ======  ===========
+The t = 2 schedule rises linearly over the half-iterations. Alpha is 0 in
+the first half-iteration and runs from a first value in the second to a last
+value in the eighth, and beta runs from a first value in the first to a last
+value in the eighth. The four end values (0.15, 0.25, 0.7 and 2.0) were
+chosen by the sweep described below, and give the following schedule.
 
-A competitor of a t = 2 candidate differs from it in six positions or more,
-so an unsaturated W grows by about 5*alpha times R' in every half-iteration.
-At alpha = 0.5, the schedule of the t = 1 codes, wrong decisions lock in,
-whereas the fixed-point model is held back by the saturation of W at 31.
-The schedule above was chosen by a sweep of alpha and beta at 2.5 dB, on
-500 to 1,000 blocks a setting, made by hand with scripts that the repository
-does not hold, so its figures are not given here. It is tuned at the
-operating point of the accuracy check, which strengthens the reference there
-and makes the check stricter, not looser.
+==============  ====  =====  =====  =====  =====  =====  =====  =====
+Half-iteration  1     2      3      4      5      6      7      8
+==============  ====  =====  =====  =====  =====  =====  =====  =====
+alpha           0     0.150  0.167  0.183  0.200  0.217  0.233  0.250
+beta            0.70  0.886  1.071  1.257  1.443  1.629  1.814  2.000
+==============  ====  =====  =====  =====  =====  =====  =====  =====
+
+The sweep decodes (64,51)^2 at the five Eb/N0 of the curve below, with
+1,000 blocks a point, under the conditions of the accuracy target. Every
+setting and the fixed-point model decode the same blocks, which are drawn
+from seeds of their own, so the blocks of ``make accuracy`` take no part in
+the choice. The grid holds every combination of the end values in the table
+below, 81 settings.
+
+===========================  ==================
+End value                    Values swept
+===========================  ==================
+alpha, half-iteration 2      0.1, 0.15, 0.2
+alpha, half-iteration 8      0.25, 0.3, 0.35
+beta, half-iteration 1       0.55, 0.7, 0.85
+beta, half-iteration 8       2.0, 2.25, 2.5
+===========================  ==================
+
+A setting scores the largest ratio, over the five points, of its decoded
+information bits in error plus one to those of the fixed-point model plus
+one. The lowest score is chosen, and a tie goes to the fewest errors over
+all points. The choice is therefore the setting that leads the fixed-point
+model most at its own worst point. ``python3 dv/model/accuracy.py --sweep
+--jobs 2`` reruns the sweep, prints the errors of every setting, and fails
+when its choice is not the schedule of the model. It took 1,334 s in two
+processes. The best five settings are given below, in bit errors out of
+2,601,000 a point.
+
+===========  =======  ======  ======  =======  =======  =======  =======  =======  =====
+Alpha 2      Alpha 8  Beta 1  Beta 8  2.00 dB  2.25 dB  2.50 dB  2.75 dB  3.00 dB  Score
+===========  =======  ======  ======  =======  =======  =======  =======  =======  =====
+fixed-point                           136,676  45,423   5,270    227      18
+0.15         0.25     0.7     2.0     120,019  35,763   3,665    90       5        0.878
+0.15         0.25     0.55    2.0     121,002  35,958   3,590    100      6        0.885
+0.15         0.25     0.85    2.0     121,993  37,387   4,004    110      0        0.893
+0.15         0.3      0.7     2.25    122,973  35,895   3,904    162      0        0.900
+0.15         0.25     0.55    2.25    122,985  39,334   4,461    112      0        0.900
+===========  =======  ======  ======  =======  =======  =======  =======  =======  =====
+
+Of the 81 settings, 29 have no more errors than the fixed-point model at
+any point. Where the last alpha is large for the last beta, the error count
+rises with the Eb/N0 above 2.5 dB. Alpha 0.15 to 0.35 with beta 0.7 to 2.0,
+for example, gives 10,201, 14,945 and 22,121 bits in error at 2.5, 2.75 and
+3.0 dB.
 
 ``make accuracy`` measures (64,51)^2 under the conditions of the accuracy
 target (16 patterns, four iterations, QPSK over AWGN, 2,000 blocks a point)
@@ -2946,21 +2990,16 @@ given below.
 ==============  ===========  ===========
 Eb/N0 (dB)      Floating     Fixed
 ==============  ===========  ===========
-2.00            4.77e-2      5.30e-2
-2.25            1.55e-2      1.77e-2
-2.50            1.47e-3      1.70e-3
-2.75            7.27e-5      6.34e-5
-3.00            4.52e-5      1.10e-5
+2.00            4.69e-2      5.30e-2
+2.25            1.43e-2      1.77e-2
+2.50            1.21e-3      1.70e-3
+2.75            2.86e-5      6.34e-5
+3.00            1.92e-6      1.10e-5
 ==============  ===========  ===========
 
-BER 1e-3 is crossed at 2.532 dB in floating point and at 2.540 dB in fixed
-point, a gap of 0.008 dB. Above 2.75 dB the floating-point curve flattens.
-At 3.0 dB its 235 bit errors lie in 47 of the 2,000 blocks, three to six
-bits in each, where the fixed-point model has 57 in 11 blocks. In the hand
-sweep a bound on W removed these failures but lost at 2.5 dB, so the model
-keeps W unbounded. The reference is thus only just ahead of the fixed-point
-model at the crossing and behind it above 2.75 dB, and the 0.25 dB check of
-the t = 2 codes is a weak check.
+BER 1e-3 is crossed at 2.513 dB in floating point and at 2.540 dB in fixed
+point, a gap of 0.028 dB. The floating-point model has the lower error rate
+at every point.
 
 17.7 Shared definitions and interfaces
 --------------------------------------
