@@ -10,9 +10,10 @@ beta, unsaturated. R is the received value at unit symbol amplitude, so beta
 is in the same units. With ``normalize`` set, W is scaled to unit mean
 magnitude over the transmitted positions of each block before it is
 weighted, in every half-iteration. The default schedule serves the
-single-error-correcting codes without normalization, and ``SCHEDULE_T2``
-serves the double-error-correcting codes with it. ``decode_blocks(y_grids,
-cfg, schedule)`` returns the final decision grids.
+single-error-correcting codes without normalization and was tuned for the
+lowest BER at 2.75 and 3.0 dB on the (64,57) product code. ``SCHEDULE_T2``
+serves the double-error-correcting codes with normalization.
+``decode_blocks(y_grids, cfg, schedule)`` returns the final decision grids.
 """
 
 from dataclasses import dataclass
