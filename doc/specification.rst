@@ -2962,8 +2962,8 @@ all points. The choice is therefore the setting that leads the fixed-point
 model most at its own worst point. ``python3 dv/model/accuracy.py --sweep
 --jobs 2`` reruns the sweep, prints the errors of every setting, and fails
 when its choice is not the schedule of the model. It took 1,334 s in two
-processes. The best five settings are given below, in bit errors out of
-2,601,000 a point.
+processes on a shared machine. The best five settings are given below, in
+bit errors out of 2,601,000 a point.
 
 ===========  =======  ======  ======  =======  =======  =======  =======  =======  =====
 Alpha 2      Alpha 8  Beta 1  Beta 8  2.00 dB  2.25 dB  2.50 dB  2.75 dB  3.00 dB  Score
