@@ -204,13 +204,16 @@ a known data corruption or a hang.
        locators of the pattern decoder and the output FIFO behind
        ``m_axis_tready``.
    * - Floating-point reference of the t = 2 codes
-     - The floating-point model of (64,51)^2 crosses BER 1e-3 only
-       0.008 dB ahead of the fixed-point model and is behind it above
-       2.75 dB (4.52e-5 against 1.10e-5 at 3.0 dB), where its unbounded W
-       leaves a few errors uncorrected. Its schedule was chosen by a sweep
-       at 2.5 dB made by hand (Penzance-TPC specification, section 17.6).
-       The 0.25 dB check of make accuracy is therefore a weak check for
-       the t = 2 codes.
+     - The reference normalizes W and leads the fixed-point model at every
+       point of the (64,51)^2 curve of make accuracy, but its schedule
+       rests on a sweep of 1,000 blocks a point (Penzance-TPC
+       specification, section 17.6). At 3.0 dB the sweep's choice rests
+       on a few errors (5 against 18 of the fixed-point model). The chosen
+       last beta of 2.0 is the lowest value swept, so a lower one was not
+       tried, and one grid step away (a last alpha of 0.3) the reference
+       loses to the fixed-point model at 2.75 and 3.0 dB. The t = 1
+       reference does not normalize W, so the two references are defined
+       differently.
    * - Mutant row 87
      - The fault in the reliability unit's pair comparison is caught in
        hi_engine only by the unit's own assertion a_entries_agree, not by
