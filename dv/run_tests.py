@@ -151,11 +151,27 @@ def build_name(test):
 
 
 # A build with more per-cycle C++ than this for each of its tests compiles it
-# without optimization. Such builds (the register block, the selector, the
-# link top at N_MAX = 64) run for seconds, while their C++ takes minutes at
-# -O1. The link and terminal tops run many tests, several of them for tens of
-# seconds, and there -O1 saves more in the runs than it costs to compile.
+# without optimization. Such builds (the register block, the selector) run for
+# seconds, while their C++ takes minutes at -O1.
 UNOPTIMIZED_BYTES = int(os.environ.get("VERILATOR_O0_BYTES", 6_000_000))
+
+# A build whose tests replay more stimulus lines than this in all compiles at
+# -O1 whatever its size. The per-cycle C++ of a link top took about 200 CPU
+# seconds longer to compile at -O1 than at -O0, and then ran about seven times
+# as fast, so -O1 pays from about 35,000 cycles on.
+OPTIMIZED_CYCLES = int(os.environ.get("VERILATOR_O1_CYCLES", 30_000))
+
+
+def stimulus_lines(test, root):
+    """Lines of the test's stimulus file, one a cycle, or 0 when it has none."""
+    for arg in test["plusargs"]:
+        if arg.startswith("+vectors="):
+            path = Path(root) / f"{arg.partition('=')[2]}.stim"
+            if path.is_file():
+                with open(path, "rb") as stim:
+                    blocks = iter(lambda: stim.read(1 << 20), b"")
+                    return sum(block.count(b"\n") for block in blocks)
+    return 0
 
 
 def find_clang():
@@ -194,7 +210,7 @@ def runtime_objects(obj, top):
     return names
 
 
-def build_verilator(test, root, build, timeout, threads=None, runs=1):
+def build_verilator(test, root, build, timeout, threads=None, runs=1, cycles=0):
     """Builds each top and file list once a run; returns the binary or None."""
     obj = Path(build).resolve() / "verilator" / build_name(test)
     with BUILDS_LOCK:
@@ -224,7 +240,8 @@ def build_verilator(test, root, build, timeout, threads=None, runs=1):
             if code == 0:
                 fast = sum(path.stat().st_size for path in obj.glob("*.cpp")
                            if "Slow" not in path.name and "vm_classes" not in path.name)
-                level = "-O0" if fast > UNOPTIMIZED_BYTES * runs else "-O1"
+                level = "-O0" if fast > UNOPTIMIZED_BYTES * runs and cycles <= OPTIMIZED_CYCLES \
+                    else "-O1"
                 entry["level"] = level
                 # The run-once code stays unoptimized, because its coverage set-up
                 # is one function of many thousand lines that takes the compiler a
@@ -239,8 +256,8 @@ def build_verilator(test, root, build, timeout, threads=None, runs=1):
                            "VK_PCH_I_FAST=", "VK_PCH_I_SLOW=", *compiler_flags()]
                 env = None
                 with open(obj / "build.log", "a") as out:
-                    out.write(f"\nper-cycle C++ {fast} bytes, {runs} test(s): OPT_FAST={level}, "
-                              f"compiler {CLANG or 'c++'}\n")
+                    out.write(f"\nper-cycle C++ {fast} bytes, {runs} test(s), {cycles} stimulus "
+                              f"lines: OPT_FAST={level}, compiler {CLANG or 'c++'}\n")
 
                 # Every build compiles the same Verilator runtime, so with ccache
                 # present it is compiled once a run. The builds take turns at it,
@@ -481,8 +498,9 @@ def run_all(chosen, root, build, timeout, jobs, with_pytest):
         tests = groups[key]
 
         def verilator_build(tests=tests, order=order):
+            cycles = sum(stimulus_lines(test, root) for test in tests)
             binary, seconds = timed(build_verilator, tests[0], root, build, timeout, None,
-                                    len(tests))
+                                    len(tests), cycles)
             level = BUILDS.get(Path(build).resolve() / "verilator" / build_name(tests[0]),
                                {}).get("level", "")
             note(f"build {tests[0]['top']} ({tests[0]['files']}) {level}".rstrip(), seconds,
@@ -548,6 +566,7 @@ def main():
     parser.add_argument("--build", default="build/tests")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 300)))
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("TEST_JOBS", CORES)))
+    parser.add_argument("--no-pytest", action="store_true", help="run the testbenches alone")
     args = parser.parse_args()
 
     root = Path.cwd()
@@ -565,7 +584,7 @@ def main():
           f"{CORES} cores available")
     start = time.monotonic()
     ran, times = run_all(chosen, root, args.build, args.timeout, args.jobs,
-                         not args.names or "pytest" in args.names)
+                         not args.no_pytest and (not args.names or "pytest" in args.names))
     results.update(ran)
 
     # Times, most CPU first
