@@ -24,7 +24,7 @@ MODULES   := $(shell sed -n -E 's/^\s*module\s+(\w+).*/\1/p' $(LINK_FILES))
 LINK_TOPS := $(strip $(if $(filter pz_link_top,$(MODULES)),pz_link_top,\
                $(foreach m,$(MODULES),$(if $(shell grep -l -E '^\s*$(m)(\s|\#|$$)' $(LINK_FILES)),,$(m)))))
 
-.PHONY: ci lint lint-link lint-term vectors test elab mutants mutants-draw coverage accuracy formal synth synth-term pnr gatelevel gate-fault clean
+.PHONY: ci lint lint-link lint-term vectors vectors-long test test-long elab mutants mutants-draw coverage accuracy formal synth synth-term pnr gatelevel gate-fault clean
 
 # Cores this make may use, which taskset and CI runners can narrow
 NPROC := $(shell nproc)
@@ -131,9 +131,11 @@ VECTORS       := build/vectors
 VECTOR_INPUTS := $(wildcard dv/tests/gen_*.py dv/tests/cases/*.json dv/model/pzmodel/*.py)
 
 VECTOR_SETS                  := link term hi_engine_32.vec hi_engine_256.vec hi_engine.vec \
-                                link_n64 link_n32 term_n64 enc enc_256
+                                link_n64 term_n64 enc enc_256
 VECTOR_SETS                  += tp_dec
+LONG_VECTOR_SETS             := link_long link_n32
 VECTOR_GEN_link              := gen_link.py
+VECTOR_GEN_link_long         := gen_link.py --cases dv/tests/cases/link_long.json
 VECTOR_GEN_link_n64          := gen_link.py --n-max 64
 VECTOR_GEN_link_n32          := gen_link.py --n-max 32
 VECTOR_GEN_term              := gen_term.py
@@ -148,6 +150,9 @@ VECTOR_GEN_tp_dec            := gen_tp_dec.py
 vectors:
 	@$(MAKE) --no-print-directory -s -j$(NPROC) -Otarget $(VECTOR_SETS:%=$(VECTORS)/.%.done)
 
+vectors-long:
+	@$(MAKE) --no-print-directory -s -j$(NPROC) -Otarget $(LONG_VECTOR_SETS:%=$(VECTORS)/.%.done)
+
 $(VECTORS)/.%.done: $(VECTOR_INPUTS)
 	@rm -f $@
 	$(PYTHON) dv/tests/$(VECTOR_GEN_$*) --out $(VECTORS)/$*
@@ -155,6 +160,12 @@ $(VECTORS)/.%.done: $(VECTOR_INPUTS)
 
 test: vectors
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/tests $(TESTS)
+
+# Cases kept out of CI for its time, each listed with its reason in the test
+# plan. They share no build folder with make test.
+test-long: vectors-long
+	$(PYTHON) dv/run_tests.py --list dv/tests_long.list --build $(BUILD)/tests-long --no-pytest \
+	  $(TESTS)
 
 # MUTANT_ROWS runs only the rows named, whether or not their unit joined CI
 MUTANT_ROWS ?=
@@ -363,4 +374,4 @@ gate-fault:
 	fi
 
 clean:
-	rm -rf $(BUILD)/tests $(BUILD)/mutants $(VECTORS)
+	rm -rf $(BUILD)/tests $(BUILD)/tests-long $(BUILD)/mutants $(VECTORS)

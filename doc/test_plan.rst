@@ -11,6 +11,8 @@ engine test from fixed seeds, and each testbench compares every output beat,
 its cycle and every register read with the model. The hardest units have
 testbenches of their own. The tests are listed in ``dv/tests.list`` and run
 with ``make test`` in Verilator and in the simulator, with assertions on.
+``make test-long`` runs the cases of ``dv/tests_long.list`` in the same way,
+outside CI (section 4.2).
 
 The link top testbench also compares the soft field of every lane of every
 ``m_axis`` beat with the model, in the same cycle as the beat. This includes
@@ -101,168 +103,168 @@ given as (row code, column code) with the code numbers of the
 specification, section 2.1. ``make coverage`` reads the cover points from this
 table and fails when one is not reached, or is not reached by its test.
 
-======================================  ========  =================  ========================================================
-Cover point                             Build     Test               Reached when
-======================================  ========  =================  ========================================================
-pz_lrp_cover.c_tie_inside               link      link_b2b           two of a line's four LRPs have equal reliability
-pz_lrp_cover.c_tie_inside               terminal  term_b2b_i1        as above
-pz_lrp_cover.c_tie_boundary             link      link_b2b           a position outside the LRP set ties with the fourth LRP,
-                                                                     so the lower index decides
-pz_lrp_cover.c_tie_boundary             terminal  term_b2b_i1        as above
-pz_decode_cover.c_no_codeword           link      link_mixed         no pattern of a line yields a codeword
-pz_decode_cover.c_no_codeword           terminal  term_codes         as above
-pz_engine_cover.c_max_shortening        link      link_mixed         a line with s = k - 1 enters an engine
-pz_engine_cover.c_max_shortening        terminal  term_b2b_i1        as above
-pz_engine_cover.c_saturated_line        link      link_saturation    every unshortened position of a line has R + alpha*W
-                                                                     beyond 63 in magnitude and leaves with W at +31 or -31
-pz_input_cover.c_abort_then_good        link      link_abort         the block after an abort starts in the abort cycle or
-                                                                     the next cycle with ready high, and completes
-pz_input_cover.c_abort_then_good        terminal  term_abort         as above
-pz_input_cover.c_reset_in_block         link      link_reset         reset is asserted while a block is open at the input
-pz_input_cover.c_reset_in_block         terminal  term_reset         as above
-pz_config_cover.cg_block.x_codes        link      link_mixed         every row and column code pair, 3 by 3
-pz_config_cover.cg_block.x_codes        terminal  term_b2b_i1        code pairs (0,0), (1,1), (2,2), (3,0) and (3,3)
-pz_config_cover.cg_block.x_codes        terminal  term_b2b_i2        code pair (1,2)
-pz_config_cover.cg_block.x_codes        terminal  term_b2b_i4        code pair (0,3)
-pz_config_cover.cg_block.x_codes        terminal  term_b2b_i8        code pair (2,0)
-pz_config_cover.cg_block.x_codes        terminal  term_changes       code pairs (0,1), (0,2) and (1,0)
-pz_config_cover.cg_block.x_codes        terminal  term_const_delay   code pair (2,1)
-pz_config_cover.cg_block.x_codes        terminal  term_parity        code pairs (2,3) and (3,2)
-pz_config_cover.cg_block.x_codes        terminal  term_codes         code pairs (1,3) and (3,1)
-pz_config_cover.cg_block.cp_patterns    link      link_mixed         4, 8 and 16 patterns
-pz_config_cover.cg_block.cp_patterns    terminal  term_changes       as above
-pz_config_cover.cg_block.cp_rule        link      link_mixed         the competitor and the simplified rule
-pz_config_cover.cg_block.cp_rule        terminal  term_changes       as above
-pz_config_cover.cg_block.cp_iterations  terminal  term_changes       I = 1 to 8
-pz_config_cover.c_delay_code_change     link      link_const_delay   two blocks in a row in constant-delay mode with
-                                                                     different codes or shortening
-pz_config_cover.c_delay_code_change     terminal  term_const_delay   as above
-pz_config_cover.c_commit_at_start       link      link_commit_race   a COMMIT write completes in the cycle of a block start
-pz_config_cover.c_commit_at_start       terminal  term_commit_race   as above
-pz_config_cover.c_lowered_after_wait    link      link_const_delay   a commit lowering the total waits over a block start
-                                                                     and applies at a later one
-pz_fifo_cover.c_fifo_full               link      link_backpressure  the output FIFO is full and no beat leaves
-pz_fifo_cover.c_fifo_full               terminal  term_backpressure  as above
-pz_output_cover.c_stall_absorbed        link      link_backpressure  a beat held by the sink for 63 cycles or more is taken
-pz_output_cover.c_stall_absorbed        terminal  term_backpressure  as above
-pz_output_cover.c_cut_first             link      link_backpressure  an overrun drops a block at its first beat
-pz_output_cover.c_cut_first             terminal  term_backpressure  as above
-pz_output_cover.c_cut_middle            link      link_backpressure  an overrun cuts a frame after its first beat
-pz_output_cover.c_cut_middle            terminal  term_backpressure  as above
-pz_output_cover.c_cut_last              link      link_backpressure  an overrun cuts a frame at its last beat
-pz_output_cover.c_cut_last              terminal  term_backpressure  as above
-pz_encoder_cover.c_info_gap             link      link_enc_gaps      ``s_axis_info_tvalid`` is low inside an encoder block
-pz_encoder_cover.c_info_sob_in_block    link      link_enc_dr14      a start-of-block is presented inside an encoder block
-pz_soft_cover.c_soft_gap                link      link_soft          an E8 lane takes its soft value from a measured gap
-pz_soft_cover.c_soft_beta               link      link_soft          an E8 lane of a line with a codeword takes beta
-pz_soft_cover.c_soft_gamma              link      link_soft          an E8 lane takes gamma (simplified rule, zero syndrome)
-pz_soft_cover.c_soft_no_codeword        link      link_soft          E8 decodes a line where no pattern yields a codeword
-pz_soft_cover.c_soft_sign_flip          link      link_soft          an E8 soft value has the sign opposite to its decision
-pz_soft_port_cover.c_soft_plus_max      link      link_soft          a soft field of +63 leaves on ``m_axis``
-pz_soft_port_cover.c_soft_minus_max     link      link_soft          a soft field of -63 leaves on ``m_axis``
-pz_soft_port_cover.c_soft_sign_differs  link      link_soft          a soft field leaves with the sign opposite to its bit
-pz_soft_port_cover.c_soft_cut_last      link      link_backpressure  the last beat of a cut frame leaves with soft fields
-pz_soft_port_cover.c_soft_one_bit       link      link_soft          a whole one-beat frame has soft in lane 0 only, the
-                                                                     one information bit of maximum shortening on both axes
-pz_comb_cover.c_comb_sum                link      link_comb_rules    a block is combined under the sum rule
-pz_comb_cover.c_comb_sum                terminal  term_comb_rules    as above
-pz_comb_cover.c_comb_mean               link      link_comb_rules    a block is combined under the mean rule
-pz_comb_cover.c_comb_mean               terminal  term_comb_rules    as above
-pz_comb_cover.c_missed_free             link      link_comb_miss     a combine request misses because its buffer is FREE
-pz_comb_cover.c_missed_free             terminal  term_comb_refused  as above
-pz_comb_cover.c_missed_filling          link      link_comb_miss     a combine request misses because its buffer is FILLING
-pz_comb_cover.c_missed_header           link      link_comb_miss     a combine request finds its buffer HELD with another
-                                                                     code or shortening
-pz_comb_cover.c_refused                 terminal  term_comb_refused  a combine request names an index of 4 to 7
-pz_comb_cover.c_miss_counted            link      link_comb_miss     a missed block's input completes and is counted
-pz_comb_cover.c_miss_counted            terminal  term_comb_refused  a refused block's input completes and is counted
-pz_comb_cover.c_kept                    link      link_comb_rules    a block that took a buffer fails its final check
-pz_comb_cover.c_kept                    terminal  term_comb_exhaust  as above
-pz_comb_cover.c_taken_passed            link      link_comb_rules    a block that took a buffer passes, and frees it
-pz_comb_cover.c_taken_passed            terminal  term_comb_refused  as above
-pz_comb_cover.c_not_kept                link      link_comb_exhaust  a block with keep set fails with no buffer taken
-pz_comb_cover.c_not_kept                terminal  term_comb_exhaust  as above
-pz_comb_cover.c_none_free               link      link_comb_exhaust  a block with keep set finds no buffer FREE at its take
-pz_comb_cover.c_none_free               terminal  term_comb_exhaust  as above
-pz_comb_cover.c_all_held                link      link_comb_exhaust  every buffer is HELD
-pz_comb_cover.c_all_held                terminal  term_comb_exhaust  as above
-pz_comb_cover.c_combined_taken          link      link_comb_again    a combined block takes a buffer at its last
-                                                                     half-iteration
-pz_comb_cover.c_reported_held           link      link_comb_rules    a kept block's frame starts and its buffer becomes HELD
-pz_comb_cover.c_reported_held           terminal  term_comb_exhaust  as above
-pz_comb_cover.c_dropped_frees           link      link_comb_overrun  a kept block's frame is dropped whole at overrun
-pz_comb_cover.c_read_aborted            link      link_comb_abort    a block aborts during its combining read
-pz_comb_cover.c_read_aborted            terminal  term_comb_abort    as above
-pz_comb_cover.c_release_held            link      link_comb_exhaust  COMB_RELEASE frees a HELD buffer that is not being read
-pz_comb_cover.c_release_held            terminal  term_comb_exhaust  as above
-pz_comb_cover.c_release_deferred        link      link_comb_release  COMB_RELEASE names a buffer during its combining read
-pz_comb_cover.c_release_deferred        terminal  term_comb_abort    as above
-pz_comb_chk.c_combined_beat             link      link_comb_rules    a combined beat leaves the combining unit and is checked
-                                                                     against the R kept for its position
-pz_comb_chk.c_combined_beat             terminal  term_comb_rules    as above
-pz_comb_cover.c_reset_held              link      link_comb_reset    reset is asserted while a buffer is HELD
-pz_comb_cover.c_reset_held              terminal  term_comb_reset    as above
-pz_config_cover.cg_block.cp_row_t2      link      link_t2            every t = 2 code of the build is a block's row code
-pz_config_cover.cg_block.cp_row_t2      terminal  term_t2_codes      as above
-pz_config_cover.cg_block.cp_col_t2      link      link_t2            every t = 2 code of the build is a block's column code
-pz_config_cover.cg_block.cp_col_t2      terminal  term_t2_codes      as above
-pz_config_cover.cg_block.x_t            link      link_t2            every pair of row t and column t, so a block mixes
-                                                                     t = 1 and t = 2 both ways
-pz_config_cover.cg_block.x_t            terminal  term_t2_codes      as above
-pz_config_cover.c_t_change              link      link_t2            two completed blocks in a row differ in the t of a code
-pz_config_cover.c_t_change              terminal  term_t2_codes      as above
-pz_config_cover.c_t_back_to_back        link      link_t2            as c_t_change, with the second block starting T cycles
-                                                                     after the first, so ready was never low between them
-pz_engine_cover.c_t2_max_shortening     link      link_t2            a line of a t = 2 code with s = k - 1 enters an engine
-pz_engine_cover.c_t2_max_shortening     terminal  term_t2_codes      as above
-pz_engine_cover.c_t2_tied_lrp           link      link_t2            the fourth and fifth smallest reliabilities of a t = 2
-                                                                     line entering an engine are equal
-pz_engine_cover.c_t2_tied_lrp           terminal  term_t2_codes      as above
-pz_engine_cover.c_t2_saturated_line     link      link_t2            c_saturated_line on a line of a t = 2 code
-pz_engine_cover.c_t2_saturated_line     terminal  term_t2_codes      as above
-pz_decode_cover.c_t2_no_codeword        link      link_t2            no pattern of a t = 2 line yields a codeword
-pz_decode_cover.c_t2_no_codeword        terminal  term_t2_codes      as above
-pz_decode_cover.c_t2_on_flipped_lrp     link      link_t2            a correction of a valid t = 2 pattern falls on an LRP
-                                                                     that the pattern flips, and removes the flip
-pz_decode_cover.c_t2_on_flipped_lrp     terminal  term_t2_codes      as above
-pz_decode_cover.c_t2_shortened          link      link_t2            a t = 2 pattern locates a position below s and is
-                                                                     rejected
-pz_decode_cover.c_t2_shortened          terminal  term_t2_codes      as above
-pz_decode_cover.c_t2_s1_zero_s3         link      link_t2            a t = 2 pattern with S1 = 0 and S3 not 0 is rejected
-pz_decode_cover.c_t2_s1_zero_s3         terminal  term_t2_codes      as above
-pz_decode_cover.c_t2_trace_one          link      link_t2            a t = 2 pattern whose c has trace 1 is rejected
-pz_decode_cover.c_t2_trace_one          terminal  term_t2_codes      as above
-pz_decode_cover.c_t2_single_even        link      link_t2            a valid t = 2 pattern corrects one located error with
-                                                                     even parity, then n-1
-pz_decode_cover.c_t2_single_even        terminal  term_t2_codes      as above
-pz_decode_cover.c_t2_pair               link      link_t2            a valid t = 2 pattern corrects two located errors
-pz_decode_cover.c_t2_pair               terminal  term_t2_codes      as above
-pz_decode_cover.c_t2_pair_odd           link      link_t2            a t = 2 pattern locates two errors with odd parity and
-                                                                     is rejected
-pz_decode_cover.c_t2_pair_odd           terminal  term_t2_codes      as above
-pz_decode_cover.c_t2_same_codeword      link      link_t2            two valid patterns of a t = 2 line have the same flips
-pz_decode_cover.c_t2_same_codeword      terminal  term_t2_codes      as above
-pz_input_cover.c_t2_abort_then_good     link      link_t2            c_abort_then_good after the abort of a block with a
-                                                                     t = 2 code
-pz_input_cover.c_t2_abort_then_good     terminal  term_t2_errors     as above
-pz_output_cover.c_t2_cut_middle         link      link_t2            an overrun cuts a frame of a t = 2 block after its first
-                                                                     beat
-pz_output_cover.c_t2_cut_middle         terminal  term_t2_errors     as above
-pz_output_cover.c_t2_cut_first          terminal  term_t2_errors     an overrun drops a t = 2 block at its first beat
-pz_rel.c_cd_two_corrections             link      link_t2            the decision Cd flips two positions outside the LRPs
-pz_rel.c_cd_two_corrections             terminal  term_t2_codes      as above
-pz_rel.c_slot1_gap_competitor           link      link_t2            a slot 1 correction carries a reliability entry under
-                                                                     the competitor rule
-pz_rel.c_slot1_gap_competitor           terminal  term_t2_codes      as above
-pz_rel.c_slot1_gap_simplified           link      link_t2            as above, under the simplified rule
-pz_rel.c_slot1_gap_simplified           terminal  term_t2_codes      as above
-pz_rel.c_shared_same_slot               link      link_t2            two patterns correct one position in the same slot
-pz_rel.c_shared_same_slot               terminal  term_t2_codes      as above
-pz_rel.c_shared_cross_slot              link      link_t2            two patterns correct one position in different slots
-pz_rel.c_shared_cross_slot              terminal  term_t2_codes      as above
-pz_rel.c_flip_copy                      link      link_t2            another pattern's correction entry carries a flip of Cd
-pz_rel.c_flip_copy                      terminal  term_t2_codes      as above
-======================================  ========  =================  ========================================================
+======================================  ========  ====================  ========================================================
+Cover point                             Build     Test                  Reached when
+======================================  ========  ====================  ========================================================
+pz_lrp_cover.c_tie_inside               link      link64_params         two of a line's four LRPs have equal reliability
+pz_lrp_cover.c_tie_inside               terminal  term_b2b_i1           as above
+pz_lrp_cover.c_tie_boundary             link      link64_params         a position outside the LRP set ties with the fourth LRP,
+                                                                        so the lower index decides
+pz_lrp_cover.c_tie_boundary             terminal  term_b2b_i1           as above
+pz_decode_cover.c_no_codeword           link      link_mixed            no pattern of a line yields a codeword
+pz_decode_cover.c_no_codeword           terminal  term_codes            as above
+pz_engine_cover.c_max_shortening        link      link_mixed            a line with s = k - 1 enters an engine
+pz_engine_cover.c_max_shortening        terminal  term_b2b_i1           as above
+pz_engine_cover.c_saturated_line        link      link64_saturation     every unshortened position of a line has R + alpha*W
+                                                                        beyond 63 in magnitude and leaves with W at +31 or -31
+pz_input_cover.c_abort_then_good        link      link_abort            the block after an abort starts in the abort cycle or
+                                                                        the next cycle with ready high, and completes
+pz_input_cover.c_abort_then_good        terminal  term_abort            as above
+pz_input_cover.c_reset_in_block         link      link64_reset          reset is asserted while a block is open at the input
+pz_input_cover.c_reset_in_block         terminal  term_reset            as above
+pz_config_cover.cg_block.x_codes        link      link_mixed            every row and column code pair, 3 by 3
+pz_config_cover.cg_block.x_codes        terminal  term_b2b_i1           code pairs (0,0), (1,1), (2,2), (3,0) and (3,3)
+pz_config_cover.cg_block.x_codes        terminal  term_b2b_i2           code pair (1,2)
+pz_config_cover.cg_block.x_codes        terminal  term_b2b_i4           code pair (0,3)
+pz_config_cover.cg_block.x_codes        terminal  term_b2b_i8           code pair (2,0)
+pz_config_cover.cg_block.x_codes        terminal  term_changes          code pairs (0,1), (0,2) and (1,0)
+pz_config_cover.cg_block.x_codes        terminal  term_const_delay      code pair (2,1)
+pz_config_cover.cg_block.x_codes        terminal  term_parity           code pairs (2,3) and (3,2)
+pz_config_cover.cg_block.x_codes        terminal  term_codes            code pairs (1,3) and (3,1)
+pz_config_cover.cg_block.cp_patterns    link      link_mixed            4, 8 and 16 patterns
+pz_config_cover.cg_block.cp_patterns    terminal  term_changes          as above
+pz_config_cover.cg_block.cp_rule        link      link_mixed            the competitor and the simplified rule
+pz_config_cover.cg_block.cp_rule        terminal  term_changes          as above
+pz_config_cover.cg_block.cp_iterations  terminal  term_changes          I = 1 to 8
+pz_config_cover.c_delay_code_change     link      link_const_delay      two blocks in a row in constant-delay mode with
+                                                                        different codes or shortening
+pz_config_cover.c_delay_code_change     terminal  term_const_delay      as above
+pz_config_cover.c_commit_at_start       link      link64_commit_race    a COMMIT write completes in the cycle of a block start
+pz_config_cover.c_commit_at_start       terminal  term_commit_race      as above
+pz_config_cover.c_lowered_after_wait    link      link_const_delay      a commit lowering the total waits over a block start
+                                                                        and applies at a later one
+pz_fifo_cover.c_fifo_full               link      link64_backpressure   the output FIFO is full and no beat leaves
+pz_fifo_cover.c_fifo_full               terminal  term_backpressure     as above
+pz_output_cover.c_stall_absorbed        link      link64_backpressure   a beat held by the sink for 63 cycles or more is taken
+pz_output_cover.c_stall_absorbed        terminal  term_backpressure     as above
+pz_output_cover.c_cut_first             link      link64_backpressure   an overrun drops a block at its first beat
+pz_output_cover.c_cut_first             terminal  term_backpressure     as above
+pz_output_cover.c_cut_middle            link      link64_backpressure   an overrun cuts a frame after its first beat
+pz_output_cover.c_cut_middle            terminal  term_backpressure     as above
+pz_output_cover.c_cut_last              link      link64_backpressure   an overrun cuts a frame at its last beat
+pz_output_cover.c_cut_last              terminal  term_backpressure     as above
+pz_encoder_cover.c_info_gap             link      link64_enc_gaps       ``s_axis_info_tvalid`` is low inside an encoder block
+pz_encoder_cover.c_info_sob_in_block    link      link_enc_dr14         a start-of-block is presented inside an encoder block
+pz_soft_cover.c_soft_gap                link      link_soft             an E8 lane takes its soft value from a measured gap
+pz_soft_cover.c_soft_beta               link      link_soft             an E8 lane of a line with a codeword takes beta
+pz_soft_cover.c_soft_gamma              link      link_soft             an E8 lane takes gamma (simplified rule, zero syndrome)
+pz_soft_cover.c_soft_no_codeword        link      link_soft             E8 decodes a line where no pattern yields a codeword
+pz_soft_cover.c_soft_sign_flip          link      link_soft             an E8 soft value has the sign opposite to its decision
+pz_soft_port_cover.c_soft_plus_max      link      link_soft             a soft field of +63 leaves on ``m_axis``
+pz_soft_port_cover.c_soft_minus_max     link      link_soft             a soft field of -63 leaves on ``m_axis``
+pz_soft_port_cover.c_soft_sign_differs  link      link_soft             a soft field leaves with the sign opposite to its bit
+pz_soft_port_cover.c_soft_cut_last      link      link64_backpressure   the last beat of a cut frame leaves with soft fields
+pz_soft_port_cover.c_soft_one_bit       link      link_soft             a whole one-beat frame has soft in lane 0 only, the
+                                                                        one information bit of maximum shortening on both axes
+pz_comb_cover.c_comb_sum                link      link64_comb_rules     a block is combined under the sum rule
+pz_comb_cover.c_comb_sum                terminal  term_comb_rules       as above
+pz_comb_cover.c_comb_mean               link      link64_comb_rules     a block is combined under the mean rule
+pz_comb_cover.c_comb_mean               terminal  term_comb_rules       as above
+pz_comb_cover.c_missed_free             link      link64_comb_miss      a combine request misses because its buffer is FREE
+pz_comb_cover.c_missed_free             terminal  term_comb_refused     as above
+pz_comb_cover.c_missed_filling          link      link64_comb_miss      a combine request misses because its buffer is FILLING
+pz_comb_cover.c_missed_header           link      link64_comb_miss      a combine request finds its buffer HELD with another
+                                                                        code or shortening
+pz_comb_cover.c_refused                 terminal  term_comb_refused     a combine request names an index of 4 to 7
+pz_comb_cover.c_miss_counted            link      link64_comb_miss      a missed block's input completes and is counted
+pz_comb_cover.c_miss_counted            terminal  term_comb_refused     a refused block's input completes and is counted
+pz_comb_cover.c_kept                    link      link64_comb_rules     a block that took a buffer fails its final check
+pz_comb_cover.c_kept                    terminal  term_comb_exhaust     as above
+pz_comb_cover.c_taken_passed            link      link64_comb_rules     a block that took a buffer passes, and frees it
+pz_comb_cover.c_taken_passed            terminal  term_comb_refused     as above
+pz_comb_cover.c_not_kept                link      link64_comb_exhaust   a block with keep set fails with no buffer taken
+pz_comb_cover.c_not_kept                terminal  term_comb_exhaust     as above
+pz_comb_cover.c_none_free               link      link64_comb_exhaust   a block with keep set finds no buffer FREE at its take
+pz_comb_cover.c_none_free               terminal  term_comb_exhaust     as above
+pz_comb_cover.c_all_held                link      link64_comb_exhaust   every buffer is HELD
+pz_comb_cover.c_all_held                terminal  term_comb_exhaust     as above
+pz_comb_cover.c_combined_taken          link      link64_comb_again     a combined block takes a buffer at its last
+                                                                        half-iteration
+pz_comb_cover.c_reported_held           link      link64_comb_rules     a kept block's frame starts and its buffer becomes HELD
+pz_comb_cover.c_reported_held           terminal  term_comb_exhaust     as above
+pz_comb_cover.c_dropped_frees           link      link64_comb_overrun   a kept block's frame is dropped whole at overrun
+pz_comb_cover.c_read_aborted            link      link64_comb_abort     a block aborts during its combining read
+pz_comb_cover.c_read_aborted            terminal  term_comb_abort       as above
+pz_comb_cover.c_release_held            link      link64_comb_exhaust   COMB_RELEASE frees a HELD buffer that is not being read
+pz_comb_cover.c_release_held            terminal  term_comb_exhaust     as above
+pz_comb_cover.c_release_deferred        link      link64_comb_release   COMB_RELEASE names a buffer during its combining read
+pz_comb_cover.c_release_deferred        terminal  term_comb_abort       as above
+pz_comb_chk.c_combined_beat             link      link64_comb_rules     a combined beat leaves the combining unit and is checked
+                                                                        against the R kept for its position
+pz_comb_chk.c_combined_beat             terminal  term_comb_rules       as above
+pz_comb_cover.c_reset_held              link      link64_comb_reset     reset is asserted while a buffer is HELD
+pz_comb_cover.c_reset_held              terminal  term_comb_reset       as above
+pz_config_cover.cg_block.cp_row_t2      link      link_t2               every t = 2 code of the build is a block's row code
+pz_config_cover.cg_block.cp_row_t2      terminal  term_t2_codes         as above
+pz_config_cover.cg_block.cp_col_t2      link      link_t2               every t = 2 code of the build is a block's column code
+pz_config_cover.cg_block.cp_col_t2      terminal  term_t2_codes         as above
+pz_config_cover.cg_block.x_t            link      link_t2               every pair of row t and column t, so a block mixes
+                                                                        t = 1 and t = 2 both ways
+pz_config_cover.cg_block.x_t            terminal  term_t2_codes         as above
+pz_config_cover.c_t_change              link      link_t2               two completed blocks in a row differ in the t of a code
+pz_config_cover.c_t_change              terminal  term_t2_codes         as above
+pz_config_cover.c_t_back_to_back        link      link_t2               as c_t_change, with the second block starting T cycles
+                                                                        after the first, so ready was never low between them
+pz_engine_cover.c_t2_max_shortening     link      link_t2               a line of a t = 2 code with s = k - 1 enters an engine
+pz_engine_cover.c_t2_max_shortening     terminal  term_t2_codes         as above
+pz_engine_cover.c_t2_tied_lrp           link      link_t2               the fourth and fifth smallest reliabilities of a t = 2
+                                                                        line entering an engine are equal
+pz_engine_cover.c_t2_tied_lrp           terminal  term_t2_codes         as above
+pz_engine_cover.c_t2_saturated_line     link      link_t2               c_saturated_line on a line of a t = 2 code
+pz_engine_cover.c_t2_saturated_line     terminal  term_t2_codes         as above
+pz_decode_cover.c_t2_no_codeword        link      link_t2               no pattern of a t = 2 line yields a codeword
+pz_decode_cover.c_t2_no_codeword        terminal  term_t2_codes         as above
+pz_decode_cover.c_t2_on_flipped_lrp     link      link_t2               a correction of a valid t = 2 pattern falls on an LRP
+                                                                        that the pattern flips, and removes the flip
+pz_decode_cover.c_t2_on_flipped_lrp     terminal  term_t2_codes         as above
+pz_decode_cover.c_t2_shortened          link      link_t2               a t = 2 pattern locates a position below s and is
+                                                                        rejected
+pz_decode_cover.c_t2_shortened          terminal  term_t2_codes         as above
+pz_decode_cover.c_t2_s1_zero_s3         link      link_t2               a t = 2 pattern with S1 = 0 and S3 not 0 is rejected
+pz_decode_cover.c_t2_s1_zero_s3         terminal  term_t2_codes         as above
+pz_decode_cover.c_t2_trace_one          link      link_t2               a t = 2 pattern whose c has trace 1 is rejected
+pz_decode_cover.c_t2_trace_one          terminal  term_t2_codes         as above
+pz_decode_cover.c_t2_single_even        link      link_t2               a valid t = 2 pattern corrects one located error with
+                                                                        even parity, then n-1
+pz_decode_cover.c_t2_single_even        terminal  term_t2_codes         as above
+pz_decode_cover.c_t2_pair               link      link_t2               a valid t = 2 pattern corrects two located errors
+pz_decode_cover.c_t2_pair               terminal  term_t2_codes         as above
+pz_decode_cover.c_t2_pair_odd           link      link_t2               a t = 2 pattern locates two errors with odd parity and
+                                                                        is rejected
+pz_decode_cover.c_t2_pair_odd           terminal  term_t2_codes         as above
+pz_decode_cover.c_t2_same_codeword      link      link_t2               two valid patterns of a t = 2 line have the same flips
+pz_decode_cover.c_t2_same_codeword      terminal  term_t2_codes         as above
+pz_input_cover.c_t2_abort_then_good     link      link_t2               c_abort_then_good after the abort of a block with a
+                                                                        t = 2 code
+pz_input_cover.c_t2_abort_then_good     terminal  term_t2_errors        as above
+pz_output_cover.c_t2_cut_middle         link      link_t2               an overrun cuts a frame of a t = 2 block after its first
+                                                                        beat
+pz_output_cover.c_t2_cut_middle         terminal  term_t2_errors        as above
+pz_output_cover.c_t2_cut_first          terminal  term_t2_errors        an overrun drops a t = 2 block at its first beat
+pz_rel.c_cd_two_corrections             link      link_t2               the decision Cd flips two positions outside the LRPs
+pz_rel.c_cd_two_corrections             terminal  term_t2_codes         as above
+pz_rel.c_slot1_gap_competitor           link      link_t2               a slot 1 correction carries a reliability entry under
+                                                                        the competitor rule
+pz_rel.c_slot1_gap_competitor           terminal  term_t2_codes         as above
+pz_rel.c_slot1_gap_simplified           link      link_t2               as above, under the simplified rule
+pz_rel.c_slot1_gap_simplified           terminal  term_t2_codes         as above
+pz_rel.c_shared_same_slot               link      link_t2               two patterns correct one position in the same slot
+pz_rel.c_shared_same_slot               terminal  term_t2_codes         as above
+pz_rel.c_shared_cross_slot              link      link_t2               two patterns correct one position in different slots
+pz_rel.c_shared_cross_slot              terminal  term_t2_codes         as above
+pz_rel.c_flip_copy                      link      link_t2               another pattern's correction entry carries a flip of Cd
+pz_rel.c_flip_copy                      terminal  term_t2_codes         as above
+======================================  ========  ====================  ========================================================
 
 The terminal build has no encoder, and the rule on lowering the total
 belongs to the link build only (Penzance-TPC specification, section 9.3).
@@ -291,34 +293,35 @@ built for. The final check of a block completes in one of 8 cycles, so a
 case keeps every combining start, take, release and register read at least
 12 cycles from a state change whose cycle that window leaves open.
 
-The tests are listed below.
+The tests are listed below. The link cases run on the link top at
+N_MAX = 64, except the two that need the (128,120) code (section 4.2).
 
 ======================  ============================================================
 Test                    Stimulus
 ======================  ============================================================
-link_comb_rules         four failed blocks kept and one passing block with keep set,
+link64_comb_rules       four failed blocks kept and one passing block with keep set,
                         then retransmissions over 2,000 cycles after the frames, two under
                         the sum rule and two under the mean rule
-link_comb_exhaust       nine failed blocks with keep set, so the ninth is not kept,
+link64_comb_exhaust     nine failed blocks with keep set, so the ninth is not kept,
                         releases of two buffers, the lowest taken again, and a release
                         of a buffer while it fills
-link_comb_miss          misses on a FREE buffer, on a FILLING buffer (retransmission
+link64_comb_miss        misses on a FREE buffer, on a FILLING buffer (retransmission
                         before the frame), on other shortening and on another code,
                         a miss that aborts, and a hit on the untouched buffer
-link_comb_abort         a retransmission cut by a gap and sent again, and one cut by
+link64_comb_abort       a retransmission cut by a gap and sent again, and one cut by
                         the start-of-block of its own second copy
-link_comb_release       a release during a read that aborts, in the start cycle of a
+link64_comb_release     a release during a read that aborts, in the start cycle of a
                         read that aborts, during a read that completes, and of an
                         idle HELD buffer
-link_comb_overrun       kept blocks whose frames are dropped at their first beat and
+link64_comb_overrun     kept blocks whose frames are dropped at their first beat and
                         cut in the middle by sink stalls
-link_comb_reset         reset during a combining read with two buffers HELD, a
+link64_comb_reset       reset during a combining read with two buffers HELD, a
                         COMB_HELD read in the first cycle after it and a request that
                         then misses
-link_comb_again         combined blocks that fail again and are kept, once in the
+link64_comb_again       combined blocks that fail again and are kept, once in the
                         buffer they free and once in a lower buffer released between
                         two takes, and a third copy combined with the second
-link_comb_saturation    a retransmission at full scale with the sign of the kept R on
+link64_comb_saturation  a retransmission at full scale with the sign of the kept R on
                         every lane, -16 on some, so that the sum saturates everywhere
 link_comb_shortening    kept and combined blocks at maximum shortening of every code,
                         under both rules
@@ -394,7 +397,7 @@ link_t2          42 back-to-back blocks, one commit before each. The first 29
                  each t = 2 code. Low-SNR blocks of (32,21), (64,51) and
                  (128,113) with and without shortening, at 4, 8 and 16 patterns
                  and both rules, and clean (32,21) blocks with the saturating
-                 parameters of link_saturation follow, and the lines of all of
+                 parameters of link64_saturation follow, and the lines of all of
                  them reach every line case above. Input ready is checked high
                  in every cycle, and each of these frames leaves at t0 + L_LINK
                  with no gap. Then aborts of t = 2 blocks by a gap and by a
@@ -481,9 +484,9 @@ every (S1, S3, parity) of every t = 2 code, each at a shortening of 0,
 k - 1 or one drawn between them.
 
 A COMMIT that names a code larger than the top's N_MAX, of either t, is
-refused in ``link_const_delay``, ``link64_const_delay``, ``link32_const_delay``
-and ``term64_const_delay``, and one with a t = 2 shortening of k in the three
-link cases. ``link_enc_dr14`` refuses an ENC_COMMIT of both kinds.
+refused in ``link_const_delay``, ``link64_const_delay``, ``term64_const_delay``
+and ``link32_const_delay`` (``make test-long``), and one with a t = 2
+shortening of k in the three link cases. ``link_enc_dr14`` refuses an ENC_COMMIT of both kinds.
 
 The link testbench checks the encoder's input against the column parity
 rows. For a block whose successor's information is already waiting, it takes
@@ -521,7 +524,13 @@ that the specification's table gives, and its generator stops if the
 model's formula gives another. Every output beat is checked against the
 model to the cycle, so a frame that leaves one cycle early or late fails.
 
-The tests at the reduced sizes are listed below.
+4.1 Tests
+---------
+
+The tests at the reduced sizes are listed below. The link cases that need
+no (128,120) or (128,113) code run at N_MAX = 64, where the pipeline is 1,434
+cycles long instead of 4,622 (section 4.2). The two tests at N_MAX = 32 run
+in ``make test-long`` only.
 
 ======================  ============================================================
 Test                    Stimulus
@@ -536,6 +545,25 @@ link64_const_delay      constant-delay mode entered, raised to L_LINK + P_MAX wi
 link64_backpressure     random sink ready, a 64-beat stall absorbed, and stalls that
                         drop a frame at its first beat and cut frames at the
                         middle and last beat
+link64_params           12 back-to-back (32,26)^2 blocks, each with its own
+                        committed pattern count, rule and parameters, one of them
+                        sent at -1 dB
+link64_sob_storm        a start-of-block on every beat for 300 cycles, then good
+                        blocks with their own tags
+link64_commit_race      commits two cycles before a block start and in its cycle,
+                        a commit replaced by a second one, a refused commit and a
+                        shadow write after a commit
+link64_reset            reset in mid-block, then a register read and a beat in the
+                        first cycle after it
+link64_reset_traffic    reset while a frame leaves, a block enters and an encoder
+                        block is cut inside its grid, then an access, a decoder
+                        block and an encoder block in the first cycle after it
+link64_saturation       clean (32,26)^2 blocks under the simplified rule, with
+                        parameters that saturate R' and W on every position in E2
+link64_enc_gaps         encoder blocks whose information stops for 3 to 30 cycles,
+                        then a decoder block
+link64_comb_*           the combining cases of section 2.3 that use (32,26) and
+                        (64,57) only
 link32_b2b              14 back-to-back (32,26)^2 blocks, each with a new shortening
                         pair up to k - 1 on either axis, pattern count, rule and
                         parameters, two of them failing the final check
@@ -548,6 +576,52 @@ link32_const_delay      constant-delay mode entered, raised to L_LINK + P_MAX ov
 Each of these runs in Verilator and in the simulator and measures the
 natural latency of its top on every frame, 1,434 cycles at N_MAX = 64 and
 602 cycles at N_MAX = 32.
+
+4.2 Moved cases
+---------------
+
+The link cases below left the top at N_MAX = 128 in ``make test`` to keep
+CI within its time. Each keeps its generator, its seeds, its checks and the
+cover points of section 2.2, and runs again at N_MAX = 128 under its old
+name in ``make test-long``, which runs ``dv/tests_long.list``. Every
+feature and corner case of the requirements still runs at a top level in
+``make test``. A combining case takes its cycles from the natural latency of
+its top, and three of them take a spacing from their case file where the
+window that they aim at is shorter at N_MAX = 64.
+
+=====================  =============================  ==============================================
+Case                   To                             Why
+=====================  =============================  ==============================================
+link_b2b               link64_params                  (32,26) only
+link_sob_storm         link64_sob_storm               (32,26) only
+link_commit_race       link64_commit_race             (32,26) only
+link_reset             link64_reset                   (32,26) only
+link_reset_traffic     link64_reset_traffic           (32,26) blocks and (64,57) encoder rows
+link_saturation        link64_saturation              (32,26) only
+link_enc_gaps          link64_enc_gaps                (32,26) only
+link_comb_rules        link64_comb_rules              (32,26) only
+link_comb_exhaust      link64_comb_exhaust            (32,26) only. The nine blocks start 36
+                                                      cycles apart instead of 32, so that no
+                                                      take falls within 12 cycles of a frame
+                                                      start, and the release of a FILLING buffer
+                                                      comes 100 cycles after its take instead of
+                                                      200, inside the 232 cycles that the buffer
+                                                      fills at N_MAX = 64
+link_comb_miss         link64_comb_miss               (32,26) and (64,57). The retransmission
+                                                      that meets a FILLING buffer comes 100
+                                                      cycles after the take instead of 300
+link_comb_abort        link64_comb_abort              (32,26) only
+link_comb_release      link64_comb_release            (32,26) only
+link_comb_overrun      link64_comb_overrun            (32,26) only
+link_comb_reset        link64_comb_reset              (32,26) only
+link_comb_again        link64_comb_again              (32,26) only
+link_comb_saturation   link64_comb_saturation         (32,26) only
+link_backpressure      ``make test-long`` only        the same case as link64_backpressure, at
+                                                      N_MAX = 128
+link32_b2b             ``make test-long`` only        the top at N_MAX = 32 would be a third link
+                                                      build in ``make test``
+link32_const_delay     ``make test-long`` only        as above
+=====================  =============================  ==============================================
 
 5 Reduced-size terminal top
 ===========================

@@ -56,7 +56,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from pzmodel import channel, code, decoder, encoder, engine, grid, timing  # noqa: E402
-from pzmodel.config import (HI_RESET, L_LINK, P_MAX, PATTERN_FIELD, R_MAX,  # noqa: E402
+from pzmodel.config import (HI_RESET, P_MAX, PATTERN_FIELD, R_MAX,  # noqa: E402
                             BlockConfig, code_k)
 from pzmodel.config import HALF_ITERATIONS, ID_LINK, LINK, LINK_NB, LinkBuild, code_t  # noqa: E402
 from pzmodel import comb as comb_model  # noqa: E402
@@ -741,8 +741,6 @@ ENC_SETTLE = 150   # cycles after an encoder block's last grid beat is due that 
 L_ENC = 8          # start accepted by an idle encoder to its first grid beat
 
 OPEN_RESET = 5
-SMALL = BlockConfig()
-LARGE = BlockConfig(row_code=2, col_code=2)
 
 
 def reset_config(trace):
@@ -762,11 +760,12 @@ def opening(trace):
 
 def case_b2b(trace, spec, rng):
     """Back-to-back (32,26)^2 blocks, each with its own committed parameters."""
+    small = reset_config(trace)
     cycle = opening(trace)
     first = cycle + 60
     blocks = spec["blocks"]
     for index in range(blocks):
-        cfg = SMALL.with_(patterns=int(rng.choice([4, 8, 16])), rule=int(rng.integers(0, 2)),
+        cfg = small.with_(patterns=int(rng.choice([4, 8, 16])), rule=int(rng.integers(0, 2)),
                           hi=random_hi(rng))
         start = first + 32 * index
         setup = start - 30 if index else start - 50
@@ -833,55 +832,59 @@ def check_backpressure(trace, result):
 
 def case_abort(trace, spec, rng):
     """Aborts at every beat position, each followed directly by a good block."""
+    small = reset_config(trace)
+    large = small.with_(row_code=2, col_code=2)
     cycle = opening(trace)
-    cycle = trace.block(cycle + 40, SMALL, spec["ebn0_db"])
-    small = range(1, SMALL.block_time) if spec["small_positions"] == "all" else \
+    cycle = trace.block(cycle + 40, small, spec["ebn0_db"])
+    positions = range(1, small.block_time) if spec["small_positions"] == "all" else \
         spec["small_positions"]
     for mode in ("gap", "sob"):
-        for position in small:
-            stop = trace.block(cycle, SMALL, spec["ebn0_db"], sent=position)
-            cycle = trace.block(stop + (mode == "gap"), SMALL, spec["ebn0_db"])
+        for position in positions:
+            stop = trace.block(cycle, small, spec["ebn0_db"], sent=position)
+            cycle = trace.block(stop + (mode == "gap"), small, spec["ebn0_db"])
         for position in spec["large_positions"]:
             # large block X, then a small block directly; the second commit
             # lands between X's start and the small block's start
-            setup = trace.writes_from(cycle - 30, [(CODE, code_word(LARGE)), (CTRL, COMMIT),
-                                                   (CODE, code_word(SMALL))])
+            setup = trace.writes_from(cycle - 30, [(CODE, code_word(large)), (CTRL, COMMIT),
+                                                   (CODE, code_word(small))])
             if setup > cycle - 1:
                 raise SystemExit("abort case writes do not fit")
             trace.apb_write(cycle - 1, CTRL, COMMIT)
-            stop = trace.block(cycle, LARGE, spec["ebn0_db"], sent=position)
-            cycle = trace.block(stop + (mode == "gap"), SMALL, spec["ebn0_db"])
+            stop = trace.block(cycle, large, spec["ebn0_db"], sent=position)
+            cycle = trace.block(stop + (mode == "gap"), small, spec["ebn0_db"])
 
     # beats outside a block after a complete one
-    cycle = trace.block(cycle + 40, SMALL, spec["ebn0_db"])
+    cycle = trace.block(cycle + 40, small, spec["ebn0_db"])
     trace.beat(cycle, int(rng.integers(0, 1 << 62)))
     trace.beat(cycle + 3, int(rng.integers(0, 1 << 62)))
     trace.beat(cycle + 4, int(rng.integers(0, 1 << 62)))
-    cycle = trace.block(cycle + 5, SMALL, spec["ebn0_db"])
+    cycle = trace.block(cycle + 5, small, spec["ebn0_db"])
     trace.expect_irq(cycle + 10, True)
     return cycle
 
 
 def case_sob_storm(trace, spec, rng):
     """A start-of-block on every beat, then good blocks with their own tags."""
+    small = reset_config(trace)
     cycle = opening(trace)
     cycle += 20
     for offset in range(spec["storm_cycles"]):
         trace.bare_sob(cycle + offset, int(rng.integers(0, 1 << 63)))
     cycle += spec["storm_cycles"]
     for _ in range(spec["good_blocks"]):
-        cycle = trace.block(cycle, SMALL, spec["ebn0_db"])
+        cycle = trace.block(cycle, small, spec["ebn0_db"])
     return cycle
 
 
 def case_commit_race(trace, spec, rng):
     """Commits around and on the cycle of a start-of-block."""
+    small = reset_config(trace)
     cycle = opening(trace)
     first = cycle + 60
     starts = [first + 32 * index for index in range(spec["blocks"])]
-    configs = [SMALL.with_(patterns=int(rng.choice([4, 8, 16])), rule=int(rng.integers(0, 2)),
+    configs = [small.with_(patterns=int(rng.choice([4, 8, 16])), rule=int(rng.integers(0, 2)),
                            hi=random_hi(rng)) for _ in starts]
-    running = [SMALL] + [None] * (len(starts) - 1)
+    running = [small] + [None] * (len(starts) - 1)
 
     # block 1: commit two cycles before its start
     trace.writes_from(starts[0] - 40, trace.config_writes(configs[1]))
@@ -916,9 +919,10 @@ def case_commit_race(trace, spec, rng):
 
 def case_reset(trace, spec, rng):
     """Reset in mid-traffic, then a register access and a beat at once."""
+    small = reset_config(trace)
     cycle = opening(trace)
     first = cycle + 60
-    cfg = SMALL.with_(patterns=4, rule=1, hi=random_hi(rng))
+    cfg = small.with_(patterns=4, rule=1, hi=random_hi(rng))
     trace.writes_from(first - 40, trace.config_writes(cfg) + [(CTRL, COMMIT)])
     starts = [first + 32 * index for index in range(spec["blocks_before"])]
     for start in starts[:-1]:
@@ -932,16 +936,17 @@ def case_reset(trace, spec, rng):
     trace.apb_read(after, STATUS, 0, 0xFF07)
     cycle = after
     for _ in range(spec["blocks_after"]):
-        cycle = trace.block(cycle, SMALL, spec["ebn0_db"])
+        cycle = trace.block(cycle, small, spec["ebn0_db"])
     return cycle
 
 
 def case_reset_traffic(trace, spec, rng):
     """Reset under decoder, output and encoder traffic, then every port at once."""
+    small = reset_config(trace)
     cycle = opening(trace)
     first = cycle + 60
     ebn0 = spec["ebn0_db"]
-    cfg = SMALL.with_(patterns=4, rule=1, hi=random_hi(rng))
+    cfg = small.with_(patterns=4, rule=1, hi=random_hi(rng))
     setting = enc_setting(spec["enc_setting"])
     if not prompt_start(setting):
         raise SystemExit("the encoder setting must let an idle encoder start at once")
@@ -951,7 +956,7 @@ def case_reset_traffic(trace, spec, rng):
     # early blocks, whose frames leave as the reset falls
     for index in range(spec["early_blocks"]):
         trace.block(first + 32 * index, cfg, ebn0)
-    at = first + 32 * spec["cut_frame"] + L_LINK + spec["cut_frame_beats"]
+    at = first + 32 * spec["cut_frame"] + trace.build.l_link + spec["cut_frame_beats"]
 
     # late blocks back to back up to the reset, the last one cut by it
     late = at - spec["cut_block_beats"] - 32 * (spec["late_blocks"] - 1)
@@ -979,13 +984,13 @@ def case_reset_traffic(trace, spec, rng):
     trace.apb_read(after + 2, STATUS, 0, 0xFF0F)
     trace.apb_read(after + 4, ENC_CODE, 0)
     trace.apb_read(after + 6, CODE, 0)
-    trace.apb_read(after + 8, HI, hi_word(*SMALL.hi[0]))
+    trace.apb_read(after + 8, HI, hi_word(*small.hi[0]))
     trace.enc_block(after, reset_setting, accept=after, steady=True)
     trace.enc_block(after, reset_setting, window=2 * reset_setting.block_time + ENC_SETTLE,
                     steady=True, joined=True)
     cycle = after
     for _ in range(spec["blocks_after"]):
-        cycle = trace.block(cycle, SMALL, ebn0)
+        cycle = trace.block(cycle, small, ebn0)
     trace.reset_plan = dict(at=at, after=after, early=spec["early_blocks"])
     return max(cycle, after + 2 * reset_setting.block_time + ENC_SETTLE)
 
@@ -995,7 +1000,7 @@ def check_reset_traffic(trace, result):
     before = [t for t in result.transfers if t[0] < at]
     if not before or before[-1][0] != at - 1 or before[-1][2]:
         raise SystemExit("the reset does not fall inside a frame that is leaving")
-    if any(at <= t[0] < after + L_LINK for t in result.transfers):
+    if any(at <= t[0] < after + trace.build.l_link for t in result.transfers):
         raise SystemExit("a frame leaves between the reset and the first block after it")
     kept = [plan for plan in trace.enc_plan if plan["kept"] is not None]
     if len(kept) != 1 or not 0 < kept[0]["kept"] < kept[0]["setting"].block_time:
@@ -1270,11 +1275,12 @@ def check_enc_loop(trace, result):
 
 def case_enc_dr14(trace, spec, rng):
     """Encoder setting changes while decoder blocks pass back to back."""
+    small = reset_config(trace)
     cycle = opening(trace)
     first = cycle + 60
     settings = [enc_setting(values) for values in spec["settings"]]
-    plain = SMALL
-    changed = SMALL.with_(patterns=8, rule=1)
+    plain = small
+    changed = small.with_(patterns=8, rule=1)
     ebn0 = spec["ebn0_db"]
     event = {}
 
@@ -1363,7 +1369,7 @@ def case_enc_dr14(trace, spec, rng):
 
 def check_enc_dr14(trace, result):
     for frame in result.frames:
-        if frame.first != frame.block.start + L_LINK or frame.cut:
+        if frame.first != frame.block.start + trace.build.l_link or frame.cut:
             raise SystemExit(f"frame of block {frame.block.seq} is not released at t0 + L_LINK")
     starts = sorted(trace.starts)
     if any(b - a != 32 for a, b in zip(starts, starts[1:])):
@@ -1376,9 +1382,10 @@ def check_enc_dr14(trace, result):
 def case_saturation(trace, spec, rng):
     """Clean (32,26)^2 blocks under the simplified rule, with parameters that
     saturate R' and W on every position of every line in E2."""
+    small = reset_config(trace)
     cycle = opening(trace)
     first = cycle + 60
-    cfg = SMALL.with_(rule=1, hi=tuple(tuple(hi) for hi in spec["hi"]))
+    cfg = small.with_(rule=1, hi=tuple(tuple(hi) for hi in spec["hi"]))
     if trace.writes_from(first - 50, trace.config_writes(cfg) + [(CTRL, COMMIT)]) > first:
         raise SystemExit("register writes do not fit before the first block")
     for index in range(spec["blocks"]):
@@ -1389,6 +1396,7 @@ def case_saturation(trace, spec, rng):
 def case_enc_gaps(trace, spec, rng):
     """Encoder blocks of the reset setting whose information stops for some
     cycles inside the block, then one decoder block."""
+    small = reset_config(trace)
     cycle = opening(trace) + 40
     setting = enc_setting([0, 0, 0, 0])
     after = spec["pause_after"]
@@ -1398,7 +1406,7 @@ def case_enc_gaps(trace, spec, rng):
         for item in trace.enc_items[first + after:]:
             item["not_before"] = cycle + after + pause
         cycle += setting.block_time + pause + ENC_SETTLE
-    trace.block(cycle, SMALL, spec["ebn0_db"])
+    trace.block(cycle, small, spec["ebn0_db"])
     return cycle + 32
 
 
@@ -1550,10 +1558,11 @@ def stored(trace, start):
 
 def case_comb_rules(trace, spec, rng):
     """Failed blocks kept, then combined long after under the sum and the mean rule."""
+    small = reset_config(trace)
     cycle = opening(trace)
     plan = trace.comb_plan = CombPlan(trace)
     low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
-    sums, means = SMALL, SMALL.with_(comb_rule=1)
+    sums, means = small, small.with_(comb_rule=1)
     first = cycle + 60
     kept = []
     for index in range(4):
@@ -1585,13 +1594,14 @@ def case_comb_rules(trace, spec, rng):
 
 def case_comb_exhaust(trace, spec, rng):
     """NB + 1 failures kept, releases, and a release of a filling buffer."""
+    small = reset_config(trace)
     cycle = opening(trace)
     plan = trace.comb_plan = CombPlan(trace)
     low = spec["ebn0_db"]
     first = cycle + 60
-    starts = [first + 32 * index for index in range(LINK_NB + 1)]
+    starts = [first + spec["spacing"] * index for index in range(LINK_NB + 1)]
     for index, start in enumerate(starts):
-        trace.failing_block(start, SMALL, low, request=KEEP)
+        trace.failing_block(start, small, low, request=KEEP)
         plan.expect(start, kept=index < LINK_NB, index=index if index < LINK_NB else None)
     cycle = after_frames(trace, starts)
     plan.read(cycle, COMB_HELD, 0xFF)
@@ -1604,11 +1614,11 @@ def case_comb_exhaust(trace, spec, rng):
     trace.release(cycle + 24, 0x05)
     plan.read(cycle + 30, COMB_HELD, 0xFA)
     start = cycle + 60
-    trace.failing_block(start, SMALL, low, request=KEEP)
+    trace.failing_block(start, small, low, request=KEEP)
     plan.expect(start, kept=True, index=0)
 
     # a release while the buffer fills does nothing
-    trace.release(start + trace.build.last_stage_start + 200, 0x01)
+    trace.release(start + trace.build.last_stage_start + spec["fill_release"], 0x01)
     cycle = after_frames(trace, [start])
     plan.read(cycle, COMB_HELD, 0xFB)
     trace.release(cycle + 20, 0xFF)
@@ -1618,13 +1628,14 @@ def case_comb_exhaust(trace, spec, rng):
 
 def case_comb_miss(trace, spec, rng):
     """A miss for each cause, a miss that aborts, and a hit after them all."""
+    small = reset_config(trace)
     cycle = opening(trace)
     plan = trace.comb_plan = CombPlan(trace)
     low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
     first = cycle + 60
 
     # buffer FREE
-    trace.block(first, SMALL, again, request=comb_request(combine=1, index=5))
+    trace.block(first, small, again, request=comb_request(combine=1, index=5))
     plan.expect(first, outcome=MISSED)
     plan.read(first + 60, COMB_MISSES, 1)
     trace.apb_write(first + 64, COMB_MISSES, 0)
@@ -1632,16 +1643,16 @@ def case_comb_miss(trace, spec, rng):
 
     # buffer FILLING: the retransmission comes before the frame is reported
     start = first + 200
-    _, arrays = trace.failing_block(start, SMALL, low, request=KEEP)
+    _, arrays = trace.failing_block(start, small, low, request=KEEP)
     plan.expect(start, kept=True, index=0)
-    early = start + trace.build.last_stage_start + 300
-    resend(trace, early, SMALL, again, arrays, 0)
+    early = start + trace.build.last_stage_start + spec["fill_resend"]
+    resend(trace, early, small, again, arrays, 0)
     plan.expect(early, outcome=MISSED)
 
     # buffer HELD with another header: other shortening, then another code
     cycle = after_frames(trace, [start])
-    shortened = SMALL.with_(row_short=3)
-    other = SMALL.with_(row_code=1)
+    shortened = small.with_(row_short=3)
+    other = small.with_(row_code=1)
     for cfg in (shortened, other):
         commit_before(trace, cycle, cfg)
         trace.block(cycle, cfg, again, request=comb_request(combine=1, index=0))
@@ -1649,13 +1660,13 @@ def case_comb_miss(trace, spec, rng):
         cycle += cfg.block_time + 40
 
     # a miss that aborts is not counted
-    commit_before(trace, cycle, SMALL)
-    stop = trace.block(cycle, SMALL, again, sent=10, request=comb_request(combine=1, index=6))
+    commit_before(trace, cycle, small)
+    stop = trace.block(cycle, small, again, sent=10, request=comb_request(combine=1, index=6))
     plan.expect(cycle, outcome=MISSED)
     cycle = stop + 40
 
     # the buffer is untouched by the misses
-    resend(trace, cycle, SMALL, again, arrays, 0)
+    resend(trace, cycle, small, again, arrays, 0)
     plan.expect(cycle, outcome=COMBINED, read=0)
     plan.read(cycle + 80, COMB_MISSES, 3)
     plan.read(cycle + 84, COMB_HELD, 0)
@@ -1664,30 +1675,31 @@ def case_comb_miss(trace, spec, rng):
 
 def case_comb_abort(trace, spec, rng):
     """Retransmissions cut by a gap and by a start-of-block, each sent again."""
+    small = reset_config(trace)
     cycle = opening(trace)
     plan = trace.comb_plan = CombPlan(trace)
     low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
     first = cycle + 60
     arrays = []
     for index in range(2):
-        _, sent = trace.failing_block(first + 32 * index, SMALL, low, request=KEEP)
+        _, sent = trace.failing_block(first + 32 * index, small, low, request=KEEP)
         arrays.append(sent)
         plan.expect(first + 32 * index, kept=True, index=index)
     cycle = after_frames(trace, [first, first + 32])
 
     # cut by a gap; the buffer stays HELD
-    stop = resend(trace, cycle, SMALL, again, arrays[0], 0, sent=spec["gap_after"])
+    stop = resend(trace, cycle, small, again, arrays[0], 0, sent=spec["gap_after"])
     plan.expect(cycle, outcome=COMBINED, read=0)
     plan.read(stop + 20, COMB_HELD, 0x3)
     cycle = stop + 40
-    resend(trace, cycle, SMALL, again, arrays[0], 0)
+    resend(trace, cycle, small, again, arrays[0], 0)
     plan.expect(cycle, outcome=COMBINED, read=0)
     cycle += 32 + 40
 
     # cut by the start of its own second copy, which still finds the buffer HELD
-    cut = resend(trace, cycle, SMALL, again, arrays[1], 1, sent=spec["sob_after"])
+    cut = resend(trace, cycle, small, again, arrays[1], 1, sent=spec["sob_after"])
     plan.expect(cycle, outcome=COMBINED, read=1)
-    resend(trace, cut, SMALL, again, arrays[1], 1)
+    resend(trace, cut, small, again, arrays[1], 1)
     plan.expect(cut, outcome=COMBINED, read=1)
     cycle = cut + 32 + 40
     plan.read(cycle, COMB_HELD, 0)
@@ -1697,13 +1709,14 @@ def case_comb_abort(trace, spec, rng):
 
 def case_comb_release(trace, spec, rng):
     """Releases during combining reads, in the start cycle of one, and while idle."""
+    small = reset_config(trace)
     cycle = opening(trace)
     plan = trace.comb_plan = CombPlan(trace)
     low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
     first = cycle + 60
     arrays = []
     for index in range(4):
-        _, sent = trace.failing_block(first + 32 * index, SMALL, low, request=KEEP)
+        _, sent = trace.failing_block(first + 32 * index, small, low, request=KEEP)
         arrays.append(sent)
         plan.expect(first + 32 * index, kept=True, index=index)
     cycle = after_frames(trace, [first + 96])
@@ -1711,18 +1724,18 @@ def case_comb_release(trace, spec, rng):
 
     # released in mid-read, then the read aborts: the buffer is freed at the abort
     cycle += 40
-    stop = resend(trace, cycle, SMALL, again, arrays[0], 0, sent=spec["abort_after"])
+    stop = resend(trace, cycle, small, again, arrays[0], 0, sent=spec["abort_after"])
     plan.expect(cycle, outcome=COMBINED, read=0)
     trace.release(cycle + 4, 0x01)
     plan.read(cycle + 10, COMB_HELD, 0xF)
     plan.read(stop + 10, COMB_HELD, 0xE)
     cycle = stop + 40
-    resend(trace, cycle, SMALL, again, arrays[0], 0)
+    resend(trace, cycle, small, again, arrays[0], 0)
     plan.expect(cycle, outcome=MISSED)
     cycle += 32 + 40
 
     # a release whose access meets the start of a read waits for that read
-    stop = resend(trace, cycle, SMALL, again, arrays[3], 3, sent=spec["abort_after"])
+    stop = resend(trace, cycle, small, again, arrays[3], 3, sent=spec["abort_after"])
     plan.expect(cycle, outcome=COMBINED, read=3)
     trace.release(cycle - 1, 0x08)
     plan.read(cycle + 10, COMB_HELD, 0xE)
@@ -1730,7 +1743,7 @@ def case_comb_release(trace, spec, rng):
     cycle = stop + 40
 
     # released in mid-read of a block that completes
-    resend(trace, cycle, SMALL, again, arrays[1], 1)
+    resend(trace, cycle, small, again, arrays[1], 1)
     plan.expect(cycle, outcome=COMBINED, read=1)
     trace.release(cycle + 8, 0x02)
     cycle += 32 + 40
@@ -1740,7 +1753,7 @@ def case_comb_release(trace, spec, rng):
     trace.release(cycle + 10, 0x04)
     plan.read(cycle + 16, COMB_HELD, 0)
     cycle += 40
-    resend(trace, cycle, SMALL, again, arrays[2], 2)
+    resend(trace, cycle, small, again, arrays[2], 2)
     plan.expect(cycle, outcome=MISSED)
     cycle += 32 + 40
     plan.read(cycle, COMB_MISSES, 2)
@@ -1749,19 +1762,20 @@ def case_comb_release(trace, spec, rng):
 
 def case_comb_overrun(trace, spec, rng):
     """A kept block's frame dropped at overrun frees its buffer; a cut one is reported."""
+    small = reset_config(trace)
     cycle = opening(trace)
     plan = trace.comb_plan = CombPlan(trace)
     low, good = spec["ebn0_db"], spec["good_ebn0_db"]
-    beats = SMALL.frame_beats
+    beats = small.frame_beats
     start = cycle + 60
     cuts = []
     for where in ("first", "middle"):
         starts = [start + 32 * index for index in range(5)]
         for index, block_start in enumerate(starts):
             if index == 3:
-                trace.failing_block(block_start, SMALL, low, request=KEEP)
+                trace.failing_block(block_start, small, low, request=KEEP)
             else:
-                trace.block(block_start, SMALL, good)
+                trace.block(block_start, small, good)
         pushes = pushes_of(trace, beats, starts)
         beat = {"first": 0, "middle": beats // 2}[where]
         target = 3 * beats + beat
@@ -1786,13 +1800,14 @@ def check_comb_overrun(trace, result):
 
 def case_comb_reset(trace, spec, rng):
     """Reset with buffers held and a combining read in progress."""
+    small = reset_config(trace)
     cycle = opening(trace)
     plan = trace.comb_plan = CombPlan(trace)
     low, again = spec["ebn0_db"], spec["resend_ebn0_db"]
     first = cycle + 60
     arrays = []
     for index in range(2):
-        _, sent = trace.failing_block(first + 32 * index, SMALL, low, request=KEEP)
+        _, sent = trace.failing_block(first + 32 * index, small, low, request=KEEP)
         arrays.append(sent)
         plan.expect(first + 32 * index, kept=True, index=index)
     cycle = after_frames(trace, [first + 32])
@@ -1800,14 +1815,14 @@ def case_comb_reset(trace, spec, rng):
 
     # reset in the middle of a combining read
     cycle += 40
-    resend(trace, cycle, SMALL, again, arrays[0], 0, sent=spec["reset_after"])
+    resend(trace, cycle, small, again, arrays[0], 0, sent=spec["reset_after"])
     at = cycle + spec["reset_after"]
     trace.reset(at, spec["reset_cycles"])
     after = at + spec["reset_cycles"] + 1
     plan.read(after, COMB_HELD, 0)
     trace.apb_write(after + 2, IRQ_ENABLE, IRQ_ALL)
     start = after + 4
-    resend(trace, start, SMALL, again, arrays[1], 1)
+    resend(trace, start, small, again, arrays[1], 1)
     plan.expect(start, outcome=MISSED)
     plan.read(start + 80, COMB_MISSES, 1)
     return start + 120
@@ -1815,6 +1830,7 @@ def case_comb_reset(trace, spec, rng):
 
 def case_comb_again(trace, spec, rng):
     """Combined blocks that fail again and are kept, in the buffer they free and in another."""
+    small = reset_config(trace)
     cycle = opening(trace)
     plan = trace.comb_plan = CombPlan(trace)
     low, worse, again = spec["ebn0_db"], spec["worse_ebn0_db"], spec["resend_ebn0_db"]
@@ -1822,49 +1838,51 @@ def case_comb_again(trace, spec, rng):
     starts = [first + 32 * index for index in range(3)]
     arrays = []
     for index, start in enumerate(starts):
-        _, sent = trace.failing_block(start, SMALL, low, request=KEEP)
+        _, sent = trace.failing_block(start, small, low, request=KEEP)
         arrays.append(sent)
         plan.expect(start, kept=True, index=index)
     cycle = after_frames(trace, starts)
 
     # buffer 1 is again the lowest FREE one when its retransmission takes a buffer
     first_copy = cycle
-    failing_resend(trace, first_copy, SMALL, worse, arrays[1], stored(trace, starts[1]), 1)
+    failing_resend(trace, first_copy, small, worse, arrays[1], stored(trace, starts[1]), 1)
     plan.expect(first_copy, outcome=COMBINED, read=1, kept=True, index=1)
 
     # buffer 0 is released between the two takes, so block 2 moves from 2 to 0
     second_copy = first_copy + spec["spacing"]
     trace.release(first_copy + trace.build.last_stage_start + spec["spacing"] // 2, 0x01)
-    failing_resend(trace, second_copy, SMALL, worse, arrays[2], stored(trace, starts[2]), 2)
+    failing_resend(trace, second_copy, small, worse, arrays[2], stored(trace, starts[2]), 2)
     plan.expect(second_copy, outcome=COMBINED, read=2, kept=True, index=0)
     twice = comb_model.combine(stored(trace, starts[2]), stored(trace, second_copy),
-                               SMALL.comb_rule)
+                               small.comb_rule)
     cycle = after_frames(trace, [second_copy])
     plan.read(cycle, COMB_HELD, 0x3)
 
     # a third copy combines with what the second one was decoded with
     cycle += 40
-    resend(trace, cycle, SMALL, again, arrays[2], 0)
+    resend(trace, cycle, small, again, arrays[2], 0)
     plan.expect(cycle, outcome=COMBINED, read=0)
     trace.again_plan = (cycle, twice)
     return cycle + 32 + 80
 
 
 def check_comb_again(trace, result):
+    small = reset_config(trace)
     check_comb(trace, result)
     start, twice = trace.again_plan
     entry = comb_entries(result)[start]
-    wanted = comb_model.combine(twice, stored(trace, start), SMALL.comb_rule)
+    wanted = comb_model.combine(twice, stored(trace, start), small.comb_rule)
     if not np.array_equal(entry.r_used, wanted):
         raise SystemExit("the third copy is not combined with the second combination")
 
 
 def case_comb_saturation(trace, spec, rng):
     """A retransmission whose sum with the kept R saturates on every lane."""
+    small = reset_config(trace)
     cycle = opening(trace)
     plan = trace.comb_plan = CombPlan(trace)
     first = cycle + 60
-    trace.failing_block(first, SMALL, spec["ebn0_db"], request=KEEP)
+    trace.failing_block(first, small, spec["ebn0_db"], request=KEEP)
     kept = stored(trace, first)
     plan.expect(first, kept=True, index=0)
 
@@ -1873,12 +1891,12 @@ def case_comb_saturation(trace, spec, rng):
     sign = np.where(kept < 0, -1, 1)
     r = np.where(sign > 0, R_MAX, -R_MAX)
     r = np.where((sign < 0) & (rng.random(r.shape) < 0.5), -R_MAX - 1, r)
-    r = grid.fill_empty(r, SMALL, rng)
-    total = np.abs(kept + grid.format_input(r, SMALL))
+    r = grid.fill_empty(r, small, rng)
+    total = np.abs(kept + grid.format_input(r, small))
     if np.any(total < R_MAX) or np.any((total == R_MAX) & (kept != 0)):
         raise SystemExit("a lane of the saturation case does not reach the limit")
     cycle = after_frames(trace, [first])
-    trace.block(cycle, SMALL, None, r=r, request=comb_request(combine=1, index=0))
+    trace.block(cycle, small, None, r=r, request=comb_request(combine=1, index=0))
     plan.expect(cycle, outcome=COMBINED, read=0)
     trace.saturation_plan = (cycle, kept)
     return cycle + 32 + 80
