@@ -553,8 +553,8 @@ link64_sob_storm        a start-of-block on every beat for 300 cycles, then good
 link64_commit_race      commits two cycles before a block start and in its cycle,
                         a commit replaced by a second one, a refused commit and a
                         shadow write after a commit
-link64_reset            reset in mid-block, then a register read and a beat in the
-                        first cycle after it
+link64_reset            reset in mid-block, then a register read and a block at once
+                        after it
 link64_reset_traffic    reset while a frame leaves, a block enters and an encoder
                         block is cut inside its grid, then an access, a decoder
                         block and an encoder block in the first cycle after it
@@ -585,9 +585,9 @@ CI within its time. Each keeps its generator, its seeds, its checks and the
 cover points of section 2.2, and runs again at N_MAX = 128 under its old
 name in ``make test-long``, which runs ``dv/tests_long.list``. Every
 feature and corner case of the requirements still runs at a top level in
-``make test``. A combining case takes its cycles from the natural latency of
-its top, and three of them take a spacing from their case file where the
-window that they aim at is shorter at N_MAX = 64.
+``make test``. A case takes its cycles from the natural latency of its top,
+and two combining cases take from their case files the timing of a window
+that is shorter at N_MAX = 64.
 
 =====================  =============================  ==============================================
 Case                   To                             Why
