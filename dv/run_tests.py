@@ -156,10 +156,10 @@ def build_name(test):
 UNOPTIMIZED_BYTES = int(os.environ.get("VERILATOR_O0_BYTES", 6_000_000))
 
 # A build whose tests replay more stimulus lines than this in all compiles at
-# -O1 whatever its size. The per-cycle C++ of a link top took about 200 CPU
-# seconds longer to compile at -O1 than at -O0, and then ran about seven times
-# as fast, so -O1 pays from about 35,000 cycles on.
-OPTIMIZED_CYCLES = int(os.environ.get("VERILATOR_O1_CYCLES", 30_000))
+# -O1 whatever its size. A link top took about 150 CPU seconds longer to build
+# at -O1 than at -O0, and then ran about ten times as fast (0.4 against 3.9 ms
+# a cycle), so -O1 pays from about 40,000 cycles on.
+OPTIMIZED_CYCLES = int(os.environ.get("VERILATOR_O1_CYCLES", 40_000))
 
 
 def stimulus_lines(test, root):
