@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_comb.sv : soft-combining unit testbench
 // =============================================================================
+// verilator coverage_off
 
 module tb_comb #(
     parameter int    N_MAX = pz_pkg::LINK_N_MAX,
@@ -293,6 +294,7 @@ module tb_comb #(
   endtask
 
   function automatic int lowest_free();
+    /*verilator unroll_disable*/
     for (int b = 0; b < NB; b++) begin
       if (snap_state[b] == FREE) return b;
     end
@@ -300,6 +302,7 @@ module tb_comb #(
   endfunction
 
   task automatic model_reset();
+    /*verilator unroll_disable*/
     foreach (model_state[b]) begin
       model_state[b]   = FREE;
       model_pending[b] = 1'b0;
@@ -384,6 +387,7 @@ module tb_comb #(
   endfunction
 
   function automatic bit all_held();
+    /*verilator unroll_disable*/
     for (int b = 0; b < NB; b++) begin
       if (snap_state[b] != HELD) return 1'b0;
     end
@@ -391,6 +395,7 @@ module tb_comb #(
   endfunction
 
   function automatic int held_match(code_cfg_t row, code_cfg_t col, bit pattern_only);
+    /*verilator unroll_disable*/
     for (int b = 0; b < NB; b++) begin
       if (snap_state[b] == HELD && (!pattern_only || model_grid[b].pattern) &&
           (pattern_only || (model_row[b] == row && model_col[b] == col))) begin
@@ -402,6 +407,7 @@ module tb_comb #(
 
   function automatic int any_held();
     int found[$];
+    /*verilator unroll_disable*/
     for (int b = 0; b < NB; b++) begin
       if (snap_state[b] == HELD && !(pattern_plan.size() != 0 && model_grid[b].pattern)) begin
         found.push_back(b);
@@ -641,6 +647,7 @@ module tb_comb #(
     acc_combined[0] = fmt_combined;
     row             = fmt_q / fmt_br;
     beat            = fmt_q % fmt_br;
+    /*verilator unroll_disable*/
     for (int lane = 0; lane < LANES; lane++) begin
       int incoming;
       int stored;
@@ -721,6 +728,7 @@ module tb_comb #(
   endtask
 
   task automatic shift_accepted();
+    /*verilator unroll_disable*/
     for (int stage = 2; stage > 0; stage--) begin
       acc_valid[stage]    = acc_valid[stage-1];
       acc_sol[stage]      = acc_sol[stage-1];
@@ -837,6 +845,7 @@ module tb_comb #(
     wr_desc.comb.keep = wr_block.keep;
     wr_desc.cfg.row = wr_block.row;
     wr_desc.cfg.col = wr_block.col;
+    /*verilator unroll_disable*/
     for (int lane = 0; lane < LANES; lane++) begin
       wr_r[lane] = R_W'(wr_block.grid.at(LANES * wr_beat_index + lane, wr_line));
     end
@@ -914,6 +923,7 @@ module tb_comb #(
     end else if (!fill_window() && !snipe_phase() && $urandom_range(199) == 0) begin
       rel_valid = 1'b1;
       rel_mask  = NB'($urandom);
+      /*verilator unroll_disable*/
       for (int b = 0; b < NB; b++) begin
         if (pattern_plan.size() != 0 && model_grid[b] != null && model_grid[b].pattern) begin
           rel_mask[b] = 1'b0;
@@ -921,6 +931,7 @@ module tb_comb #(
       end
     end
     if (!rel_valid) return;
+    /*verilator unroll_disable*/
     for (int b = 0; b < NB; b++) begin
       if (!rel_mask[b] || snap_state[b] != HELD) continue;
       if ((reading_before && read_buf_before == b) || (model_reading && model_read_buf == b)) begin
@@ -964,6 +975,7 @@ module tb_comb #(
       // an aborted block's combined beats are dropped at E1, so only the
       // beats of blocks that are not aborted carry a required value
       if (!(entry.combined && aborted_seq[entry.seq]) && out_r !== entry.r) begin
+        /*verilator unroll_disable*/
         for (int lane = 0; lane < LANES; lane++) begin
           if (out_r[lane] !== entry.r[lane]) begin
             $display("  lane %0d: %0d, expected %0d", lane, $signed(out_r[lane]),
@@ -991,6 +1003,7 @@ module tb_comb #(
       if (int'(out_abort_seq) != entry.seq) report("out_abort_seq");
     end
 
+    /*verilator unroll_disable*/
     for (int b = 0; b < NB; b++) begin
       if (held[b] !== (model_state[b] == HELD)) begin
         report($sformatf("held[%0d] %b, model state %0d", b, held[b], model_state[b]));
@@ -1066,6 +1079,7 @@ module tb_comb #(
     model_reset();
     fmt_active = 1'b0;
     fmt_gap    = 0;
+    /*verilator unroll_disable*/
     foreach (acc_valid[stage]) acc_valid[stage] = 1'b0;
     expect_queue.delete();
     abort_queue.delete();
@@ -1099,7 +1113,9 @@ module tb_comb #(
     rst_n = 1'b0;
 
     // every ordered pair of shapes back to back, then random blocks
+    /*verilator unroll_disable*/
     for (int i = 0; i < SHAPES; i++) begin
+      /*verilator unroll_disable*/
       for (int j = 0; j < SHAPES; j++) begin
         shape_plan.push_back(i);
         shape_plan.push_back(j);
@@ -1142,6 +1158,7 @@ module tb_comb #(
       check_outputs();
 
       // the model keeps the state at the end of the last cycle for decisions
+      /*verilator unroll_disable*/
       foreach (snap_state[b]) snap_state[b] = model_state[b];
       reading_before  = model_reading;
       read_buf_before = model_read_buf;
@@ -1197,13 +1214,18 @@ module tb_comb #(
     pairs = '{0, 0};
     follows = 0;
     combined_shapes = 0;
+    /*verilator unroll_disable*/
     for (int rule = 0; rule < 2; rule++) begin
+      /*verilator unroll_disable*/
       for (int a = 0; a < VALUES; a++) begin
+        /*verilator unroll_disable*/
         for (int b = 0; b < VALUES; b++) pairs[rule] += int'(pair_seen[rule][a][b]);
       end
     end
+    /*verilator unroll_disable*/
     for (int a = 0; a < SHAPES; a++) begin
       combined_shapes += int'(shape_combined[a]);
+      /*verilator unroll_disable*/
       for (int b = 0; b < SHAPES; b++) follows += int'(shape_follows[a][b]);
     end
     $display(

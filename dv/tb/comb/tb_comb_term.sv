@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_comb_term.sv : soft-combining testbench at the terminal build's size
 // =============================================================================
+// verilator coverage_off
 
 module tb_comb_term;
   import pz_pkg::*;

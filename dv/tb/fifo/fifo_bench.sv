@@ -1,6 +1,7 @@
 // =============================================================================
 // fifo_bench.sv : queue checks of one FIFO size
 // =============================================================================
+// verilator coverage_off
 
 module fifo_bench #(
     parameter int    WIDTH      = 34,
@@ -72,6 +73,7 @@ module fifo_bench #(
 
   function automatic logic [WIDTH-1:0] draw_word();
     logic [WIDTH-1:0] word = '0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < WIDTH; i += 16) begin
       word = (word << 16) | WIDTH'(draw(65536));
     end

@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_fifo.sv : RAM FIFO testbench at the sizes of both builds
 // =============================================================================
+// verilator coverage_off
 
 module tb_fifo;
   import pz_pkg::*;
@@ -159,6 +160,7 @@ module tb_fifo;
 
     total_checks = 0;
     total_errors = 0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < BENCHES; i++) begin
       total_checks += checks[i];
       total_errors += errors[i];

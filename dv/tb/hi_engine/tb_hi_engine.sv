@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_hi_engine.sv : half-iteration engine against model vectors
 // =============================================================================
+// verilator coverage_off
 
 module tb_hi_engine
   import pz_pkg::*;
@@ -143,6 +144,7 @@ module tb_hi_engine
   endtask
 
   function automatic void clear_ring();
+    /*verilator unroll_disable*/
     for (int slot = 0; slot < RING; slot++) ring[slot].present = 1'b0;
   endfunction
 
@@ -189,6 +191,7 @@ module tb_hi_engine
   function automatic string lanes_w(logic [LANES-1:0][W_W-1:0] value);
     string            text = "";
     logic [W_W-1:0]   lane_value;
+    /*verilator unroll_disable*/
     for (int lane = LANES - 1; lane >= 0; lane--) begin
       lane_value = value[lane];
       text = {text, $sformatf(" %0d", int'(lane_value) - (lane_value[W_W-1] ? 1 << W_W : 0))};
@@ -199,6 +202,7 @@ module tb_hi_engine
   function automatic string lanes_soft(logic [LANES-1:0][SOFT_W-1:0] value);
     string             text = "";
     logic [SOFT_W-1:0] lane_value;
+    /*verilator unroll_disable*/
     for (int lane = LANES - 1; lane >= 0; lane--) begin
       lane_value = value[lane];
       text = {text, $sformatf(" %0d", int'(lane_value) - (lane_value[SOFT_W-1] ? 1 << SOFT_W : 0))};

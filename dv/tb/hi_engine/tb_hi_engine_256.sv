@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_hi_engine_256.sv : engine testbench at the terminal build size
 // =============================================================================
+// verilator coverage_off
 
 module tb_hi_engine_256;
   import pz_pkg::*;

@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_hi_engine_32.sv : engine testbench at one beat per line
 // =============================================================================
+// verilator coverage_off
 
 module tb_hi_engine_32;
   import pz_pkg::*;

@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_in_fmt.sv : input formatter unit testbench
 // =============================================================================
+// verilator coverage_off
 
 module tb_in_fmt;
   import pz_pkg::*;
@@ -159,6 +160,7 @@ module tb_in_fmt;
 
   function automatic logic [DATA_W-1:0] random_data();
     logic [DATA_W-1:0] data;
+    /*verilator unroll_disable*/
     for (int lane = 0; lane < LANES; lane++) begin
       data[R_W*lane+:R_W] = ($urandom_range(0, 7) == 0) ? 5'b10000 : R_W'($urandom());
     end
@@ -193,6 +195,7 @@ module tb_in_fmt;
   function automatic pz_cfg_t random_cfg();
     pz_cfg_t cfg;
     logic [32*RANDOM_WORDS-1:0] bits;
+    /*verilator unroll_disable*/
     for (int word = 0; word < RANDOM_WORDS; word++) bits[32*word+:32] = $urandom();
     cfg          = bits[$bits(pz_cfg_t)-1:0];
     cfg.row      = random_code(2);
@@ -275,6 +278,7 @@ module tb_in_fmt;
       beat.eol  = beat.beat == beats_per_row - 1;
       beat.seq  = block_seq;
       code_row  = n1 - 32 * beats_per_col + grid_row;
+      /*verilator unroll_disable*/
       for (int lane = 0; lane < LANES; lane++) begin
         code_pos = n2 - 32 * beats_per_row + 32 * beat.beat + lane;
         beat.r[lane] = expected_lane(code_row, code_pos, data[R_W*lane+:R_W]);
@@ -420,9 +424,13 @@ module tb_in_fmt;
 
     // every code pair and shortening class, back to back, with every pair of
     // t; the t = 2 pairs take the classes at the ends of the range
+    /*verilator unroll_disable*/
     for (int t_pair = 0; t_pair < 4; t_pair++) begin
+      /*verilator unroll_disable*/
       for (int row_code = 0; row_code <= 2; row_code++) begin
+        /*verilator unroll_disable*/
         for (int col_code = 0; col_code <= 2; col_code++) begin
+          /*verilator unroll_disable*/
           for (int axis = 0; axis < 2; axis++) begin
             logic row_t_m1;
             logic col_t_m1;
@@ -449,6 +457,7 @@ module tb_in_fmt;
     end
 
     // maximum shortening on both axes, for either t
+    /*verilator unroll_disable*/
     for (int code_index = 0; code_index < 8; code_index++) begin
       if (code_index % 4 == 3) continue;
       cfg = random_cfg();
@@ -462,6 +471,7 @@ module tb_in_fmt;
     end
 
     // gaps at the first, middle and last beat, each followed by a block
+    /*verilator unroll_disable*/
     for (int where = 0; where < 3; where++) begin
       repeat (4) begin
         int beats;
@@ -482,6 +492,7 @@ module tb_in_fmt;
     send_block(random_cfg());
 
     // a start-of-block on every beat for 300 cycles, then good blocks
+    /*verilator unroll_disable*/
     for (int i = 0; i < 300; i++) begin
       step(1, 1, random_data(), random_tag(), random_cfg(), 8'($urandom()));
     end

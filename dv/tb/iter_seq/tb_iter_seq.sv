@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_iter_seq.sv : link sequencer schedule, aborts and descriptors
 // =============================================================================
+// verilator coverage_off
 
 module tb_iter_seq;
   import pz_pkg::*;
@@ -83,6 +84,7 @@ module tb_iter_seq;
     int t;
     int low;
     int high;
+    /*verilator unroll_disable*/
     for (int c = 0; c <= 2; c++) begin
       if (code_n_of(c) >= 32 * b) codes.push_back(c);
     end
@@ -108,6 +110,7 @@ module tb_iter_seq;
     cfg.patterns  = pat_t'($urandom_range(2));
     cfg.rule      = rule_t'($urandom_range(1));
     cfg.comb_rule = comb_rule_t'($urandom_range(1));
+    /*verilator unroll_disable*/
     for (int h = 0; h < HI_LINK; h++) begin
       cfg.hi[h].alpha = ALPHA_W'($urandom);
       cfg.hi[h].beta  = BETA_W'($urandom);
@@ -185,6 +188,7 @@ module tb_iter_seq;
     reset_to       = -1;
 
     // every ordered pair of shapes back to back: i i j i for every j above i
+    /*verilator unroll_disable*/
     for (int i = 0; i < 16; i++) begin
       order.push_back(i);
       order.push_back(i);
@@ -199,6 +203,7 @@ module tb_iter_seq;
 
     // aborts around the first transpose write, by gap and by marker
     foreach (abort_beats[n]) begin
+      /*verilator unroll_disable*/
       for (int marker = 0; marker < 2; marker++) begin
         add_block(2, $urandom_range(4, 1), $urandom_range(2), abort_beats[n], marker[0]);
         add_random($urandom_range(3));
@@ -210,26 +215,31 @@ module tb_iter_seq;
     add_block(4, 4, 0, 0, 0);
 
     // a start-of-block on every beat for 300 cycles, then good blocks
+    /*verilator unroll_disable*/
     for (int n = 0; n < 300; n++) begin
       add_block($urandom_range(4, 1), $urandom_range(4, 1), 0, 1, 1);
     end
+    /*verilator unroll_disable*/
     for (int n = 0; n < 30; n++) begin
       add_random(n % 3 == 0 ? $urandom_range(40) : 0);
     end
 
     // random traffic with short gaps, so that store reads meet its writes
+    /*verilator unroll_disable*/
     for (int n = 0; n < 300; n++) begin
       add_random($urandom_range(3) == 0 ? $urandom_range(7) : 0, $urandom_range(9
                  ) == 0 ? $urandom_range(31, 1) : 0, $urandom_range(1) == 1);
     end
 
     // smallest blocks back to back fill the store deepest
+    /*verilator unroll_disable*/
     for (int n = 0; n < 200; n++) begin
       add_block(1, 1, 0, 0, 0);
     end
 
     // reset in mid-traffic and inside an open block, then a block in the
     // first cycle after it
+    /*verilator unroll_disable*/
     for (int n = 0; n < 20; n++) begin
       add_random(0);
     end
@@ -238,10 +248,12 @@ module tb_iter_seq;
     reset_from = blocks[cut].t0 + 200;
     reset_to   = reset_from + 5;
     done_at.delete(blocks[cut].t0 + blocks[cut].size - 1);
+    /*verilator unroll_disable*/
     foreach (blocks[b]) begin
       blocks[b].lost_at = reset_from;
     end
     cursor = reset_to;
+    /*verilator unroll_disable*/
     for (int n = 0; n < 40; n++) begin
       add_random(n % 4 == 3 ? $urandom_range(60) : 0, n % 7 == 6 ? $urandom_range(20, 1) : 0,
                  n % 2 == 0);
@@ -254,8 +266,10 @@ module tb_iter_seq;
   // ===========================================================================
 
   function automatic void expect_all();
+    /*verilator unroll_disable*/
     foreach (blocks[b]) begin
       automatic block_t block = blocks[b];
+      /*verilator unroll_disable*/
       for (int k = 1; k <= STAGES; k++) begin
         int first;
         int beats;
@@ -396,6 +410,7 @@ module tb_iter_seq;
   endtask
 
   task automatic check_cycle(int cycle);
+    /*verilator unroll_disable*/
     for (int k = 1; k <= STAGES; k++) begin
       if (eng_at[k-1].exists(cycle)) begin
         automatic block_t   block = blocks[eng_at[k-1][cycle]];
@@ -415,6 +430,7 @@ module tb_iter_seq;
       end
     end
 
+    /*verilator unroll_disable*/
     for (int k = 1; k < STAGES; k++) begin
       if (sob_at[k-1].exists(cycle)) begin
         automatic block_t block = blocks[sob_at[k-1][cycle]];
@@ -480,6 +496,7 @@ module tb_iter_seq;
     expect_all();
 
     last = 0;
+    /*verilator unroll_disable*/
     foreach (blocks[b]) begin
       if (stage_first(blocks[b].t0, STAGES) + L_ENG + 64 > last) begin
         last = stage_first(blocks[b].t0, STAGES) + L_ENG + 64;

@@ -1,6 +1,7 @@
 // =============================================================================
 // lrp_sel_bench.sv : selector stimulus, reference sort and checks
 // =============================================================================
+// verilator coverage_off
 
 module lrp_sel_bench
   import pz_pkg::*;
@@ -127,6 +128,7 @@ module lrp_sel_bench
       item.sol   = (b == 0);
       item.eol   = (b == beats - 1);
       item.beat  = BEAT_W'(b);
+      /*verilator unroll_disable*/
       for (int lane = 0; lane < LANES; lane++) begin
         case (mag_mode)
           MAG_SMALL:  item.mag[lane] = MAG_W'($urandom_range(3));
@@ -192,6 +194,7 @@ module lrp_sel_bench
       line_open = 1'b1;
     end
     if (!line_open) return;
+    /*verilator unroll_disable*/
     for (int lane = 0; lane < LANES; lane++) begin
       if (!item.excl[lane]) begin
         line_keys.push_back((int'(item.mag[lane]) << POS_W) | (int'(item.beat) * LANES + lane));
@@ -223,6 +226,7 @@ module lrp_sel_bench
     result = expected.pop_front();
     if (!out_valid) return;
     checks++;
+    /*verilator unroll_disable*/
     for (int i = 0; i < LRPS; i++) begin
       if (out_lrp.valid[i] !== result.lrp.valid[i] || (result.lrp.valid[i] &&
           (out_lrp.pos[i] !== result.lrp.pos[i] || out_lrp.mag[i] !== result.lrp.mag[i]))) begin
@@ -240,6 +244,7 @@ module lrp_sel_bench
 
   task automatic build_scenario();
     // every B with equal and tied mags
+    /*verilator unroll_disable*/
     for (int beats = 1; beats <= B_MAX; beats++) begin
       push_line(beats, MAG_EQUAL, EXCL_NONE);
       push_line(beats, MAG_SMALL, EXCL_NONE);
@@ -253,6 +258,7 @@ module lrp_sel_bench
     repeat (60) push_line(random_beats(), MAG_NARROW, EXCL_NONE);
 
     // new sol in mid-line, and an eol after a dropped line
+    /*verilator unroll_disable*/
     for (int beats = 2; beats <= B_MAX; beats++) begin
       push_line(beats, MAG_RANDOM, EXCL_NONE, $urandom_range(beats - 1, 1));
       push_line(random_beats(), MAG_SMALL, EXCL_NONE);
@@ -268,6 +274,7 @@ module lrp_sel_bench
     end
 
     // excluded lanes, fewer than four unexcluded, every position excluded
+    /*verilator unroll_disable*/
     for (int beats = 1; beats <= B_MAX; beats++) begin
       repeat (4) push_line(beats, MAG_SMALL, EXCL_PREFIX);
       repeat (6) push_line(beats, MAG_RANDOM, EXCL_KEEP_FEW);
@@ -285,6 +292,7 @@ module lrp_sel_bench
     push_line(1, MAG_SMALL, EXCL_NONE);
 
     // random lines
+    /*verilator unroll_disable*/
     for (int n = 0; n < RANDOM_LINES; n++) begin
       int beats;
       beats = random_beats();

@@ -1,6 +1,7 @@
 // =============================================================================
 // lrp_sel_sva_bench.sv : random lines into the selector proof harness
 // =============================================================================
+// verilator coverage_off
 
 module lrp_sel_sva_bench
   import pz_pkg::*;
@@ -84,6 +85,7 @@ module lrp_sel_sva_bench
     logic [LANES-1:0][MAG_W-1:0] mag;
     logic [LANES-1:0]            excl;
     int                          low;
+    /*verilator unroll_disable*/
     for (int lane = 0; lane < LANES; lane++) begin
       mag[lane] = MAG_W'(draw(mag_range));
       case (excl_mode)
@@ -96,6 +98,7 @@ module lrp_sel_sva_bench
 
     // probe the smallest open lane of the beat half the time
     low = draw(LANES);
+    /*verilator unroll_disable*/
     for (int lane = LANES - 1; lane >= 0; lane--) begin
       if (!excl[lane] && (excl[low] || mag[lane] <= mag[low])) low = lane;
     end

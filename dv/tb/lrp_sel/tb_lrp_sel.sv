@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_lrp_sel.sv : least-reliable-position selector testbench
 // =============================================================================
+// verilator coverage_off
 
 module tb_lrp_sel;
 

@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_lrp_sel_sva.sv : selector proof properties run in simulation
 // =============================================================================
+// verilator coverage_off
 
 module tb_lrp_sel_sva;
 
@@ -53,6 +54,7 @@ module tb_lrp_sel_sva;
 
     total = 0;
     empty = 1'b0;
+    /*verilator unroll_disable*/
     for (int size = 0; size < SIZES; size++) begin
       $display("N_MAX %0d: %0d results checked, %0d with a ranked probe", N_MAX_OF[size],
                checks[size], ranked[size]);

@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_out_lead.sv : packing lead over every code pair and shortening
 // =============================================================================
+// verilator coverage_off
 
 module tb_out_lead #(
     parameter int    N_MAX     = 128,
@@ -135,14 +136,23 @@ module tb_out_lead #(
 
   initial begin
     automatic int e0 = GAP;
-    for (int col_t = 1; col_t <= 2; col_t++)
-    for (int col_code = 0; col_code < CODES; col_code++)
-    for (int s1 = 0; s1 < code_k_of(col_code, col_t); s1++)
-    for (int row_t = 1; row_t <= 2; row_t++)
-    for (int row_code = 0; row_code < CODES; row_code++)
-    for (int s2 = 0; s2 < code_k_of(row_code, row_t); s2++) begin
-      blocks.push_back(make_block(col_t, col_code, s1, row_t, row_code, s2, e0));
-      e0 += blocks[blocks.size()-1].t;
+    /*verilator unroll_disable*/
+    for (int col_t = 1; col_t <= 2; col_t++) begin
+      /*verilator unroll_disable*/
+      for (int col_code = 0; col_code < CODES; col_code++) begin
+        for (int s1 = 0; s1 < code_k_of(col_code, col_t); s1++) begin
+          /*verilator unroll_disable*/
+          for (int row_t = 1; row_t <= 2; row_t++) begin
+            /*verilator unroll_disable*/
+            for (int row_code = 0; row_code < CODES; row_code++) begin
+              for (int s2 = 0; s2 < code_k_of(row_code, row_t); s2++) begin
+                blocks.push_back(make_block(col_t, col_code, s1, row_t, row_code, s2, e0));
+                e0 += blocks[blocks.size()-1].t;
+              end
+            end
+          end
+        end
+      end
     end
   end
 

@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_out_stage.sv : output stage unit testbench
 // =============================================================================
+// verilator coverage_off
 
 module tb_out_stage
   import pz_pkg::*;
@@ -144,6 +145,7 @@ module tb_out_stage
   int alog[4][256];
 
   function automatic void fill_alog();
+    /*verilator unroll_disable*/
     for (int code = 0; code < 4; code++) begin
       int value = 1;
       for (int e = 0; e < (32 << code) - 1; e++) begin
@@ -466,6 +468,7 @@ module tb_out_stage
   // every code of either t at its largest shortening, alone and against an
   // unshortened code of the other t, back to back
   function automatic void add_max_short();
+    /*verilator unroll_disable*/
     for (int t = 1; t <= 2; t++)
     for (int code = 0; code < CODES; code++) begin
       add_block(code, max_short(code, t), code, max_short(code, t), code % 3, 0, 0, t, t);
@@ -500,6 +503,7 @@ module tb_out_stage
   // t = 2 axis they fail, and on a t = 1 axis they pass, since S3 is not
   // part of a t = 1 check.
   function automatic void add_s3_cases();
+    /*verilator unroll_disable*/
     for (int code = 0; code < CODES; code++)
     for (int t = 1; t <= 2; t++) begin
       int other = int'(draw(CODES));
@@ -545,6 +549,7 @@ module tb_out_stage
       rsp.eol  = b == blk.bc - 1;
       rsp.beat = 3'(b);
       rsp.seq  = 8'(drive_index);
+      /*verilator unroll_disable*/
       for (int i = 0; i < LANES; i++) begin
         automatic int r = blk.n1 - 32 * blk.bc + 32 * b + i;
         automatic int j = blk.n2 - 32 * blk.br + x;
@@ -673,6 +678,7 @@ module tb_out_stage
         if (SOFT) begin
           soft_checks++;
           if (head.last && head.data_bits < 32) soft_padded++;
+          /*verilator unroll_disable*/
           for (int i = 0; i < LANES; i++) begin
             if (m_axis_tsoft[7*i+:7] !== head.soft_fields[7*i+:7]) begin
               fault($sformatf(
@@ -895,6 +901,7 @@ module tb_out_stage
     add_s3_cases();
 
     // the largest blocks back to back, so that every bank address is in use
+    /*verilator unroll_disable*/
     for (int content = 0; content < 4; content++) add_block(3, 0, 3, 0, content, 0, 0);
 
     // a 64-cycle stall inside a long frame, absorbed by the FIFO

@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_out_stage_term.sv : output stage testbench at terminal size
 // =============================================================================
+// verilator coverage_off
 
 module tb_out_stage_term;
   import pz_pkg::*;

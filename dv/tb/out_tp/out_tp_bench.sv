@@ -1,6 +1,7 @@
 // =============================================================================
 // out_tp_bench.sv : transpose and reader checks of one size
 // =============================================================================
+// verilator coverage_off
 
 module out_tp_bench
   import pz_pkg::*;
@@ -173,6 +174,7 @@ module out_tp_bench
     for (int r = top; r <= row_hi; r++) begin
       for (int b = 0; b <= last_beat; b++) begin
         expect_t entry;
+        /*verilator unroll_disable*/
         for (int i = 0; i < LANES; i++) begin
           entry.word[i] = grid_d[r][LANES*b+i];
           entry.soft_word[i] = SOFT ? grid_soft[r][LANES*b+i] : '0;
@@ -323,6 +325,7 @@ module out_tp_bench
     rst_n = 1'b1;
     repeat (draw(2)) @(negedge clk);
 
+    /*verilator unroll_disable*/
     for (int block = 0; block < BLOCKS; block++) begin
       send_block(block);
     end

@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_out_tp.sv : output transpose and reader testbench
 // =============================================================================
+// verilator coverage_off
 
 module tb_out_tp;
 
@@ -136,6 +137,7 @@ module tb_out_tp;
 
     total_checks = 0;
     total_errors = 0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < BENCHES; i++) begin
       total_checks += checks[i];
       total_errors += errors[i];

@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_term_seq.sv : terminal sequencer schedule at every N_MAX
 // =============================================================================
+// verilator coverage_off
 
 module tb_term_seq;
 
@@ -29,6 +30,7 @@ module tb_term_seq;
     total_checks = 0;
     total_errors = 0;
     every_size   = 1'b1;
+    /*verilator unroll_disable*/
     foreach (checks[size]) begin
       $display("N_MAX=%0d: %0d checks, %0d errors", N_MAX[size], checks[size], errors[size]);
       total_checks += checks[size];

@@ -1,6 +1,7 @@
 // =============================================================================
 // term_seq_bench.sv : terminal sequencer schedule at one N_MAX
 // =============================================================================
+// verilator coverage_off
 
 module term_seq_bench
   import pz_pkg::*;
@@ -293,6 +294,7 @@ module term_seq_bench
     while (!slot_open) @(negedge clk);
     blk_start = 1'b1;
     blk_seq   = blk_seq + 1'b1;
+    /*verilator unroll_disable*/
     for (int q = 0; q < 5; q++) begin
       want_ctx[int'(now)+FMT_LAT+L_COMB+q] = '{
           seq: blk_seq,

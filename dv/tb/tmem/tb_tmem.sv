@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_tmem.sv : transpose memory unit testbench
 // =============================================================================
+// verilator coverage_off
 
 module tb_tmem;
   import pz_pkg::*;
@@ -137,6 +138,7 @@ module tb_tmem;
   // every ordered pair of shapes back to back
   task automatic plan_shape_pairs();
     int order[$];
+    /*verilator unroll_disable*/
     for (int i = 0; i < SHAPES; i++) begin
       order.push_back(i);
       for (int j = i + 1; j < SHAPES; j++) begin
@@ -160,6 +162,7 @@ module tb_tmem;
   // an abort at every beat of every shape, each between two good blocks
   task automatic plan_aborts();
     plan_t cut_block;
+    /*verilator unroll_disable*/
     for (int shape = 0; shape < SHAPES; shape++) begin
       for (int cut = 1; cut < LANES * (shape / B_MAX + 1) * (shape % B_MAX + 1); cut++) begin
         cut_block = whole(shape / B_MAX + 1, shape % B_MAX + 1, 0);
@@ -185,6 +188,7 @@ module tb_tmem;
   endtask
 
   function automatic int free_slot();
+    /*verilator unroll_disable*/
     for (int s = 0; s < RING; s++) begin
       if (!model_busy[s]) begin
         return s;
@@ -219,6 +223,7 @@ module tb_tmem;
     rd_w0       = TIME_W'($urandom);
     rd_bw_m1    = BEAT_W'($urandom);
     rd_rb_m1    = BEAT_W'($urandom);
+    /*verilator unroll_disable*/
     for (int i = 0; i < LANES; i++) begin
       wr_data[i] = SYM_W'($urandom);
     end
@@ -273,6 +278,7 @@ module tb_tmem;
     wr_valid = 1'b1;
     line     = beat_index / block.bw;
     position = LANES * (beat_index % block.bw);
+    /*verilator unroll_disable*/
     for (int i = 0; i < LANES; i++) begin
       model_sym[slot][line][position+i] = wr_data[i];
     end
@@ -345,6 +351,7 @@ module tb_tmem;
                "framing of read beat %0d: sol %0b eol %0b beat %0d", offset, rd_sol, rd_eol, rd_beat
                ));
       end
+      /*verilator unroll_disable*/
       for (int i = 0; i < LANES; i++) begin
         expected = model_sym[read_slot][LANES*beat+i][x];
         if (rd_data[i] !== expected) begin
@@ -372,6 +379,7 @@ module tb_tmem;
     start_queue.delete();
     read_queue.delete();
     abort_queue.delete();
+    /*verilator unroll_disable*/
     foreach (model_busy[s]) begin
       model_busy[s] = 1'b0;
     end
@@ -390,6 +398,7 @@ module tb_tmem;
     idle           = 4;
     seq_next       = int'($urandom_range(255));
     reset_release  = -1;
+    /*verilator unroll_disable*/
     foreach (model_busy[s]) begin
       model_busy[s] = 1'b0;
     end

@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_tmem_flow_sva.sv : transpose flow proof properties run in simulation
 // =============================================================================
+// verilator coverage_off
 
 module tb_tmem_flow_sva;
   import pz_pkg::*;
@@ -66,6 +67,7 @@ module tb_tmem_flow_sva;
       probe_line   = '0;
       probe_lane   = '0;
       delay        = 7'(DELAY_MIN);
+      /*verilator unroll_disable*/
       for (int trial = 0; trial < TRIALS; trial++) begin
         @(negedge clk);
         rst_n      = 1'b0;
@@ -103,6 +105,7 @@ module tb_tmem_flow_sva;
     int total;
     wait (done[0] && done[1]);
     total = 0;
+    /*verilator unroll_disable*/
     for (int size = 0; size < SIZES; size++) begin
       $display("DEPTH %0d: %0d read beats checked", DEPTH_OF[size], checks[size]);
       if (checks[size] != TRIALS * LANES) begin

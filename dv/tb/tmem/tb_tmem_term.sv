@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_tmem_term.sv : transpose memory testbench at terminal size
 // =============================================================================
+// verilator coverage_off
 
 module tb_tmem_term;
   import pz_pkg::*;
@@ -147,7 +148,9 @@ module tb_tmem_term;
 
   // every shape of code pair, each with a short run of interleaved blocks
   task automatic plan_shapes();
+    /*verilator unroll_disable*/
     for (int br = 1; br <= B_MAX; br++) begin
+      /*verilator unroll_disable*/
       for (int bc = 1; bc <= B_MAX; bc++) begin
         plan.push_back('{br: br, bc: bc, iterations: pick(1, 2),
                          blocks: interleave(LANES * br * bc) + 1, abort_percent: 25,
@@ -162,6 +165,7 @@ module tb_tmem_term;
                      idle_percent: 0, reset_mid: 1'b0});
     plan.push_back('{br: 1, bc: 1, iterations: ITER_MAX, blocks: 9, abort_percent: 30,
                      idle_percent: 10, reset_mid: 1'b0});
+    /*verilator unroll_disable*/
     for (int n = 0; n < 6; n++) begin
       plan.push_back('{br: pick(1, B_MAX), bc: pick(1, 4), iterations: pick(1, ITER_MAX),
                        blocks: pick(3, 6), abort_percent: 35, idle_percent: 20,
@@ -177,6 +181,7 @@ module tb_tmem_term;
   endtask
 
   function automatic int free_inst();
+    /*verilator unroll_disable*/
     for (int i = 0; i < RING; i++) begin
       if (!model_busy[i]) begin
         return i;
@@ -336,6 +341,7 @@ module tb_tmem_term;
     rd_w0       = TIME_W'($urandom);
     rd_bw_m1    = BEAT_W'($urandom);
     rd_rb_m1    = BEAT_W'($urandom);
+    /*verilator unroll_disable*/
     for (int i = 0; i < LANES; i++) begin
       wr_data[i] = SYM_W'($urandom);
     end
@@ -374,6 +380,7 @@ module tb_tmem_term;
     wr_seq   = SEQ_W'(write_key / PASS_KEYS);
     line     = beat_index / model_bw[write_inst];
     position = LANES * (beat_index % model_bw[write_inst]);
+    /*verilator unroll_disable*/
     for (int i = 0; i < LANES; i++) begin
       model_sym[write_inst][line][position+i] = wr_data[i];
     end
@@ -454,6 +461,7 @@ module tb_tmem_term;
                "framing of read beat %0d: sol %0b eol %0b beat %0d", offset, rd_sol, rd_eol, rd_beat
                ));
       end
+      /*verilator unroll_disable*/
       for (int i = 0; i < LANES; i++) begin
         expected = model_sym[inst][LANES*beat+i][x];
         if (rd_data[i] !== expected) begin
@@ -487,6 +495,7 @@ module tb_tmem_term;
     abort_queue.delete();
     read_queue.delete();
     inst_of.delete();
+    /*verilator unroll_disable*/
     foreach (model_busy[i]) begin
       model_busy[i] = 1'b0;
     end
@@ -510,6 +519,7 @@ module tb_tmem_term;
     block_next     = int'($urandom_range(255));
     reset_at       = -1;
     reset_release  = -1;
+    /*verilator unroll_disable*/
     foreach (model_busy[i]) begin
       model_busy[i] = 1'b0;
     end

@@ -1,6 +1,7 @@
 // =============================================================================
 // tmem_flow_bench.sv : one probed symbol through the whole transpose
 // =============================================================================
+// verilator coverage_off
 
 module tmem_flow_bench
   import pz_pkg::*;

@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_tpd_locator.sv : locator against the model, every syndrome
 // =============================================================================
+// verilator coverage_off
 
 module tb_tpd_locator;
 

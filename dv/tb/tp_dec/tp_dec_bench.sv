@@ -1,6 +1,7 @@
 // =============================================================================
 // tp_dec_bench.sv : pattern decoder stimulus, reference decoder and checks
 // =============================================================================
+// verilator coverage_off
 
 module tp_dec_bench
   import pz_pkg::*;
@@ -102,6 +103,7 @@ module tp_dec_bench
   int field_log  [4][256];
 
   function automatic void build_field();
+    /*verilator unroll_disable*/
     for (int code = 0; code < 4; code++) begin
       int m;
       int value;
@@ -195,6 +197,7 @@ module tp_dec_bench
       s3           = int'(line.syn3) & ((1 << m) - 1);
       q            = line.par;
       uses_invalid = 0;
+      /*verilator unroll_disable*/
       for (int i = 0; i < LRPS; i++) begin
         if (t[i]) begin
           if (!line.lrp.valid[i]) uses_invalid = 1;
@@ -252,6 +255,7 @@ module tp_dec_bench
       foreach (located[i]) begin
         int hit;
         hit = -1;
+        /*verilator unroll_disable*/
         for (int k = 0; k < LRPS; k++) begin
           if (line.lrp.valid[k] && offset + int'(line.lrp.pos[k]) == located[i]) hit = k;
         end
@@ -269,6 +273,7 @@ module tp_dec_bench
       end
       if (count && located.size() == 0) count_plain++;
       if (count && located.size() == 2) count_double++;
+      /*verilator unroll_disable*/
       for (int i = 0; i < LRPS; i++) begin
         if (cand[t].lrp_flip[i]) cand[t].metric += MET_W'(line.lrp.mag[i]);
       end
@@ -308,6 +313,7 @@ module tp_dec_bench
       pattern_syn  = syn;
       pattern_par  = line.par;
       uses_invalid = 0;
+      /*verilator unroll_disable*/
       for (int i = 0; i < LRPS; i++) begin
         if (t[i]) begin
           if (!line.lrp.valid[i]) uses_invalid = 1;
@@ -330,6 +336,7 @@ module tp_dec_bench
           continue;
         end
         hit = -1;
+        /*verilator unroll_disable*/
         for (int i = 0; i < LRPS; i++) begin
           if (line.lrp.valid[i] && offset + int'(line.lrp.pos[i]) == corrected) hit = i;
         end
@@ -349,6 +356,7 @@ module tp_dec_bench
         if (count) count_reject_parity++;
         continue;
       end
+      /*verilator unroll_disable*/
       for (int i = 0; i < LRPS; i++) begin
         if (cand[t].lrp_flip[i]) cand[t].metric += MET_W'(line.lrp.mag[i]);
       end
@@ -397,12 +405,14 @@ module tp_dec_bench
     first          = short_len - offset;
     unshortened    = n - short_len;
 
+    /*verilator unroll_disable*/
     for (int p = 0; p < N_MAX; p++) line.mag_line[p] = MAG_W'($urandom_range(63));
 
     // LRPs on distinct unshortened positions, garbage in invalid entries
     if (lrp_count < 0) lrp_count = ($urandom_range(3) == 0) ? $urandom_range(3) : LRPS;
     if (lrp_count > unshortened) lrp_count = unshortened;
     line.lrp = '0;
+    /*verilator unroll_disable*/
     for (int i = 0; i < LRPS; i++) begin
       line.lrp.pos[i] = POS_W'($urandom_range(255));
       line.lrp.mag[i] = MAG_W'($urandom_range(63));
@@ -515,6 +525,7 @@ module tp_dec_bench
         file, "%h", value
     ) == 1) begin
       fields[0] = value;
+      /*verilator unroll_disable*/
       for (int f = 1; f < 12; f++) void'($fscanf(file, "%h", fields[f]));
       line            = idle_line();
       line.valid      = 1;
@@ -532,7 +543,9 @@ module tp_dec_bench
       line.lrp.mag    = (LRPS * MAG_W)'(fields[9]);
       line.mag_line   = mag_line_t'(fields[10]);
       line.cases      = int'(fields[11]);
+      /*verilator unroll_disable*/
       for (int t = 0; t < PATTERNS; t++) begin
+        /*verilator unroll_disable*/
         for (int f = 0; f < 6; f++) void'($fscanf(file, "%h", fields[f]));
         line.cand[t].valid        = fields[0][0];
         line.cand[t].lrp_flip     = LRPS'(fields[1]);
@@ -559,9 +572,13 @@ module tp_dec_bench
     int    found;
 
     // every code of either t, pattern count and LRP count
+    /*verilator unroll_disable*/
     for (int t_m1 = 0; t_m1 < 2; t_m1++) begin
+      /*verilator unroll_disable*/
       for (int code = 0; code < CODES; code++) begin
+        /*verilator unroll_disable*/
         for (int patterns = 0; patterns < 3; patterns++) begin
+          /*verilator unroll_disable*/
           for (int lrps = 0; lrps <= LRPS; lrps++) begin
             repeat (6) begin
               stimulus.push_back(
@@ -587,6 +604,7 @@ module tp_dec_bench
       line = random_line(code, dimension(code) - 1 - $urandom_range(3), PAT_16, LRPS, SYN_RANDOM);
       cand = reference(line, 0);
       any  = 0;
+      /*verilator unroll_disable*/
       for (int t = 0; t < PATTERNS; t++) any |= cand[t].valid;
       if (!any) begin
         stimulus.push_back(line);
@@ -614,6 +632,7 @@ module tp_dec_bench
     stimulus.push_back(random_line(0, 0, PAT_4, LRPS, SYN_NEAR));
 
     // random lines, mostly back to back
+    /*verilator unroll_disable*/
     for (int count = 0; count < RANDOM_LINES; count++) begin
       int code;
       bit t_m1;
@@ -667,6 +686,7 @@ module tp_dec_bench
     result = expected.pop_front();
     if (!out_valid) return;
     if (result.from_model) model_checked++;
+    /*verilator unroll_disable*/
     for (int t = 0; t < PATTERNS; t++) begin
       checks++;
       if (out_cand[t] !== result.cand[t]) begin
@@ -702,12 +722,14 @@ module tp_dec_bench
         $error("N_MAX=%0d: outcome %0d was never reached", N_MAX, i);
       end
     end
+    /*verilator unroll_disable*/
     for (int code = 0; code < CODES; code++) begin
       if (count_code[code] == 0) begin
         errors++;
         $error("N_MAX=%0d: code %0d was never sent", N_MAX, code);
       end
     end
+    /*verilator unroll_disable*/
     for (int code = 0; code < 8; code++) begin
       int wanted;
       if (code_n(code_t'(code[1:0])) > N_MAX) continue;
