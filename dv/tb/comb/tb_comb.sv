@@ -3,6 +3,38 @@
 // =============================================================================
 // verilator coverage_off
 
+// a block's R on its grid, row-major, as the store must return it
+class grid_c;
+  int rows;
+  int cols;
+  int value[];
+  bit pattern;
+
+  function new(int rows_in, int cols_in);
+    rows  = rows_in;
+    cols  = cols_in;
+    value = new[rows_in * cols_in];
+  endfunction
+
+  function int at(int row, int col);
+    return value[row*cols+col];
+  endfunction
+endclass
+
+// one block of the last half-iteration
+class wblock_c;
+  pz_pkg::code_cfg_t row;
+  pz_pkg::code_cfg_t col;
+  bit        keep;
+  bit        pass;
+  bit        dropped;
+  bit        snipe;
+  int        gap;
+  grid_c     grid;
+  bit        taken;
+  int        index;
+endclass
+
 module tb_comb #(
     parameter int    N_MAX = pz_pkg::LINK_N_MAX,
     parameter int    NB    = pz_pkg::LINK_NB,
@@ -137,37 +169,6 @@ module tb_comb #(
   // Grids and blocks
   // ===========================================================================
 
-  // a block's R on its grid, row-major, as the store must return it
-  class grid_c;
-    int rows;
-    int cols;
-    int value[];
-    bit pattern;
-
-    function new(int rows_in, int cols_in);
-      rows  = rows_in;
-      cols  = cols_in;
-      value = new[rows_in * cols_in];
-    endfunction
-
-    function int at(int row, int col);
-      return value[row*cols+col];
-    endfunction
-  endclass
-
-  // one block of the last half-iteration
-  class wblock_c;
-    code_cfg_t row;
-    code_cfg_t col;
-    bit        keep;
-    bit        pass;
-    bit        dropped;
-    bit        snipe;
-    int        gap;
-    grid_c     grid;
-    bit        taken;
-    int        index;
-  endclass
 
   typedef struct {
     longint due;
