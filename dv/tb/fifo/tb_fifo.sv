@@ -160,7 +160,6 @@ module tb_fifo;
 
     total_checks = 0;
     total_errors = 0;
-    /*verilator unroll_disable*/
     for (int i = 0; i < BENCHES; i++) begin
       total_checks += checks[i];
       total_errors += errors[i];

@@ -54,7 +54,6 @@ module tb_lrp_sel_sva;
 
     total = 0;
     empty = 1'b0;
-    /*verilator unroll_disable*/
     for (int size = 0; size < SIZES; size++) begin
       $display("N_MAX %0d: %0d results checked, %0d with a ranked probe", N_MAX_OF[size],
                checks[size], ranked[size]);

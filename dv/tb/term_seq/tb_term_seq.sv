@@ -30,7 +30,6 @@ module tb_term_seq;
     total_checks = 0;
     total_errors = 0;
     every_size   = 1'b1;
-    /*verilator unroll_disable*/
     foreach (checks[size]) begin
       $display("N_MAX=%0d: %0d checks, %0d errors", N_MAX[size], checks[size], errors[size]);
       total_checks += checks[size];

@@ -105,7 +105,6 @@ module tb_tmem_flow_sva;
     int total;
     wait (done[0] && done[1]);
     total = 0;
-    /*verilator unroll_disable*/
     for (int size = 0; size < SIZES; size++) begin
       $display("DEPTH %0d: %0d read beats checked", DEPTH_OF[size], checks[size]);
       if (checks[size] != TRIALS * LANES) begin
