@@ -136,23 +136,14 @@ module tb_out_lead #(
 
   initial begin
     automatic int e0 = GAP;
-    /*verilator unroll_disable*/
-    for (int col_t = 1; col_t <= 2; col_t++) begin
-      /*verilator unroll_disable*/
-      for (int col_code = 0; col_code < CODES; col_code++) begin
-        for (int s1 = 0; s1 < code_k_of(col_code, col_t); s1++) begin
-          /*verilator unroll_disable*/
-          for (int row_t = 1; row_t <= 2; row_t++) begin
-            /*verilator unroll_disable*/
-            for (int row_code = 0; row_code < CODES; row_code++) begin
-              for (int s2 = 0; s2 < code_k_of(row_code, row_t); s2++) begin
-                blocks.push_back(make_block(col_t, col_code, s1, row_t, row_code, s2, e0));
-                e0 += blocks[blocks.size()-1].t;
-              end
-            end
-          end
-        end
-      end
+    for (int col_t = 1; col_t <= 2; col_t++)
+    for (int col_code = 0; col_code < CODES; col_code++)
+    for (int s1 = 0; s1 < code_k_of(col_code, col_t); s1++)
+    for (int row_t = 1; row_t <= 2; row_t++)
+    for (int row_code = 0; row_code < CODES; row_code++)
+    for (int s2 = 0; s2 < code_k_of(row_code, row_t); s2++) begin
+      blocks.push_back(make_block(col_t, col_code, s1, row_t, row_code, s2, e0));
+      e0 += blocks[blocks.size()-1].t;
     end
   end
 
