@@ -1,7 +1,6 @@
 // =============================================================================
 // tb_enc.sv : encoder unit testbench against model grid beats
 // =============================================================================
-// verilator coverage_off
 
 module tb_enc
   import pz_pkg::*;
