@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_fifo.sv : RAM FIFO testbench at the sizes of both builds
 // =============================================================================
+// verilator coverage_off
 
 module tb_fifo;
   import pz_pkg::*;

@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_lrp_sel_sva.sv : selector proof properties run in simulation
 // =============================================================================
+// verilator coverage_off
 
 module tb_lrp_sel_sva;
 

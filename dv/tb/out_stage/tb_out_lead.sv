@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_out_lead.sv : packing lead over every code pair and shortening
 // =============================================================================
+// verilator coverage_off
 
 module tb_out_lead #(
     parameter int    N_MAX     = 128,

@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_term_seq.sv : terminal sequencer schedule at every N_MAX
 // =============================================================================
+// verilator coverage_off
 
 module tb_term_seq;
 

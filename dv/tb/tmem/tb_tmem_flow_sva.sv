@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_tmem_flow_sva.sv : transpose flow proof properties run in simulation
 // =============================================================================
+// verilator coverage_off
 
 module tb_tmem_flow_sva;
   import pz_pkg::*;
@@ -66,6 +67,7 @@ module tb_tmem_flow_sva;
       probe_line   = '0;
       probe_lane   = '0;
       delay        = 7'(DELAY_MIN);
+      /*verilator unroll_disable*/
       for (int trial = 0; trial < TRIALS; trial++) begin
         @(negedge clk);
         rst_n      = 1'b0;
