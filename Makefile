@@ -67,19 +67,23 @@ ci:
 # pattern rules from matching them.
 LINT_SIZES := lint-link-n32 lint-link-n64 lint-term-n32 lint-term-n64
 
+# The dataflow optimizer only rewrites logic, and took a third of each link
+# run, so lint turns it off.
+VERILATOR_LINT := verilator --lint-only -Wall -fno-dfg $(WAIVERS)
+
 lint:
 	@$(MAKE) --no-print-directory -j$(NPROC) -Otarget lint-link $(LINT_SIZES) lint-term
 
 lint-link:
 	@echo "lint: link build, tops: $(or $(LINK_TOPS),none yet (package only))"
-	$(foreach top,$(or $(LINK_TOPS),-),verilator --lint-only -Wall $(WAIVERS) \
+	$(foreach top,$(or $(LINK_TOPS),-),$(VERILATOR_LINT) \
 	  -f rtl/sim_models.f -f rtl/link.f $(if $(LINK_TOPS),--top-module $(top)) &&) true
 	slang -Wextra -Wpedantic -Werror $(SLANG_WAIVERS) -f rtl/sim_models.f -f rtl/link.f \
 	  $(foreach top,$(LINK_TOPS),--top $(top))
 
 lint-term:
 ifneq ($(wildcard rtl/term.f),)
-	verilator --lint-only -Wall $(WAIVERS) -f rtl/sim_models.f -f rtl/term.f --top-module pz_term_top
+	$(VERILATOR_LINT) -f rtl/sim_models.f -f rtl/term.f --top-module pz_term_top
 	slang -Wextra -Wpedantic -Werror $(SLANG_WAIVERS) -f rtl/sim_models.f -f rtl/term.f --top pz_term_top
 else
 	@echo "lint: FAIL, rtl/term.f does not exist yet, terminal build not linted"
@@ -87,12 +91,12 @@ else
 endif
 
 lint-link-n%:
-	verilator --lint-only -Wall $(WAIVERS) -f rtl/sim_models.f -f rtl/link.f --top-module pz_link_top -GN_MAX=$*
+	$(VERILATOR_LINT) -f rtl/sim_models.f -f rtl/link.f --top-module pz_link_top -GN_MAX=$*
 	slang -Wextra -Wpedantic -Werror $(SLANG_WAIVERS) -f rtl/sim_models.f -f rtl/link.f \
 	  --top pz_link_top -G N_MAX=$*
 
 lint-term-n%:
-	verilator --lint-only -Wall $(WAIVERS) -f rtl/sim_models.f -f rtl/term.f --top-module pz_term_top -GN_MAX=$*
+	$(VERILATOR_LINT) -f rtl/sim_models.f -f rtl/term.f --top-module pz_term_top -GN_MAX=$*
 	slang -Wextra -Wpedantic -Werror $(SLANG_WAIVERS) -f rtl/sim_models.f -f rtl/term.f \
 	  --top pz_term_top -G N_MAX=$*
 
@@ -214,12 +218,19 @@ FORMAL_BUILD  := $(abspath $(BUILD))/formal
 FORMAL_PROOFS := $(wildcard formal/*/*.sby)
 FORMAL_JOBS   ?= $(NPROC)
 
-# Every task of a proof file runs on its own, so that the runs below, which
-# take minutes, start first and the short ones fill the cores at the end.
-FORMAL_FIRST  := tpd_locator_m8 comb_unit tmem_write_n256 comb_store_write_n256 \
-                 comb_store_write_n128 lat_pack tmem_read_addr_n256 lat_pass \
-                 tpd_locator_m7_lemma enc_path comb_store_addr_n256 comb_store_data_n32 \
-                 lat_store lat_release_ram_queue tmem_read_data_n32 tpd_locator_m7
+# sby was seen to hang after its own timeout had ended a run, so every run
+# also stops at an outer limit past the longest timeout of the proofs, and
+# fails there.
+FORMAL_LIMIT  := 2000
+
+# Every task of a proof file runs on its own, so that the runs below, longest
+# first, start before the short ones, which fill the cores at the end.
+FORMAL_FIRST  := lat_pack tmem_write_n256 lat_pass enc_path comb_store_write_n256 \
+                 tpd_locator_m8 tmem_read_addr_n256 lat_release_ram_reach \
+                 lat_release_ram_queue lat_store lat_release_ram_release tmem_read_addr_n128 \
+                 tmem_read_data_n32 comb_store_write_n128 comb_store_addr_n256 comb_unit \
+                 lat_engine comb_store_data_n32 tpd_locator_m7 tpd_locator_m7_lemma \
+                 tmem_write_n128
 
 # Runs too long for CI, made by make formal-long. The field lemma at m = 8
 # depends on no logic of the design, only on the field polynomial.
@@ -249,7 +260,7 @@ formal formal-long:
 	@echo "formal: $$(wc -l < $(FORMAL_BUILD)/runs) runs, $(FORMAL_JOBS) at a time"
 	@xargs -P $(FORMAL_JOBS) -L 1 sh -c '\
 	  run=$$1; name=$$(basename $$2 .sby); task=$${3#-}; echo "formal: $$run"; \
-	  cd $$(dirname $$2) && sby -f -d $(FORMAL_BUILD)/$$run $$name.sby $$task \
+	  cd $$(dirname $$2) && timeout -k 30 $(FORMAL_LIMIT) sby -f -d $(FORMAL_BUILD)/$$run $$name.sby $$task \
 	    > $(FORMAL_BUILD)/$$run.log 2>&1 || echo $$run >> $(FORMAL_BUILD)/failed' formal \
 	  < $(FORMAL_BUILD)/runs
 	@fail=0; \

@@ -66,9 +66,10 @@ def run_mutant(row, tests, build, timeout):
                 return "no vectors"
 
     # The simulator reports a compile error like a failed run, so the mutant
-    # must first build on its own: a build error is never a kill.
+    # must first build on its own: a build error is never a kill. The dataflow
+    # optimizer only rewrites logic and slowed the check, so it is off.
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                           "--timing", "-f", test["files"], "--top-module", test["top"]],
+                           "--timing", "-fno-dfg", "-f", test["files"], "--top-module", test["top"]],
                           cwd=root, capture_output=True)
     if lint.returncode != 0:
         return "build error"

@@ -32,10 +32,11 @@ data: depth 16
 timeout 600
 
 # Yices had not finished the write induction at N_MAX = 256 after seven
-# minutes, where Bitwuzla closes it in under three.
+# minutes, where Bitwuzla closes it in under three. Bitwuzla also takes a
+# third of the time of Yices on the write task at N_MAX = 128 and on the
+# data task, so every task runs on it.
 [engines]
-~write_n256: smtbmc yices
-write_n256: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 n32: read_slang --ignore-assertions --no-implicit-memories --blackboxed-module pz_ram_sp pz_pkg.sv pz_ram_sp.sv pz_comb_store.sv --top pz_comb_store -G N_MAX=32 -G NB=2 -G MACRO_BITS=1073741824

@@ -17,7 +17,7 @@ depth 20
 timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions --blackboxed-module pz_comb_store pz_pkg.sv pz_ram_sp.sv pz_comb_store.sv pz_comb.sv --top pz_comb -G N_MAX=32 -G NB=2 -G MACRO_BITS=1073741824

@@ -9,6 +9,10 @@
 # L_ENG comes from the package. The expected framing is a delay line of
 # L_ENG stages, and induction closes at 30 steps, one past L_ENG = 29, so a
 # depth of 31 suffices with a step to spare.
+#
+# The harness is flattened and cleared of the logic that no property reads,
+# most of the data path, before prep, which otherwise spent most of the run
+# on that logic.
 
 [options]
 mode prove
@@ -21,10 +25,11 @@ smtbmc yices
 [script]
 read_slang --ignore-assertions pz_pkg.sv pz_eng_pkg.sv pz_lrp_sel.sv pz_tpd_hcol_rom.sv pz_tpd_locate_rom.sv pz_tpd_h3col_rom.sv pz_tpd_invcube_rom.sv pz_tpd_root_rom.sv pz_tpd_locator.sv pz_tp_dec.sv pz_rel.sv pz_eng_align.sv pz_eng_delay.sv pz_hi_engine.sv --top pz_hi_engine -G N_MAX=32
 read_slang pz_pkg.sv fv_lat_engine.sv --top fv_lat_engine -G N_MAX=32
-prep -top fv_lat_engine
+hierarchy -top fv_lat_engine
+proc
 flatten
-splitcells
 opt_clean
+prep -top fv_lat_engine
 opt -fast
 
 [files]

@@ -30,8 +30,10 @@ framing: mode prove
 framing: depth 6
 timeout 900
 
+# Bitwuzla takes a sixth of the time of Yices on the merge run.
 [engines]
-smtbmc yices
+~merge: smtbmc yices
+merge: smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -G N_MAX=256 pz_pkg.sv pz_lrp_sel.sv --top pz_lrp_sel
