@@ -28,7 +28,7 @@ that none does yet.
      - The reader reads only rows and beats holding information bits. Packed
        beats wait in a release buffer until the due cycle, and only the FIFO
        absorbs sink stalls (specification, section 8.3).
-     - out_stage (worst shortening pairs, sink always ready, 63-cycle stall); link_backpressure
+     - out_stage (worst shortening pairs, sink always ready, 63-cycle stall); link64_backpressure
    * - DR2
      - A commit lowering the constant-delay total applied at the next block
        start makes that block due about 968 cycles before the block ahead of
@@ -44,7 +44,7 @@ that none does yet.
      - serious
      - Aborted blocks give no frame. Descriptors and tags are stored only for
        complete blocks (specification, section 6.3).
-     - link_sob_storm; iter_seq (start-of-block on every beat for 300 cycles)
+     - link64_sob_storm; iter_seq (start-of-block on every beat for 300 cycles)
    * - DR4
      - In the terminal build natural latencies span about 63,000 cycles, so
        a pad limit of 1,024 refuses most shared totals.
@@ -96,7 +96,7 @@ that none does yet.
      - minor
      - A cut on a block's first beat drops that block whole and touches no
        earlier beat (specification, section 8.4).
-     - out_stage; link_backpressure (cut at the first, middle and last beat)
+     - out_stage; link64_backpressure (cut at the first, middle and last beat)
    * - DR10
      - A B = 4 block directly after a B = 1 block at a transpose gets too few
        read slots for its first column.
@@ -213,8 +213,8 @@ built design (specification, section 16).
      - Buffers are filled at the last half-iteration, only for blocks that
        asked to be kept, and held only when the block fails. NB = 8 in the
        link build and 4 in the terminal build.
-     - link_comb_rules and term_comb_rules (failed blocks kept and combined
-       long after, both rules); link_comb_exhaust and term_comb_exhaust
+     - link64_comb_rules and term_comb_rules (failed blocks kept and combined
+       long after, both rules); link64_comb_exhaust and term_comb_exhaust
        (a failure beyond NB not kept and counted); comb and comb_term
    * - DR18
      - Combined values written in place under the combine index. A
@@ -225,9 +225,9 @@ built design (specification, section 16).
        combined block that fails again is kept in a newly taken buffer. The
        combined buffer is freed when the retransmission's input completes
        and stays held if it aborts.
-     - link_comb_abort and term_comb_abort (retransmission aborted
+     - link64_comb_abort and term_comb_abort (retransmission aborted
        mid-block, buffer still HELD, sent again and combined; a
-       start-of-block inside a combining block); link_comb_again (a
+       start-of-block inside a combining block); link64_comb_again (a
        combined block that fails again takes a new buffer); comb
    * - DR19
      - In the terminal build (NB = 4) an index of 5 gave two outcomes in the
@@ -247,7 +247,8 @@ built design (specification, section 16).
        stays at most 5,000, and the reset values, ID version and figures
        follow the new formulas.
      - every link and terminal top-level test (first beat at the new
-       formula, L_LINK = 4,564); regs, regs_term, regs_32, regs_64 and
+       formula, L_LINK = 4,564 in release 1.1 and 4,622 with the
+       double-error-correcting components); regs, regs_term, regs_32, regs_64 and
        regs_term64 (reset values of TOTAL, LATENCY and ID)
    * - DR21
      - The root of z^2 + z = c was to come from a half-trace table, which
