@@ -67,17 +67,25 @@ a known data corruption or a hang.
        packing lead is proved for two blocks end to end at 32-by-32
        codes of either t only. No proof runs on a whole top.
    * - Tops below the shipped sizes
-     - Link tops at N_MAX = 64 and 32 and a terminal top at N_MAX = 64 run
-       in the tests (link64_*, link32_b2b, link32_const_delay, term64_*),
-       and make lint checks both tops at N_MAX = 32 and 64. At N_MAX = 32
-       the link top runs only back-to-back blocks and constant delay, and
-       sink backpressure runs at 64. At N_MAX = 64 the terminal top runs
-       back-to-back blocks at I = 1, 2 and 8, a change after drain,
-       constant delay, aborts and overruns, and leaves reset under traffic,
-       commit races, the start-of-block storm, start-cycle parity, a cut
-       frame during a drain and soft combining to N_MAX = 256. Aborts,
-       reset and soft combining of the link top run at N_MAX = 128 only. A
-       terminal top at N_MAX = 32 or 128 runs in no test.
+     - A link top at N_MAX = 64 and a terminal top at N_MAX = 64 run in
+       make test (link64_*, term64_*), and make lint checks both tops at
+       N_MAX = 32 and 64. The link top at N_MAX = 32 runs back-to-back
+       blocks and constant delay in make test-long only (link32_b2b,
+       link32_const_delay), to save a third link build in CI. At
+       N_MAX = 64 the terminal top runs back-to-back blocks at I = 1, 2
+       and 8, a change after drain, constant delay, aborts and overruns,
+       and leaves reset under traffic, commit races, the start-of-block
+       storm, start-cycle parity, a cut frame during a drain and soft
+       combining to N_MAX = 256. A terminal top at N_MAX = 32 or 128 runs
+       in no test.
+   * - Link cases moved to the top at N_MAX = 64
+     - Sixteen link cases that use only codes up to n = 64 run in make test
+       on the top at N_MAX = 64, whose pipeline is 1,434 cycles instead of
+       4,622 (Penzance-TPC test plan, section 4.2). Each still runs on the
+       shipped top at N_MAX = 128 in make test-long, outside CI. One branch
+       of ``pz_comb_store``, the word address of a store with one beat a
+       line (N_MAX = 32), is now reached only by make test-long, through
+       the link top at N_MAX = 32.
    * - Soft-combining proof scope
      - The store's bank map and write side are proved by k-induction at
        N_MAX = 32, 128 and 256, with the banks cut out, one tracked symbol
@@ -139,10 +147,10 @@ a known data corruption or a hang.
        every code pair and shortening of the size, as the shipped figures
        do. The packing lead proof covers 32-by-32 codes only. At N_MAX = 32
        the top also runs the worst packing shape, (32,26) with s1 = 0 and
-       s2 = 25, at L_OUT = 41 in link32_b2b. The shipped L_OUT at
-       N_MAX = 128 and 256 rests on runs of the same testbench made by hand
-       outside make test (about 3 and 52 minutes), the one at 256 against a
-       bound of 420 cycles.
+       s2 = 25, at L_OUT = 41 in link32_b2b (make test-long). The shipped
+       L_OUT at N_MAX = 128 and 256 rests on runs of the same testbench made
+       by hand outside make test (about 3 and 52 minutes), the one at 256
+       against a bound of 420 cycles.
    * - Transpose proof scope
      - The slot counter and bank port registers of ``pz_tmem``, the RAM
        wrapper and the reorder buffer's data path at N_MAX = 128 and 256 are
