@@ -428,7 +428,7 @@ it reached in the design. A terminal block waits for the pipeline to drain
 before a new configuration, so a change of t there is checked for its own
 latency and not back to back.
 
-=================================  ==============  ==============  =============================
+=================================  ==============  ==============  ====================================
 Case                               Link            Terminal        Cover point
 =================================  ==============  ==============  ====================================
 every t = 2 code, row and column   link_t2         term_t2_codes   ``cg_block.cp_row_t2``,
@@ -451,7 +451,7 @@ one error with even parity         link_t2         term_t2_codes   ``c_t2_single
 two errors, even and odd parity    link_t2         term_t2_codes   ``c_t2_pair``, ``c_t2_pair_odd``
 two patterns, one codeword         link_t2         term_t2_codes   ``c_t2_same_codeword``
 =================================  ==============  ==============  ====================================
-=======
+
 The engine testbenches run the t = 2 codes of their size (hi_engine_32 the
 code (32,21), hi_engine the codes up to (128,113) and hi_engine_256 all
 four) and check every output beat against the model in its cycle. Each
