@@ -16,18 +16,16 @@ a known data corruption or a hang.
    * - Item
      - Reason
    * - CI time on two cores
-     - ``.ci/run`` took 3,789 s (63.2 minutes) on two cores against an aim
-       of 60 minutes (README, section 4), after two attempts to cut the
-       test step with the double-error-correcting components in. The
-       other cores ran a second CI run and then synthesis and layout
-       during it, and its test step took 2,385 s. A second run on the same
-       code with the other cores idle took 3,709 s (61.8 minutes), with a
-       test step of 2,283 s. The simulator runs of the link top cost about 8 ms a cycle, and the
-       link-top tests run some 228,000 cycles, most of them filling the
-       4,622-cycle pipeline. The three link-top builds took 1,170 of the
-       2,727 CPU seconds of builds in the six-core run, with clang. The
-       simulator compiles every test's design again, because its cache is
-       not used with a random two-state start (tools/README.rst).
+     - ``.ci/run`` passed in 1,475 s (24.6 minutes) on two cores of this
+       machine (README, section 4), against an aim of 60 minutes. The
+       same test list before this release's changes took about half the
+       CPU time here that it took on the machine of the release 1.2 run
+       (3,709 to 3,789 s), so on a machine as slow as that one the run
+       would take about 50 minutes, and the next features have less room
+       than the figure suggests. The link-top builds still take about 560
+       of the 1,844 CPU s of the test step, because Verilator writes the
+       code of each of the eight engines separately, and its hierarchical
+       mode stopped with an internal error on the engine.
    * - Hold margin in layout (make pnr)
      - Every unit meets hold at both corners, but only lat_ctrl keeps the
        margin that the hold repair aims at (20 ps, 40 ps on out_release).
