@@ -22,7 +22,7 @@ a known data corruption or a hang.
        CPU time here that it took on the machine of the release 1.2 run
        (3,709 to 3,789 s), so on a machine as slow as that one the run
        would take about 50 minutes, and the next features have less room
-       than the figure suggests. The link-top builds still take about 560
+       than the figure suggests. The link-top builds still take about 530
        of the 1,844 CPU s of the test step, because Verilator writes the
        code of each of the eight engines separately, and its hierarchical
        mode stopped with an internal error on the engine.
