@@ -406,7 +406,9 @@ accumulate    line accumulator, from free beat     prove   3      43 s      14 s
 framing       line framing and result timing       prove   6      21 s      10 s
 ============  ===================================  ======  =====  ========  ========
 
-Every task uses the smtbmc engine with the Yices solver.
+Every task uses the smtbmc engine, with the Bitwuzla solver for merge,
+which it closes in about a sixth of the time of Yices, and Yices for the
+others. The times above were taken before merge moved to Bitwuzla.
 
 The group and merge registers load from the stage before in every cycle and
 feed nothing back. The lists checked in a cycle therefore depend only on the
@@ -2731,9 +2733,11 @@ R_c of the R kept for its own buffer, row and position.
 
 The runs are listed below with their time as ``make formal`` runs them, on
 a shared machine of 8 cores at a load average of about 30. Every run uses
-the smtbmc engine, with Yices for ``comb_store`` and ``comb_unit`` and
-Bitwuzla for ``write_n256`` and ``lat_comb``. Yices had not finished the
-induction step of ``write_n256`` after seven minutes.
+the smtbmc engine with Bitwuzla. Yices had not finished the induction step
+of ``write_n256`` after seven minutes, and took about twice the time of
+Bitwuzla or more on the other tasks. The times below were taken with Yices
+on every task but ``write_n256`` and ``lat_comb``, and README, section 3.2,
+gives those of the last CI run.
 
 ==========  ==========  =====  ==  =====  =====  =========  ========  =====================
 Run         Task        N_MAX  NB  Mode   Depth  Wall       CPU       Held fixed or narrowed

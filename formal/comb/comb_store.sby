@@ -32,9 +32,9 @@ data: depth 16
 timeout 600
 
 # Yices had not finished the write induction at N_MAX = 256 after seven
-# minutes, where Bitwuzla closes it in under three. Bitwuzla also takes a
-# third of the time of Yices on the write task at N_MAX = 128 and on the
-# data task, so every task runs on it.
+# minutes, where Bitwuzla closes it in under three. Bitwuzla also takes
+# half the time of Yices or less on the other tasks at N_MAX = 128 and 256
+# and on the data task, so every task runs on it.
 [engines]
 smtbmc bitwuzla
 
