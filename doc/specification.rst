@@ -3183,3 +3183,148 @@ t = 1 pattern taken whatever its syndrome (m5), a single error with odd
 parity given a second correction at n-1 (m6), the parity ignored in the two-error
 case (m6_reject), a t = 1 pattern taken on even parity in place of odd
 (m5_reject), and the lemma stated without distinct positions (m5_lemma).
+
+18 Early termination
+====================
+
+18.1 Operation
+--------------
+
+The terminal build stops decoding a block once its decisions form a product
+codeword, and runs the passes that remain as bypass passes. The slot grid,
+K, the input ready, the pass schedule and every latency formula of section
+13 are unchanged. A terminated block keeps its slots and leaves at t0 +
+L_TERM, or t0 + L_TOTAL, so no other block moves and throughput stays
+32/(2I). The link build has no early termination.
+
+Termination is off after reset. With it on, a block terminates after
+iteration i (the column pass 2i - 1) when i < I, i >= ET_MIN and the
+decisions of that pass pass the check of section 8.1. Every later pass of
+the block (2i to 2I - 1) is a bypass pass. The last pass still feeds the
+output stage, with the decisions of iteration i, so the output stage's own
+final check runs again and passes, soft combining takes R as before, and
+the output frame has the layout of section 8.2.
+
+18.2 Stopping rule
+------------------
+
+A second instance of the final check (``pz_out_check``) in the terminal top
+takes the engine output beats of every column pass 2i - 1 with i < I that is
+not a bypass pass. It tests every column syndrome as the column streams out
+and every row syndrome accumulated over the columns, for the block's codes
+of either t, and gives one result per pass, carrying ``et_info_t``
+(the block's sequencer entry and i). The output stage's instance never sees
+these passes. The sequencer sets the entry's terminated flag and its
+iteration count in the cycle after a passing result, when termination is
+enabled and i >= ET_MIN.
+
+The next pass of the block takes its bypass bit from the entry when its
+framing reaches the engine side, one cycle before its first beat enters the
+engine at S_(2i) = S_(2i-1) + K*T. The pass's last output beat leaves at
+S_(2i-1) + L_ENG + T - 1 and the result reaches the entry CHK_LAT + 1
+cycles later, CHK_LAT = 3 being the check's depth from a block's last beat
+to its result. The slack is therefore
+
+  K*T - L_ENG - T - CHK_LAT - 2,
+
+which is smallest at T = 32 (K = 3) and T = 64 (K = 2), where it is 23
+cycles at N_MAX = 256 (L_ENG = 36) and 29 cycles at N_MAX = 64
+(L_ENG = 30). It grows with T above 64. L_ENG is B_MAX + 28 for codes of
+either t (section 17.7), so one bound covers both. The sequencer asserts
+that no result arrives for an entry whose next pass has reached the engine
+side.
+
+18.3 Transpose word
+-------------------
+
+The terminal build's transpose symbol holds R, W and the decision D of the
+pass that wrote it, {R, W, D} in 12 bits with D in bit 0, so a word of two
+symbols is 24 bits and still fits one column of 2048x39 macros. Every pass
+writes D beside W, because a pass cannot know whether its check will pass.
+Pass 0 takes D = 0 from the combining store. The link build keeps its
+11-bit symbol.
+
+18.4 Engine bypass
+------------------
+
+A line whose context has ``bypass`` set is a bypass line. The engine gives
+each of its beats exactly L_ENG cycles after taking it, as for any line,
+with R unchanged, D equal to the beat's input D, W = 0 and soft value 0,
+except that shortened lanes and void lines keep W = +31 and soft value +63
+with D = 0, as section 4 requires. The selector, the pattern decoder and
+the reliability unit take no line from a bypass line. Their inputs (the
+scan point, the line record and the side pipes) are held at their last
+values and only their valid bits are cleared, so their stage registers
+keep loading every cycle, reload the same values and do not toggle, and the
+selector proof's argument of section 5.5 still holds. Bypass beats take a
+short path around the reliability unit's last stages and join the engine's
+output register. The engine asserts that a bypass line presents no valid
+line to the three units.
+
+18.5 Sequencer and output
+-------------------------
+
+Each sequencer entry holds a terminated flag and the iterations the block
+ran, I until it terminates and i after. The flag and the count clear when
+the entry is taken at a start-of-block. The sequencer marks the engine
+framing of every pass of a terminated block with ``eng_ctx.bypass``, and
+gives the count with the descriptor. Every other output of the sequencer
+is the same, cycle by cycle, with termination enabled or tied off, which
+the proof of section 18.8 holds.
+
+The status word keeps its layout, and ``m_axis_tuser`` widens by the
+iterations field to 101 bits, bits 100 to 97 holding the iterations run on
+the first beat and zero elsewhere. The link build gives 4 there, its fixed
+iteration count.
+
+18.6 Configuration and counters
+-------------------------------
+
+``pz_cfg_t`` holds ``et_enable`` and ``et_min``, in DECODE bits 20 and
+27 to 24 of the terminal build, committed like every terminal field after
+the drain of section 13.6. Both reset to enable 0 and ET_MIN = 1. A COMMIT
+with ``et_enable`` set and ET_MIN of 0 or above 8 is refused. The link
+build reads both fields as zero and ignores writes. Two counters of the
+terminal build count blocks terminated early (ET_BLOCKS, at the passing
+result that terminates a block) and bypass passes (ET_BYPASSES, at the
+first engine input beat of each bypass pass). Both reset to zero and clear
+on any write, like the other counters.
+
+18.7 Unit interfaces
+--------------------
+
+The shared definitions of ``pz_pkg`` are listed below.
+
+=====================  ======================================================
+Definition             Contents
+=====================  ======================================================
+``pz_cfg_t``           ``et_enable`` and ``et_min`` (ITER_W bits)
+``eng_ctx_t``          ``bypass``, valid on every beat of a line
+``eng_req_t``          ``d``, the input decision of each lane (the previous
+                       pass's D read from the transpose memory, zero on
+                       pass 0 and in the link build)
+``et_info_t``          ``entry`` (ET_ENTRY_W = 2 bits) and ``iteration``
+``LINK_ITER``          4, the iterations field of the link build
+``M_USER_W``           101
+=====================  ======================================================
+
+``pz_term_seq`` gains the ports below. Every output is driven from
+registers.
+
+==================  ===  =====================================================
+Port                Dir  Meaning
+==================  ===  =====================================================
+et_first            out  first output beat of a column pass 2i - 1, i < I,
+                         that is not a bypass pass, with ``et_info``
+et_route            out  the engine output beat belongs to such a pass
+et_info             out  ``et_info_t`` of that pass
+et_valid            in   a check result, with ``et_pass`` and ``et_result``
+                         (``et_info_t``) from the second final check
+desc_iters          out  iterations run, with ``desc_valid``
+ev_et_term          out  a block terminated
+ev_et_bypass        out  a bypass pass's first beat enters the engine
+==================  ===  =====================================================
+
+``pz_out_stage`` takes ``desc_iters`` (ITER_W bits) with the descriptor and
+carries it to the first beat of the frame. ``pz_regs`` takes ``ev_et_term``
+and ``ev_et_bypass``.

@@ -110,6 +110,7 @@ package pz_pkg;
 
   localparam int HI_MAX      = 16;  // half-iteration parameter sets held
   localparam int HI_LINK     = 8;
+  localparam int LINK_ITER   = 4;   // iterations run, as the link build reports them
   localparam int ITER_W      = 4;   // iterations, terminal build 1..8
   localparam int TOTAL_W     = 20;  // programmed total latency, cycles
   localparam int CFG_INDEX_W = 8;
@@ -233,6 +234,8 @@ package pz_pkg;
     rule_t                    rule;
     comb_rule_t               comb_rule;
     logic [ITER_W-1:0]        iterations;  // terminal build only
+    logic                     et_enable;   // early termination, terminal build only
+    logic [ITER_W-1:0]        et_min;      // first iteration that may terminate, 1..8
     logic                     const_delay;
     logic [TOTAL_W-1:0]       total;
     hi_param_t [HI_MAX-1:0]   hi;
@@ -282,6 +285,7 @@ package pz_pkg;
     logic [SHORT_W-1:0]  short_len;   // line shortening
     logic [BEAT_W-1:0]   beats_m1;    // B - 1
     logic                void_line;   // line lies in the other code's shortening
+    logic                bypass;      // line of a terminated block, not decoded
     pat_t                patterns;
     rule_t               rule;
     hi_param_t           hi;
@@ -296,6 +300,7 @@ package pz_pkg;
     eng_ctx_t                     ctx;
     logic [LANES-1:0][R_W-1:0]    r;
     logic [LANES-1:0][W_W-1:0]    w;
+    logic [LANES-1:0]             d;      // previous pass's decisions, bypass lines only
   } eng_req_t;
 
   // engine output beat
@@ -368,6 +373,18 @@ package pz_pkg;
   } blk_desc_t;
 
   // ===========================================================================
+  // Early termination, terminal build
+  // ===========================================================================
+
+  localparam int ET_ENTRY_W = 2;  // sequencer block entries, four
+
+  // a column pass's check, carried through the second final check
+  typedef struct packed {
+    logic [ET_ENTRY_W-1:0] entry;
+    logic [ITER_W-1:0]     iteration;  // the pass ends iteration i, 1..I-1
+  } et_info_t;
+
+  // ===========================================================================
   // Output status word
   // ===========================================================================
 
@@ -399,6 +416,8 @@ package pz_pkg;
         rule: RULE_COMPETITOR,
         comb_rule: COMB_SUM,
         iterations: ITER_W'(4),
+        et_enable: 1'b0,
+        et_min: ITER_W'(1),
         const_delay: 1'b0,
         total: total,
         hi: HI_RESET,
