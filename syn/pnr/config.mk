@@ -8,10 +8,12 @@
 
 # Top module, parameter overrides and core utilization (percent) of each unit.
 # The engine and the output stage pass 40,000 cells at this size, so their
-# units are laid out one by one. The transpose memory sets the RAM wrapper's
-# threshold to 2,048 bits, so that its banks of 3,168 bits are placed as
-# macros. The output transpose takes the 1,024 bits that the output stage
-# hands it, so that its banks of 32 words of 256 bits sit on 64x256 macros.
+# units are laid out one by one. The transpose memory runs with the terminal
+# build's symbol of 12 bits (R, W and the decision D) and sets the RAM
+# wrapper's threshold to 2,048 bits, so that its banks of 3,456 bits are
+# placed as macros. The output transpose takes the 1,024 bits that the output
+# stage hands it, so that its banks of 32 words of 256 bits sit on 64x256
+# macros.
 PNR_UNITS := in_fmt lat_ctrl regs iter_seq term_seq tmem lrp_sel rel tp_dec \
              enc out_check out_tp out_reader out_pack out_release out_fifo comb
 
@@ -38,7 +40,7 @@ PARAMS_lat_ctrl    := N_MAX=64
 PARAMS_regs        := N_MAX=64
 PARAMS_iter_seq    := N_MAX=64
 PARAMS_term_seq    := N_MAX=64
-PARAMS_tmem        := N_MAX=64 DEPTH=144 MACRO_BITS=2048
+PARAMS_tmem        := N_MAX=64 DEPTH=144 MACRO_BITS=2048 SYM_W=12
 PARAMS_lrp_sel     := N_MAX=64
 PARAMS_rel         :=
 PARAMS_tp_dec      := N_MAX=64
