@@ -11,7 +11,7 @@ module tb_tmem_term;
   localparam int RD_LAT = TERM_TP_RD_LAT;
   localparam int DEPTH = TERM_TP_DEPTH;
   localparam int L_ENG = eng_lat(N_MAX);
-  localparam int SYM_W = R_W + W_W;
+  localparam int SYM_W = R_W + W_W + 1;  // {R, W, D}
   localparam int LINES_MAX = LANES * B_MAX;
   localparam int ITER_MAX = 8;
   localparam int PASS_KEYS = 2 * ITER_MAX;
@@ -593,6 +593,13 @@ module tb_tmem_term;
     $display("tb_tmem_term: %0d cycles, %0d groups, %0d resets, %0d blocks, %0d aborted",
              cycle, groups_run, resets, blocks_started, blocks_aborted);
     if (u_dut.u_tmem_chk.checked_cycles == 0) report("pz_tmem_chk checked no cycle out of reset");
+
+    // one column of two 2048x39 macros per bank
+    if (!u_dut.g_bank[0].u_bank.USE_MACRO || u_dut.g_bank[0].u_bank.TILE_DEPTH != 2048
+        || u_dut.g_bank[0].u_bank.TILE_WIDTH != 39 || u_dut.g_bank[0].u_bank.ROWS != 2
+        || u_dut.g_bank[0].u_bank.COLS != 1) begin
+      report($sformatf("bank of %0d bits is not one column of two 2048x39 macros", 2 * SYM_W));
+    end
     $display("tb_tmem_term: %0d passes read, %0d errors", passes_read, errors);
     if (errors == 0 && checks > 0) begin
       $display("PASS tmem_term checks=%0d", checks);
