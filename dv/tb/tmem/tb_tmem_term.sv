@@ -3,19 +3,29 @@
 // =============================================================================
 // verilator coverage_off
 
-module tb_tmem_term;
+module tb_tmem_term
   import pz_pkg::*;
+#(
+    parameter int    N_MAX = TERM_N_MAX,
+    parameter string NAME  = "tmem_term"
+);
 
-  localparam int N_MAX = TERM_N_MAX;
   localparam int B_MAX = b_max(N_MAX);
-  localparam int RD_LAT = TERM_TP_RD_LAT;
-  localparam int DEPTH = TERM_TP_DEPTH;
+  localparam int RD_LAT = tp_rd_lat(N_MAX);
+  localparam int DEPTH = term_tp_depth(N_MAX);
   localparam int L_ENG = eng_lat(N_MAX);
   localparam int SYM_W = R_W + W_W + 1;  // {R, W, D}
   localparam int LINES_MAX = LANES * B_MAX;
+  localparam int B_SHORT = B_MAX < 4 ? B_MAX : 4;
   localparam int ITER_MAX = 8;
   localparam int PASS_KEYS = 2 * ITER_MAX;
   localparam int RING = 16;
+
+  // Each bank is one column of macros, two 2048x39 rows at the shipped size
+  // and one 256x32 below it.
+  localparam int TILE_DEPTH = N_MAX == TERM_N_MAX ? 2048 : 256;
+  localparam int TILE_WIDTH = N_MAX == TERM_N_MAX ? 39 : 32;
+  localparam int TILE_ROWS = N_MAX == TERM_N_MAX ? 2 : 1;
 
   // the cycle counter wraps early in the run
   localparam longint NOW_START = (longint'(1) << TIME_W) - 5000;
@@ -167,7 +177,7 @@ module tb_tmem_term;
                      idle_percent: 10, reset_mid: 1'b0});
     /*verilator unroll_disable*/
     for (int n = 0; n < 6; n++) begin
-      plan.push_back('{br: pick(1, B_MAX), bc: pick(1, 4), iterations: pick(1, ITER_MAX),
+      plan.push_back('{br: pick(1, B_MAX), bc: pick(1, B_SHORT), iterations: pick(1, ITER_MAX),
                        blocks: pick(3, 6), abort_percent: 35, idle_percent: 20,
                        reset_mid: 1'b0});
     end
@@ -175,8 +185,8 @@ module tb_tmem_term;
 
   task automatic plan_resets(int count);
     for (int n = 0; n < count; n++) begin
-      plan.push_back('{br: pick(1, 4), bc: pick(1, 4), iterations: pick(2, 4), blocks: 4,
-                       abort_percent: 20, idle_percent: 0, reset_mid: 1'b1});
+      plan.push_back('{br: pick(1, B_SHORT), bc: pick(1, B_SHORT), iterations: pick(2, 4),
+                       blocks: 4, abort_percent: 20, idle_percent: 0, reset_mid: 1'b1});
     end
   endtask
 
@@ -594,17 +604,18 @@ module tb_tmem_term;
              cycle, groups_run, resets, blocks_started, blocks_aborted);
     if (u_dut.u_tmem_chk.checked_cycles == 0) report("pz_tmem_chk checked no cycle out of reset");
 
-    // one column of two 2048x39 macros per bank
-    if (!u_dut.g_bank[0].u_bank.USE_MACRO || u_dut.g_bank[0].u_bank.TILE_DEPTH != 2048
-        || u_dut.g_bank[0].u_bank.TILE_WIDTH != 39 || u_dut.g_bank[0].u_bank.ROWS != 2
-        || u_dut.g_bank[0].u_bank.COLS != 1) begin
-      report($sformatf("bank of %0d bits is not one column of two 2048x39 macros", 2 * SYM_W));
+    if (!u_dut.g_bank[0].u_bank.USE_MACRO || u_dut.g_bank[0].u_bank.TILE_DEPTH != TILE_DEPTH
+        || u_dut.g_bank[0].u_bank.TILE_WIDTH != TILE_WIDTH
+        || u_dut.g_bank[0].u_bank.ROWS != TILE_ROWS || u_dut.g_bank[0].u_bank.COLS != 1) begin
+      report($sformatf(
+             "a bank is not one column of %0d macros of %0dx%0d", TILE_ROWS, TILE_DEPTH, TILE_WIDTH
+             ));
     end
     $display("tb_tmem_term: %0d passes read, %0d errors", passes_read, errors);
     if (errors == 0 && checks > 0) begin
-      $display("PASS tmem_term checks=%0d", checks);
+      $display("PASS %s checks=%0d", NAME, checks);
     end else begin
-      $error("FAIL tmem_term checks=%0d errors=%0d", checks, errors);
+      $error("FAIL %s checks=%0d errors=%0d", NAME, checks, errors);
     end
     $finish;
   end
