@@ -4,12 +4,13 @@
 
 module pz_term_top
   import pz_pkg::*;
+  import pz_out_pkg::*;
 #(
     parameter  int N_MAX      = TERM_N_MAX,
     parameter  int TP_DEPTH   = term_tp_depth(N_MAX),
     parameter  int MACRO_BITS = 4096,
     parameter  int NB         = TERM_NB,
-    localparam int SYM_W      = R_W + W_W,
+    localparam int SYM_W      = R_W + W_W + 1,
     localparam int L_TP       = tp_lat(N_MAX),
     localparam int L_OUT      = out_lat(N_MAX),
     localparam int RD_LAT     = tp_rd_lat(N_MAX),
@@ -96,6 +97,8 @@ module pz_term_top
   logic                        comb_not_kept;
   logic                        comb_rel_valid;
   logic      [         NB-1:0] comb_rel_mask;
+  logic                        et_term;
+  logic                        et_bypass;
 
   // no encoder in this build
   // verilator lint_off UNUSEDSIGNAL
@@ -146,6 +149,8 @@ module pz_term_top
       .ev_not_kept   (comb_not_kept),
       .comb_rel_valid(comb_rel_valid),
       .comb_rel_mask (comb_rel_mask),
+      .ev_et_term    (et_term),
+      .ev_et_bypass  (et_bypass),
       .irq           (irq)
   );
 
@@ -322,8 +327,16 @@ module pz_term_top
   logic     [BEAT_W-1:0] tp_rd_rb_m1;
 
   logic     [TIME_W-1:0] out_due;
+  logic     [ITER_W-1:0] out_iters;
   logic                  out_released;
   logic                  out_idle;
+
+  logic                  et_first;
+  logic                  et_route;
+  et_info_t              et_info;
+  logic                  et_valid;
+  logic                  et_pass;
+  et_info_t              et_result;
 
   pz_term_seq #(
       .N_MAX (N_MAX),
@@ -367,7 +380,16 @@ module pz_term_top
       .desc_valid   (out_desc_valid),
       .desc         (out_desc),
       .desc_due     (out_due),
-      .out_released (out_released)
+      .desc_iters   (out_iters),
+      .out_released (out_released),
+      .et_first     (et_first),
+      .et_route     (et_route),
+      .et_info      (et_info),
+      .et_valid     (et_valid),
+      .et_pass      (et_pass),
+      .et_result    (et_result),
+      .ev_et_term   (et_term),
+      .ev_et_bypass (et_bypass)
   );
 
   // ===========================================================================
@@ -394,14 +416,16 @@ module pz_term_top
       eng_req.beat = comb_beat;
       eng_req.r    = comb_r;
       eng_req.w    = '0;
+      eng_req.d    = '0;
     end else begin
       eng_in_valid = tp_rd_valid;
       eng_req.sol  = seq_sol;
       eng_req.eol  = seq_eol;
       eng_req.beat = seq_beat;
       for (int lane = 0; lane < LANES; lane++) begin
-        eng_req.r[lane] = tp_rd_data[lane][SYM_W-1:W_W];
-        eng_req.w[lane] = tp_rd_data[lane][W_W-1:0];
+        eng_req.r[lane] = tp_rd_data[lane][SYM_W-1:W_W+1];
+        eng_req.w[lane] = tp_rd_data[lane][W_W:1];
+        eng_req.d[lane] = tp_rd_data[lane][0];
       end
     end
   end
@@ -426,7 +450,7 @@ module pz_term_top
   // ===========================================================================
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_pack
-    assign tp_wr_data[lane] = {eng_rsp.r[lane], eng_rsp.w[lane]};
+    assign tp_wr_data[lane] = {eng_rsp.r[lane], eng_rsp.w[lane], eng_rsp.d[lane]};
   end
 
   pz_tmem #(
@@ -459,6 +483,34 @@ module pz_term_top
   );
 
   // ===========================================================================
+  // Early termination check
+  // ===========================================================================
+
+  // Column passes before the last one, results back to the sequencer. The
+  // corrected-bit count is not used here.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CORR_W-1:0] et_corrected;
+  // verilator lint_on UNUSEDSIGNAL
+
+  pz_out_check #(
+      .N_MAX (N_MAX),
+      .rsp_t (eng_rsp_t),
+      .info_t(et_info_t)
+  ) u_et_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (eng_out_valid && et_route),
+      .in_first        (et_first),
+      .in_rsp          (eng_rsp),
+      .in_shape        (out_shape(out_desc.cfg)),
+      .in_info         (et_info),
+      .result_valid    (et_valid),
+      .result_pass     (et_pass),
+      .result_corrected(et_corrected),
+      .result_info     (et_result)
+  );
+
+  // ===========================================================================
   // Output stage
   // ===========================================================================
 
@@ -485,6 +537,7 @@ module pz_term_top
       .desc_valid   (out_desc_valid),
       .desc         (out_desc),
       .due          (out_due),
+      .desc_iters   (out_iters),
       .comb_taken   (comb_taken),
       .comb_index   (comb_index),
       .chk_valid    (chk_valid),
@@ -535,6 +588,15 @@ module pz_term_top
   assert property (@(posedge clk) disable iff (!rst_n)
       out_desc_valid |-> eng_out_valid && out_to_stage && eng_rsp.sol && eng_rsp.beat == '0
       && eng_rsp.seq == out_desc.seq);
+
+  // the second check sees only column passes that go to the transpose
+  a_et_route :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_out_valid && et_route |-> !out_to_stage);
+
+  a_et_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      et_first |-> eng_out_valid && et_route && eng_rsp.sol && eng_rsp.beat == '0);
 
   a_write_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
