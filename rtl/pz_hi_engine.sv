@@ -39,6 +39,7 @@ module pz_hi_engine
   localparam int SCAN_AGE = REL_AGE - B_MAX - LRP_LAT - TPD_LAT - REL_LAT;
   localparam int MAG_LAG = 2 + LOC_LAT;  // pz_tp_dec folds the corrections and reads the mags
   localparam int MAG_AGE = SCAN_AGE + LRP_LAT + B_MAX + MAG_LAG;  // beat 0 at that read
+  localparam int TPD_AGE = REL_AGE - REL_LAT - TPD_LAT;  // sol beat as its line enters pz_tp_dec
   localparam int DEPTH = REL_AGE - LINE_AGE + 1;
   localparam int SCAN_IDX = SCAN_AGE - LINE_AGE;
   localparam int MAG_IDX = MAG_AGE - LINE_AGE;
@@ -117,6 +118,7 @@ module pz_hi_engine
   eng_ctx_t                       a1_ctx;
   logic     [ LANES-1:0][R_W-1:0] a1_r;
   logic     [ LANES-1:0][W_W-1:0] a1_w;
+  logic     [ LANES-1:0]          a1_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,6 +135,7 @@ module pz_hi_engine
     a1_ctx  <= in_req.ctx;
     a1_r    <= in_req.r;
     a1_w    <= in_req.w;
+    a1_d    <= in_req.d;
   end
 
   // Alpha is registered once per group of COPY_LANES lanes and kept apart in
@@ -183,6 +186,7 @@ module pz_hi_engine
   logic     [SHORT_LANES_W-1:0]           a2_short_lanes;
   logic     [        LANES-1:0][ R_W-1:0] a2_r;
   logic     [        LANES-1:0][RP_W-1:0] a2_scaled_w;
+  logic     [        LANES-1:0]           a2_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,13 +204,19 @@ module pz_hi_engine
     a2_short_lanes <= short_lanes;
     a2_r           <= a1_r;
     a2_scaled_w    <= scaled_w;
+    a2_d           <= a1_d;
   end
 
   // ===========================================================================
   // Age 3: R', hard decision and reliability
   // ===========================================================================
 
-  eng_beat_t line_in;
+  // A bypass beat carries its input D in y, and repeats the mags of the beat
+  // ahead of it, so the selector and the pattern decoder, which read mags from
+  // the line buffer, see no change while bypass lines stream.
+  eng_beat_t             line_in;
+  logic      [DEPTH-1:0] line_valid;
+  eng_beat_t             line_beat  [DEPTH];
 
   always_comb begin
     logic [LANES-1:0] shortened;
@@ -227,17 +237,19 @@ module pz_hi_engine
       sum = r_value + SUM_W'($signed(a2_scaled_w[lane]));
       r_prime = sum > SUM_W'(RP_MAX) ? SUM_W'(RP_MAX) :
                 sum < -SUM_W'(RP_MAX) ? -SUM_W'(RP_MAX) : sum;
-      line_in.y[lane] = r_prime < 0 && !shortened[lane];
-      line_in.mag[lane] = r_prime < 0 ? MAG_W'(-r_prime) : MAG_W'(r_prime);
+      if (a2_ctx.bypass) begin
+        line_in.y[lane]   = a2_d[lane] && !shortened[lane];
+        line_in.mag[lane] = line_beat[0].mag[lane];
+      end else begin
+        line_in.y[lane]   = r_prime < 0 && !shortened[lane];
+        line_in.mag[lane] = r_prime < 0 ? MAG_W'(-r_prime) : MAG_W'(r_prime);
+      end
     end
   end
 
   // ===========================================================================
   // Line buffer, ages 3 to REL_AGE
   // ===========================================================================
-
-  logic      [DEPTH-1:0] line_valid;
-  eng_beat_t             line_beat  [DEPTH];
 
   pz_eng_delay #(
       .DEPTH (DEPTH),
@@ -263,13 +275,20 @@ module pz_hi_engine
   eng_beat_t             scan;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                  scan_live;
+  logic                  scan_decode;
+  logic                  scan_close;
   logic                  scan_end;
+  logic                  scan_pass_end;
   logic                  line_open;
   logic      [SEQ_W-1:0] open_seq;
 
-  assign scan      = line_beat[SCAN_IDX];
-  assign scan_live = line_valid[SCAN_IDX] && !(abort_valid && scan.ctx.seq == abort_seq);
-  assign scan_end  = scan_live && scan.eol && (scan.sol || line_open);
+  // Bypass lines keep the framing of every line but never reach the units.
+  assign scan          = line_beat[SCAN_IDX];
+  assign scan_live     = line_valid[SCAN_IDX] && !(abort_valid && scan.ctx.seq == abort_seq);
+  assign scan_decode   = scan_live && !scan.ctx.bypass;
+  assign scan_close    = scan_live && scan.eol && (scan.sol || line_open);
+  assign scan_end      = scan_close && !scan.ctx.bypass;
+  assign scan_pass_end = scan_close && scan.ctx.bypass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,7 +359,7 @@ module pz_hi_engine
   end
 
   always_ff @(posedge clk) begin
-    if (scan_live) begin
+    if (scan_decode) begin
       syn_acc  <= syn_next;
       syn3_acc <= syn3_next;
       par_acc  <= par_next;
@@ -351,6 +370,27 @@ module pz_hi_engine
   // Least reliable positions
   // ===========================================================================
 
+  // The selector's beat fields are a copy of the scan point's that keeps its
+  // value through bypass beats. It loads a stage ahead, so no hold mux sits in
+  // front of the selector.
+  typedef struct packed {
+    logic                     sol;
+    logic                     eol;
+    logic [BEAT_W-1:0]        beat;
+    logic [SHORT_LANES_W-1:0] short_lanes;
+  } select_beat_t;
+
+  select_beat_t select_beat;
+
+  always_ff @(posedge clk) begin
+    if (!line_beat[SCAN_IDX-1].ctx.bypass) begin
+      select_beat.sol         <= line_beat[SCAN_IDX-1].sol;
+      select_beat.eol         <= line_beat[SCAN_IDX-1].eol;
+      select_beat.beat        <= line_beat[SCAN_IDX-1].beat;
+      select_beat.short_lanes <= line_beat[SCAN_IDX-1].short_lanes;
+    end
+  end
+
   logic     lrp_valid;
   lrp_set_t lrp_set;
 
@@ -359,12 +399,12 @@ module pz_hi_engine
   ) u_lrp_sel (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (scan_live),
-      .in_sol   (scan.sol),
-      .in_eol   (scan.eol),
-      .in_beat  (scan.beat),
+      .in_valid (scan_decode),
+      .in_sol   (select_beat.sol),
+      .in_eol   (select_beat.eol),
+      .in_beat  (select_beat.beat),
       .in_mag   (scan.mag),
-      .in_excl  (short_mask(scan.short_lanes)),
+      .in_excl  (short_mask(select_beat.short_lanes)),
       .out_valid(lrp_valid),
       .out_lrp  (lrp_set)
   );
@@ -389,6 +429,7 @@ module pz_hi_engine
   } record_t;
 
   record_t               record_in;
+  record_t               record_next;
   logic    [LRP_LAT-1:0] record_valid;
   record_t               record       [LRP_LAT];
 
@@ -407,6 +448,9 @@ module pz_hi_engine
     record_in.par       = par_next;
   end
 
+  // a bypass beat reloads the record already in the first stage
+  assign record_next = scan.ctx.bypass ? record[0] : record_in;
+
   pz_eng_delay #(
       .DEPTH (LRP_LAT),
       .data_t(record_t)
@@ -415,7 +459,7 @@ module pz_hi_engine
       .rst_n      (rst_n),
       .in_valid   (scan_end),
       .in_seq     (scan.ctx.seq),
-      .in_data    (record_in),
+      .in_data    (record_next),
       .abort_valid(abort_valid),
       .abort_seq  (abort_seq),
       .stage_valid(record_valid),
@@ -571,8 +615,73 @@ module pz_hi_engine
   );
 
   // ===========================================================================
+  // Bypass line framing
+  // ===========================================================================
+
+  // A bypass line that closes at the scan point marks its sol beat, which is
+  // beats_m1 stages further on. The mark moves with the beat to the last line
+  // buffer stage, where it lets the line out, so a bypass line cut short by a
+  // new sol leaves no beat, as a decoded line does.
+  localparam int MARK_FIRST = SCAN_AGE + 1;
+
+  logic [REL_AGE:MARK_FIRST] pass_mark;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_mark <= '0;
+    end else begin
+      pass_mark[MARK_FIRST] <= scan_pass_end && scan.ctx.beats_m1 == '0;
+      for (int age = MARK_FIRST + 1; age <= REL_AGE; age++) begin
+        pass_mark[age] <= pass_mark[age-1] ||
+            (scan_pass_end && age == MARK_FIRST + int'(scan.ctx.beats_m1));
+      end
+    end
+  end
+
+  eng_beat_t        pass_beat;
+  logic             pass_live;
+  logic             pass_now;
+  logic             pass_open;
+  logic [SEQ_W-1:0] pass_open_seq;
+  logic             pass_valid;
+
+  assign pass_beat  = line_beat[DEPTH-1];
+  assign pass_live  = line_valid[DEPTH-1] && pass_beat.ctx.bypass &&
+      !(abort_valid && pass_beat.ctx.seq == abort_seq);
+  assign pass_now   = pass_beat.sol ? pass_mark[REL_AGE] : pass_open;
+  assign pass_valid = pass_live && pass_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_open     <= 1'b0;
+      pass_open_seq <= '0;
+    end else if (pass_live) begin
+      pass_open <= pass_now && !pass_beat.eol;
+      if (pass_beat.sol) begin
+        pass_open_seq <= pass_beat.ctx.seq;
+      end
+    end else if (abort_valid && pass_open_seq == abort_seq) begin
+      pass_open <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
   // Reliability and output
   // ===========================================================================
+
+  // pz_rel takes its beats from a copy of the last line buffer stage that
+  // keeps its value through bypass beats. The copy loads a stage ahead,
+  // because the lane lookup behind it is among the engine's longest paths.
+  logic      rel_valid;
+  eng_beat_t rel_beat;
+
+  assign rel_valid = line_valid[DEPTH-1] && !line_beat[DEPTH-1].ctx.bypass;
+
+  always_ff @(posedge clk) begin
+    if (!line_beat[DEPTH-2].ctx.bypass) begin
+      rel_beat <= line_beat[DEPTH-2];
+    end
+  end
 
   rel_line_t rel_line;
 
@@ -595,8 +704,10 @@ module pz_hi_engine
       .rst_n      (rst_n),
       .line_valid (side_valid[TPD_LAT-1]),
       .line_req   (rel_line),
-      .beat_valid (line_valid[DEPTH-1]),
-      .beat_req   (line_beat[DEPTH-1]),
+      .beat_valid (rel_valid),
+      .beat_req   (rel_beat),
+      .pass_valid (pass_valid),
+      .pass_req   (pass_beat),
       .abort_valid(abort_valid),
       .abort_seq  (abort_seq),
       .out_valid  (out_valid),
@@ -681,6 +792,11 @@ module pz_hi_engine
       in_req.beat
   ) + 1'b1);
 
+  // every beat of a line is a bypass beat or none is
+  a_in_bypass_line :
+  assert property (in_in_line && !in_req.eol ##1 in_valid && !in_req.sol |->
+                   in_req.ctx.bypass == $past(in_req.ctx.bypass));
+
   // ---------------------------------------------------------------------------
   // Alpha copies
   // ---------------------------------------------------------------------------
@@ -716,6 +832,8 @@ module pz_hi_engine
     logic [LANES-1:0][R_W-1:0] r;
     logic [LANES-1:0]          shortened;
     logic                      void_line;
+    logic                      bypass;
+    logic [LANES-1:0]          d;
   } shadow_t;
 
   function automatic shadow_t shadow_step(input shadow_t entry, input logic close,
@@ -758,6 +876,8 @@ module pz_hi_engine
     shadow_in.r         = in_req.r;
     shadow_in.shortened = in_shortened;
     shadow_in.void_line = in_req.ctx.void_line;
+    shadow_in.bypass    = in_req.ctx.bypass;
+    shadow_in.d         = in_req.d;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -809,6 +929,62 @@ module pz_hi_engine
 
   a_short_soft_max :
   assert property (out_valid |-> &short_soft_max);
+
+  // ---------------------------------------------------------------------------
+  // Bypass lines
+  // ---------------------------------------------------------------------------
+
+  // A bypass beat leaves with its own D, W = 0 and soft value 0, or with the
+  // values of a shortened lane or void line. Its timing and R are checked
+  // above with every other beat.
+  logic [LANES-1:0] out_fixed;
+  logic [LANES-1:0] bypass_lane_ok;
+
+  assign out_fixed = shadow[L_ENG].shortened | {LANES{shadow[L_ENG].void_line}};
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_bypass
+    assign bypass_lane_ok[lane] = out_fixed[lane] ?
+        out_rsp.d[lane] == 1'b0 && out_rsp.w[lane] == W_SHORT &&
+        out_rsp.soft_value[lane] == SOFT_W'(SOFT_MAX) :
+        out_rsp.d[lane] == shadow[L_ENG].d[lane] && out_rsp.w[lane] == '0 &&
+        out_rsp.soft_value[lane] == '0;
+  end
+
+  a_bypass_beat :
+  assert property (out_valid && shadow[L_ENG].bypass |-> &bypass_lane_ok);
+
+  // The units see a line only at the sol beat of a decoded line, at the age
+  // that the sol beat has when the line reaches each of them.
+  localparam int SIDE_AGE = REL_AGE - REL_LAT;
+
+  a_bypass_no_select_line :
+  assert property (scan_decode |-> shadow[SCAN_AGE].valid && !shadow[SCAN_AGE].bypass);
+
+  a_bypass_no_decoder_line :
+  assert property (aligned_valid |-> shadow[TPD_AGE].valid && shadow[TPD_AGE].sol &&
+                   !shadow[TPD_AGE].bypass);
+
+  a_bypass_no_rel_line :
+  assert property (side_valid[TPD_LAT-1] |-> shadow[SIDE_AGE].valid && shadow[SIDE_AGE].sol &&
+                   !shadow[SIDE_AGE].bypass);
+
+  // The data inputs of the units hold their values while a bypass beat passes.
+  a_bypass_select_held :
+  assert property (line_valid[SCAN_IDX] && scan.ctx.bypass |-> $stable(
+      select_beat
+  ) && $stable(
+      scan.mag
+  ));
+
+  record_t record_head;
+
+  assign record_head = record[0];
+
+  a_bypass_record_held :
+  assert property (line_valid[SCAN_IDX] && scan.ctx.bypass |=> $stable(record_head));
+
+  a_bypass_rel_held :
+  assert property (line_valid[DEPTH-1] && line_beat[DEPTH-1].ctx.bypass |-> $stable(rel_beat));
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -21,6 +21,12 @@ module pz_rel
     input logic  beat_valid,
     input beat_t beat_req,
 
+    // bypass beat, passed to the output REL_OUT_LAT cycles later, mags unread
+    input logic  pass_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input beat_t pass_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     input logic             abort_valid,
     input logic [SEQ_W-1:0] abort_seq,
 
@@ -541,23 +547,90 @@ module pz_rel
     end
   end
 
+  // ===========================================================================
+  // Bypass beats
+  // ===========================================================================
+
+  // A bypass beat skips the lane lookup and W and joins the output register.
+  // Its y holds the input D, and W and the soft value are zero except on
+  // shortened lanes and void lines.
+  logic                         p2_valid;
+  logic                         p2_sol;
+  logic                         p2_eol;
+  logic [BEAT_W-1:0]            p2_beat;
+  logic [ SEQ_W-1:0]            p2_seq;
+  logic [ LANES-1:0][  R_W-1:0] p2_r;
+  logic [ LANES-1:0]            p2_d;
+  logic [ LANES-1:0]            p2_fixed;
+  logic [ LANES-1:0]            pass_fixed;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      pass_fixed[lane] = pass_req.ctx.void_line || SHORT_LANES_W'(lane) < pass_req.short_lanes;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid <= 1'b0;
+      p2_valid <= 1'b0;
     end else begin
-      out_valid <= o2_valid && !(abort_valid && o2_seq == abort_seq);
+      p2_valid <= pass_valid && !(abort_valid && pass_req.ctx.seq == abort_seq);
     end
   end
 
   always_ff @(posedge clk) begin
-    out_rsp.sol        <= o2_sol;
-    out_rsp.eol        <= o2_eol;
-    out_rsp.beat       <= o2_beat;
-    out_rsp.seq        <= o2_seq;
-    out_rsp.r          <= o2_r;
-    out_rsp.w          <= lane_w;
-    out_rsp.d          <= lane_d;
-    out_rsp.soft_value <= lane_soft;
+    p2_sol   <= pass_req.sol;
+    p2_eol   <= pass_req.eol;
+    p2_beat  <= pass_req.beat;
+    p2_seq   <= pass_req.ctx.seq;
+    p2_r     <= pass_req.r;
+    p2_d     <= pass_req.y & ~pass_fixed;
+    p2_fixed <= pass_fixed;
+  end
+
+  logic [LANES-1:0][   W_W-1:0] pass_w;
+  logic [LANES-1:0][SOFT_W-1:0] pass_soft;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      pass_w[lane]    = p2_fixed[lane] ? W_W'(W_MAX) : '0;
+      pass_soft[lane] = p2_fixed[lane] ? SOFT_W'(SOFT_MAX) : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Output register
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= o2_valid && !(abort_valid && o2_seq == abort_seq) ||
+          p2_valid && !(abort_valid && p2_seq == abort_seq);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_valid) begin
+      out_rsp.sol        <= p2_sol;
+      out_rsp.eol        <= p2_eol;
+      out_rsp.beat       <= p2_beat;
+      out_rsp.seq        <= p2_seq;
+      out_rsp.r          <= p2_r;
+      out_rsp.w          <= pass_w;
+      out_rsp.d          <= p2_d;
+      out_rsp.soft_value <= pass_soft;
+    end else begin
+      out_rsp.sol        <= o2_sol;
+      out_rsp.eol        <= o2_eol;
+      out_rsp.beat       <= o2_beat;
+      out_rsp.seq        <= o2_seq;
+      out_rsp.r          <= o2_r;
+      out_rsp.w          <= lane_w;
+      out_rsp.d          <= lane_d;
+      out_rsp.soft_value <= lane_soft;
+    end
   end
 
   // ===========================================================================
@@ -694,8 +767,8 @@ module pz_rel
     end
     o2_kind   <= kind_now;
     out_kind  <= o2_kind;
-    out_gap   <= o2_gap;
-    out_fixed <= o2_fixed;
+    out_gap   <= p2_valid ? '0 : o2_gap;
+    out_fixed <= p2_valid ? p2_fixed : o2_fixed;
   end
 
   // The checks of the decision record are formed as the record is loaded,
@@ -777,6 +850,10 @@ module pz_rel
     assert property (out_valid && out_gap[lane] && !out_fixed[lane] && out_rsp.soft_value[lane] != '0
                      |-> out_rsp.soft_value[lane][SOFT_W-1] == out_rsp.d[lane]);
   end
+
+  // a bypass beat and a decoded beat never meet at the output
+  a_one_source :
+  assert property (!(o2_valid && p2_valid));
 
   a_out_framing :
   assert property (out_valid && !out_rsp.sol |-> $past(
