@@ -399,6 +399,10 @@ module pz_link_top
     eng_req[0].ctx  = seq_ctx[0];
     eng_req[0].r    = comb_r;
     eng_req[0].w    = '0;
+    eng_req[0].d    = '0;
+
+    // no early termination in the link build
+    eng_req[0].ctx.bypass = 1'b0;
   end
 
   // later stages, fed by the transposes
@@ -409,10 +413,12 @@ module pz_link_top
       eng_req[k].eol  = seq_eol[k];
       eng_req[k].beat = seq_beat[k];
       eng_req[k].ctx  = seq_ctx[k];
+      eng_req[k].d    = '0;
       for (int lane = 0; lane < LANES; lane++) begin
         eng_req[k].r[lane] = tp_rd_data[k-1][lane][SYM_W-1:W_W];
         eng_req[k].w[lane] = tp_rd_data[k-1][lane][W_W-1:0];
       end
+      eng_req[k].ctx.bypass = 1'b0;
     end
   end
 
