@@ -199,3 +199,73 @@ def test_patterns_beyond_p_are_invalid():
         _, _, detail = engine.decode_lines(r, w, ctx, detail=True)
         assert not detail.cand_valid[:, patterns:].any()
         assert detail.cand_valid[:, :patterns].any()
+
+
+# -----------------------------------------------------------------------------
+# Bypass lines
+# -----------------------------------------------------------------------------
+
+def test_bypass_line_passes_decisions():
+    """W = 0, D = d and soft 0, with +31, 0 and +63 below the shortening."""
+    rng = np.random.default_rng(23)
+    for code_index in range(8):
+        k = code_k(code_index)
+        for short in (0, 7, k - 1):
+            ctx = context(code_index, short, bypass=True, alpha=int(rng.integers(0, 32)),
+                          beta=int(rng.integers(0, 64)), gamma=int(rng.integers(0, 64)))
+            r, w = noisy_lines(rng, ctx, 5)
+            d = rng.integers(0, 2, r.shape)
+            out_w, out_d, soft = engine.decode_lines(r, w, ctx, soft=True, d=d)
+            cut = max(short - ctx.offset, 0)
+            for line in range(len(r)):
+                assert out_w[line].tolist() == [31] * cut + [0] * (ctx.width - cut)
+                assert out_d[line].tolist() == [0] * cut + d[line, cut:].tolist()
+                assert soft[line].tolist() == [63] * cut + [0] * (ctx.width - cut)
+                scalar = engine.decode_line_scalar(r[line], w[line], ctx, soft=True, d=d[line])
+                assert scalar[0] == out_w[line].tolist()
+                assert scalar[1] == out_d[line].tolist()
+                assert scalar[2] == soft[line].tolist()
+
+
+def test_bypass_void_line_keeps_void_values():
+    ctx = context(2, 9, bypass=True, void=True)
+    r = np.full((1, ctx.width), -7)
+    out_w, out_d, soft = engine.decode_lines(r, r, ctx, soft=True, d=np.ones_like(r))
+    assert out_w[0].tolist() == [31] * ctx.width
+    assert not out_d.any()
+    assert soft[0].tolist() == [63] * ctx.width
+
+
+def test_bypass_needs_decisions():
+    ctx = context(0, 0, bypass=True)
+    r = np.zeros((1, ctx.width), dtype=np.int64)
+    with pytest.raises(ValueError):
+        engine.decode_lines(r, r, ctx)
+
+
+def test_bypass_lines_leave_decoded_lines_alone():
+    """Decoded lines mixed with bypass lines of the same context fields give
+    the outputs they give alone."""
+    rng = np.random.default_rng(29)
+    contexts, rs, ws, ds = [], [], [], []
+    for index in range(48):
+        ctx = context(index % 8, index % 5, patterns=[4, 8, 16][index % 3], rule=index % 2,
+                      alpha=9, beta=20, gamma=30, seq=index, void=index % 11 == 0,
+                      bypass=index % 3 == 1)
+        r, w = noisy_lines(rng, ctx, 1)
+        contexts.append(ctx)
+        rs.append(r[0])
+        ws.append(w[0])
+        ds.append(rng.integers(0, 2, ctx.width) if ctx.bypass else None)
+    out_w, out_d, soft = engine.decode_lines(rs, ws, contexts, soft=True, d=ds)
+    for ctx, r, w, d, line_w, line_d, line_soft in zip(contexts, rs, ws, ds, out_w, out_d, soft):
+        alone = engine.decode_line_scalar(r, w, ctx, soft=True, d=d)
+        assert line_w.tolist() == alone[0]
+        assert line_d.tolist() == alone[1]
+        assert line_soft.tolist() == alone[2]
+        if not ctx.bypass:
+            plain = engine.decode_lines(r[None], w[None], ctx, soft=True)
+            assert line_w.tolist() == plain[0][0].tolist()
+            assert line_soft.tolist() == plain[2][0].tolist()
+    beats_out = engine.response_beats(contexts, rs, ws, d=ds)
+    assert len(beats_out) == sum(ctx.beats for ctx in contexts)

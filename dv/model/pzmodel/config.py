@@ -315,6 +315,7 @@ class LineContext:
     beta:     int = 0
     gamma:    int = 0
     seq:      int = 0
+    bypass:   bool = False
 
     def __post_init__(self):
         if self.code not in CODES:
@@ -348,4 +349,4 @@ class LineContext:
     def decode_key(self):
         """Fields that change the decode, seq excluded."""
         return (self.code, self.short, self.beats, self.void, self.patterns, self.rule,
-                self.alpha, self.beta, self.gamma)
+                self.alpha, self.beta, self.gamma, self.bypass)

@@ -13,6 +13,12 @@ position (step 11). ``detail=True`` adds the intermediate values that the
 engine units produce (syndrome, LRP set, the 16 ``cand_t``, decision, F and
 the source of F), as ``LineDetail``.
 
+A bypass line (``ctx.bypass``, section 18.4 of the specification) is not
+decoded. It takes the input decisions ``d`` of the previous pass, of the
+same shape as ``r``, and gives W = 0, D = d and soft value 0, except that
+shortened positions and void lines give W = +31, D = 0 and +63. Its detail
+is None.
+
 ``response_beats(contexts, r, w)`` gives the expected ``eng_rsp_t`` beats
 of a line stream for engine testbenches. ``decode_line_scalar`` is a plain
 per-line implementation that the tests compare with the vectorised one.
@@ -370,7 +376,7 @@ def soft_output(rp, cd, f, source):
 # Vectorised engine
 # -----------------------------------------------------------------------------
 
-def _decode_group(r, w, ctx, detail):
+def _decode_group(r, w, ctx, detail, d=None):
     r = np.asarray(r, dtype=np.int64)
     w = np.asarray(w, dtype=np.int64)
     if r.ndim != 2 or r.shape[1] != ctx.width or w.shape != r.shape:
@@ -379,6 +385,8 @@ def _decode_group(r, w, ctx, detail):
         return (np.full(r.shape, W_MAX, dtype=np.int64), np.zeros(r.shape, dtype=np.uint8),
                 np.full(r.shape, SOFT_MAX, dtype=np.int64), None)
     grid_short = max(ctx.short - ctx.offset, 0)
+    if ctx.bypass:
+        return _bypass_group(r, d, grid_short)
     rp = soft_input(r, w, ctx.alpha)
     out_w = np.empty(r.shape, dtype=np.int64)
     out_d = np.empty(r.shape, dtype=np.uint8)
@@ -403,23 +411,43 @@ def _decode_group(r, w, ctx, detail):
     return out_w, out_d, out_soft, joined
 
 
+def _bypass_group(r, d, grid_short):
+    if d is None:
+        raise ValueError("a bypass line needs its input decisions d")
+    d = np.asarray(d, dtype=np.uint8)
+    if d.shape != r.shape or np.any(d > 1):
+        raise ValueError(f"d must be bits of shape {r.shape}")
+    out_w = np.zeros(r.shape, dtype=np.int64)
+    out_d = d.copy()
+    out_soft = np.zeros(r.shape, dtype=np.int64)
+    out_w[:, :grid_short] = W_MAX
+    out_d[:, :grid_short] = 0
+    out_soft[:, :grid_short] = SOFT_MAX
+    return out_w, out_d, out_soft, None
+
+
 def _pack(out_w, out_d, out_soft, info, soft, detail):
     return (out_w, out_d) + ((out_soft,) if soft else ()) + ((info,) if detail else ())
 
 
-def decode_lines(r, w, ctx, detail=False, soft=False):
+def decode_lines(r, w, ctx, detail=False, soft=False, d=None):
     """W and D of decoded lines.
 
     Returns (W, D), then the soft values with ``soft``, then the detail with
     ``detail``. Void lines give W = +31, D = 0 and soft +63 everywhere and a
-    detail of None.
+    detail of None. ``d`` holds the input decisions, read on bypass lines only
+    (a list of arrays, or None entries, with a list of contexts).
     """
     if isinstance(ctx, LineContext):
-        return _pack(*_decode_group(r, w, ctx, detail), soft, detail)
+        return _pack(*_decode_group(r, w, ctx, detail, d), soft, detail)
 
     contexts = list(ctx)
     if len(contexts) != len(r) or len(contexts) != len(w):
         raise ValueError("one context, one R and one W per line")
+    if d is None:
+        d = [None] * len(contexts)
+    if len(d) != len(contexts):
+        raise ValueError("one d per line")
     groups = defaultdict(list)
     for index, context in enumerate(contexts):
         groups[context.decode_key()].append(index)
@@ -429,9 +457,10 @@ def decode_lines(r, w, ctx, detail=False, soft=False):
     details = [None] * len(contexts)
     for members in groups.values():
         context = contexts[members[0]]
+        group_in_d = np.stack([d[i] for i in members]) if context.bypass else None
         group_w, group_d, group_soft, info = _decode_group(np.stack([r[i] for i in members]),
                                                            np.stack([w[i] for i in members]),
-                                                           context, detail)
+                                                           context, detail, group_in_d)
         for slot, index in enumerate(members):
             out_w[index] = group_w[slot]
             out_d[index] = group_d[slot]
@@ -443,14 +472,14 @@ def decode_lines(r, w, ctx, detail=False, soft=False):
     return _pack(out_w, out_d, out_soft, details, soft, detail)
 
 
-def response_beats(contexts, r, w):
+def response_beats(contexts, r, w, d=None):
     """Expected engine output beats of a line stream.
 
-    ``contexts``, ``r`` and ``w`` hold one entry per line, in stream order.
-    Returns one dict per beat: sol, eol, beat, seq, r, w, d and soft (lists
-    of 32).
+    ``contexts``, ``r`` and ``w`` hold one entry per line, in stream order,
+    and ``d`` the input decisions of the bypass lines. Returns one dict per
+    beat: sol, eol, beat, seq, r, w, d and soft (lists of 32).
     """
-    out_w, out_d, out_soft = decode_lines(r, w, contexts, soft=True)
+    out_w, out_d, out_soft = decode_lines(r, w, contexts, soft=True, d=d)
     beats = []
     for context, line_r, line_w, line_d, line_soft in zip(contexts, r, out_w, out_d, out_soft):
         for b in range(context.beats):
@@ -465,17 +494,26 @@ def response_beats(contexts, r, w):
 # Scalar reference
 # -----------------------------------------------------------------------------
 
-def decode_line_scalar(r, w, ctx, soft=False):
+def decode_line_scalar(r, w, ctx, soft=False, d=None):
     """One line, step by step, with Python integers.
 
     Returns (W, D) lists, and the soft values and the source of F of every
-    position with ``soft``.
+    position with ``soft``. A bypass line reads its input decisions ``d``.
     """
     tab = codes.tables(ctx.code)
     width = ctx.width
     if ctx.void:
         return ([W_MAX] * width, [0] * width) + (
             ([SOFT_MAX] * width, [SOURCE_SHORT] * width) if soft else ())
+    if ctx.bypass:
+        out_w, out_d, out_soft, source = [], [], [], []
+        for g in range(width):
+            shortened = ctx.offset + g < ctx.short
+            out_w.append(W_MAX if shortened else 0)
+            out_d.append(0 if shortened else int(d[g]))
+            out_soft.append(SOFT_MAX if shortened else 0)
+            source.append(SOURCE_SHORT if shortened else SOURCE_NONE)
+        return (out_w, out_d) + ((out_soft, source) if soft else ())
 
     # Step 1, soft input
     shortened = [ctx.offset + g < ctx.short for g in range(width)]
