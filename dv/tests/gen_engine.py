@@ -5,10 +5,12 @@
 """Writes the cycle-by-cycle stimulus and expected output of the engine
 testbench. Every line of the file is one clock cycle:
 
-    rst_n valid sol eol beat code short beats_m1 void patterns rule alpha
-    beta gamma seq r w abort_valid abort_seq expect exp_w exp_d exp_soft case
+    rst_n valid sol eol beat code short beats_m1 void bypass patterns rule
+    alpha beta gamma seq r w d abort_valid abort_seq expect exp_w exp_d
+    exp_soft case
 
-in hexadecimal. ``expect`` is 1 on a beat of a whole line, whose output W, D
+in hexadecimal. ``d`` is the input decision of each lane, which only bypass
+lines read, and is random on every other line. ``expect`` is 1 on a beat of a whole line, whose output W, D
 and soft values follow (``exp_soft`` holds lane i in bits 7i+6 to 7i). Beats
 of a line cut short by a new start or an abort carry 0. ``code`` is the
 code index {t_m1, code}, 0 to 7. The testbench applies the abort rule and
@@ -123,8 +125,11 @@ def junk_line(rng, ctx):
 class Stream:
     """Cycle records of the engine input, with the lines they carry."""
 
-    def __init__(self, rng, build):
+    def __init__(self, rng, build, side_rng):
         self.rng = rng
+        # The input decisions and the idle bypass bit come from a generator of
+        # their own, so that the other cases draw what they drew before them.
+        self.side_rng = side_rng
         self.build = build
         self.records = []
         self.lines = []
@@ -143,15 +148,16 @@ class Stream:
 
     def _record(self, **fields):
         record = dict(rst_n=1, valid=0, sol=0, eol=0, beat=0, code=0, short=0, beats_m1=0,
-                      void=0, patterns=0, rule=0, alpha=0, beta=0, gamma=0, seq=0,
+                      void=0, bypass=0, patterns=0, rule=0, alpha=0, beta=0, gamma=0, seq=0,
                       r=self.rng.integers(-16, 16, LANES), w=self.rng.integers(-32, 32, LANES),
-                      expect=0, line=-1, case=self.case)
+                      d=self.side_rng.integers(0, 2, LANES), expect=0, line=-1, case=self.case)
         if not fields.get("valid"):
             # junk control fields on idle cycles
             record.update(sol=int(self.rng.integers(0, 2)), eol=int(self.rng.integers(0, 2)),
                           beat=int(self.rng.integers(0, self.build.b_max)),
                           seq=int(self.rng.integers(0, 256)),
-                          void=int(self.rng.integers(0, 2)), alpha=int(self.rng.integers(0, 32)))
+                          void=int(self.rng.integers(0, 2)), alpha=int(self.rng.integers(0, 32)),
+                          bypass=int(self.side_rng.integers(0, 2)))
         record.update(fields)
         self.records.append(record)
         return len(self.records) - 1
@@ -164,26 +170,28 @@ class Stream:
         for _ in range(count):
             self._record(rst_n=0)
 
-    def line(self, ctx, r, w, sent=None):
-        """Beats of one line; ``sent`` below B cuts it short. Returns record indices."""
+    def line(self, ctx, r, w, sent=None, d=None):
+        """Beats of one line; ``sent`` below B cuts it short. ``d`` holds the
+        input decisions, random by default. Returns record indices."""
         r = np.asarray(r, dtype=np.int64)
         w = np.asarray(w, dtype=np.int64)
         if r.min() < -16 or r.max() > 15 or np.abs(w).max() > W_MAX:
             raise ValueError("R or W outside its format")
+        d = self.side_rng.integers(0, 2, ctx.width) if d is None else np.asarray(d, dtype=np.int64)
         b = ctx.beats
         sent = b if sent is None else sent
         whole = sent == b
         index = len(self.lines)
-        self.lines.append(dict(ctx=ctx, r=np.asarray(r), w=np.asarray(w), whole=whole,
+        self.lines.append(dict(ctx=ctx, r=np.asarray(r), w=np.asarray(w), d=d, whole=whole,
                                records=[]))
         for beat in range(sent):
             lanes = slice(LANES * beat, LANES * (beat + 1))
             position = self._record(
                 valid=1, sol=int(beat == 0), eol=int(beat == b - 1), beat=beat, code=ctx.code,
-                short=ctx.short, beats_m1=b - 1, void=int(ctx.void),
+                short=ctx.short, beats_m1=b - 1, void=int(ctx.void), bypass=int(ctx.bypass),
                 patterns=PATTERN_FIELD[ctx.patterns], rule=ctx.rule, alpha=ctx.alpha,
                 beta=ctx.beta, gamma=ctx.gamma, seq=ctx.seq, r=np.asarray(r)[lanes],
-                w=np.asarray(w)[lanes], expect=int(whole), line=index)
+                w=np.asarray(w)[lanes], d=d[lanes], expect=int(whole), line=index)
             self.lines[index]["records"].append(position)
         return self.lines[index]["records"]
 
@@ -195,7 +203,8 @@ class Stream:
             lanes = slice(LANES * beat, LANES * (beat + 1))
             self._record(valid=1, sol=0, eol=int(beat == ctx.beats - 1), beat=beat,
                          code=ctx.code, short=ctx.short, beats_m1=ctx.beats - 1,
-                         void=int(ctx.void), patterns=PATTERN_FIELD[ctx.patterns], rule=ctx.rule,
+                         void=int(ctx.void), bypass=int(ctx.bypass),
+                         patterns=PATTERN_FIELD[ctx.patterns], rule=ctx.rule,
                          alpha=ctx.alpha, beta=ctx.beta, gamma=ctx.gamma, seq=ctx.seq,
                          r=r[lanes], w=w[lanes], expect=0, line=index)
 
@@ -212,7 +221,8 @@ class Stream:
         out_w, out_d, out_soft, details = engine.decode_lines([line["r"] for line in whole],
                                                               [line["w"] for line in whole],
                                                               [line["ctx"] for line in whole],
-                                                              detail=True, soft=True)
+                                                              detail=True, soft=True,
+                                                              d=[line["d"] for line in whole])
         for line, w, d, soft in zip(whole, out_w, out_d, out_soft):
             for beat, position in enumerate(line["records"]):
                 lanes = slice(LANES * beat, LANES * (beat + 1))
@@ -232,12 +242,13 @@ class Stream:
                 exp_d = rec.get("exp_d", np.zeros(LANES, dtype=np.int64))
                 exp_soft = rec.get("exp_soft", np.zeros(LANES, dtype=np.int64))
                 fields = [rec["rst_n"], rec["valid"], rec["sol"], rec["eol"], rec["beat"],
-                          rec["code"], rec["short"], rec["beats_m1"], rec["void"],
+                          rec["code"], rec["short"], rec["beats_m1"], rec["void"], rec["bypass"],
                           rec["patterns"], rec["rule"], rec["alpha"], rec["beta"], rec["gamma"],
                           rec["seq"]]
                 words = [f"{value:x}" for value in fields]
                 words.append(f"{pack(rec['r'], R_BITS):040x}")
                 words.append(f"{pack(rec['w'], W_BITS):048x}")
+                words.append(f"{pack(rec['d'], 1):08x}")
                 words.append(f"{int(abort_seq is not None):x}")
                 words.append(f"{(abort_seq or 0):x}")
                 words.append(f"{rec['expect']:x}")
@@ -707,6 +718,104 @@ def add_mixed(stream, rng, spec):
                 stream.idle(int(rng.integers(1, 6)))
 
 
+def bypass_context(rng, build, seq, bypass=True, void=False):
+    code = int(rng.choice(build.codes))
+    return make_ctx(rng, code, seq=seq, bypass=bypass, void=void)
+
+
+def bypass_line(stream, rng, ctx, sent=None):
+    if ctx.void:
+        r, w = junk_line(rng, ctx)
+    elif ctx.bypass:
+        # the transpose memory holds W = 0 for a bypass pass, or junk here
+        r, w = noisy_line(rng, ctx, float(rng.choice([1.0, 4.0])), "zero")
+        if rng.random() < 0.5:
+            w = rng.integers(-31, 32, ctx.width)
+    else:
+        r, w = noisy_line(rng, ctx, float(rng.choice([2.0, 4.0, 6.0])))
+    return stream.line(ctx, r, w, sent=sent)
+
+
+def add_bypass(stream, rng, spec):
+    """Bypass lines of terminated blocks among decoded lines of other blocks."""
+    build = stream.build
+
+    stream.start_case("bypass lines and decoded lines of other blocks back to back")
+    for _ in range(spec["bypass_runs"]):
+        kept = stream.next_seq()
+        passed = stream.next_seq()
+        for _ in range(int(rng.integers(1, 7))):
+            seq, bypass = (passed, True) if rng.random() < 0.5 else (kept, False)
+            ctx = bypass_context(rng, build, seq, bypass, void=bool(rng.random() < 0.15))
+            bypass_line(stream, rng, ctx)
+
+    stream.start_case("bypass lines of every code, shortened, void and at t = 2")
+    for code in build.codes:
+        seq = stream.next_seq()
+        other = stream.next_seq()
+        for b in beat_choices(code):
+            for void in (False, True):
+                ctx = make_ctx(rng, code, b=b, seq=seq, bypass=True, void=void)
+                bypass_line(stream, rng, ctx)
+                ctx = make_ctx(rng, code, b=b, seq=other)
+                bypass_line(stream, rng, ctx)
+        ctx = make_ctx(rng, code, short=code_k(code) - 1, seq=seq, bypass=True)
+        bypass_line(stream, rng, ctx)
+
+    # A long run leaves the units on the last decoded line's inputs, which
+    # must not reach the next decoded line.
+    stream.start_case("long bypass run between decoded lines")
+    for code in (build.codes[0], build.codes[-1]):
+        decoded = stream.next_seq()
+        passed = stream.next_seq()
+        ctx = make_ctx(rng, code, seq=decoded)
+        bypass_line(stream, rng, ctx)
+        for _ in range(build.latency + 8):
+            bypass_line(stream, rng, bypass_context(rng, build, passed))
+        for _ in range(4):
+            bypass_line(stream, rng, make_ctx(rng, code, seq=decoded))
+            bypass_line(stream, rng, bypass_context(rng, build, passed))
+
+    stream.start_case("bypass lines cut short by a new start, and beats with no sol")
+    for b in range(2, build.b_max + 1):
+        for first_bypass, second_bypass in itertools.product((False, True), repeat=2):
+            seq = stream.next_seq()
+            ctx = context_for_b(rng, b, seq, bypass=first_bypass)
+            bypass_line(stream, rng, ctx, sent=int(rng.integers(1, b)))
+            ctx = context_for_b(rng, int(rng.integers(1, build.b_max + 1)), stream.next_seq(),
+                                bypass=second_bypass)
+            bypass_line(stream, rng, ctx)
+        seq = stream.next_seq()
+        ctx = context_for_b(rng, b, seq, bypass=True)
+        r, w = noisy_line(rng, ctx, 4.0, "zero")
+        records = stream.line(ctx, r, w, sent=1)
+        stream.abort(seq, at=records[-1])
+        stream.orphans(ctx, r, w, first=1)
+        ctx = context_for_b(rng, b, stream.next_seq(), bypass=True)
+        bypass_line(stream, rng, ctx)
+
+    stream.start_case("abort of a block in bypass, decoded block untouched")
+    latency = build.latency
+    for delay in (0, 3, latency - 2, latency - 1, latency, latency + 4):
+        passed = stream.next_seq()
+        decoded = stream.next_seq()
+        start = len(stream.records)
+        first_line = len(stream.lines)
+        while len(stream.records) < start + delay + 2 * build.b_max + 4:
+            bypass = rng.random() < 0.5
+            ctx = bypass_context(rng, build, passed if bypass else decoded, bypass)
+            bypass_line(stream, rng, ctx)
+        at = start + delay
+        stream.abort(passed, at=at)
+        # a line of the aborted block that straddles the abort loses its sol or
+        # its earlier beats, so none of it leaves
+        for line in stream.lines[first_line:]:
+            if line["ctx"].seq == passed and line["records"][0] <= at < line["records"][-1]:
+                line["whole"] = False
+                for position in line["records"]:
+                    stream.records[position]["expect"] = 0
+
+
 def add_reset(stream, rng, count):
     stream.start_case("reset with lines in flight, a line in the first cycle after")
     for cycles in (1, 3):
@@ -727,10 +836,18 @@ def add_reset(stream, rng, count):
 
 def tally(lines, details, build):
     seen = dict(no_codeword=0, corrected=0, zero_syndrome=0, beta_position=0, competitor=0,
-                void=0, shortened=0, widest=0, t2=0, t2_pair=0, t2_no_codeword=0)
+                void=0, shortened=0, widest=0, t2=0, t2_pair=0, t2_no_codeword=0, bypass=0,
+                bypass_shortened=0, bypass_void=0, bypass_t2=0, bypass_widest=0)
     for line, detail in zip(lines, details):
         ctx = line["ctx"]
         seen["widest"] += int(ctx.beats == build.b_max)
+        if ctx.bypass:
+            seen["bypass"] += 1
+            seen["bypass_shortened"] += int(grid_short(ctx) > 0 and not ctx.void)
+            seen["bypass_void"] += int(ctx.void)
+            seen["bypass_t2"] += int(code_t(ctx.code) == 2)
+            seen["bypass_widest"] += int(ctx.beats == build.b_max)
+            continue
         if detail is None:
             seen["void"] += 1
             continue
@@ -772,7 +889,7 @@ def main():
         raise SystemExit(f"codes {spec['codes'] + spec['codes_t2']} do not fit "
                          f"N_MAX = {args.n_max}")
     rng = channel.generator(spec["seed"])
-    stream = Stream(rng, build)
+    stream = Stream(rng, build, channel.generator(spec["seed"] + "_decisions"))
     stream.start_case("start")
     stream.idle(2)
     add_groups(stream, rng, spec)
@@ -787,6 +904,7 @@ def main():
     add_aborts(stream, rng)
     add_mixed(stream, rng, spec)
     add_reset(stream, rng, spec["reset_lines"])
+    add_bypass(stream, rng, spec)
 
     lines, _, details = stream.solve()
     seen = tally(lines, details, build)

@@ -14,7 +14,7 @@ module tb_hi_engine
   localparam int RING    = 64;
   localparam int DRAIN   = L_ENG + 16;
   localparam int REPORTS = 20;
-  localparam int FIELDS  = 24;
+  localparam int FIELDS  = 26;
 
   // ===========================================================================
   // Design under test
@@ -72,20 +72,21 @@ module tb_hi_engine
   int      records;
 
   function automatic bit read_record(output record_t rec);
-    logic [31:0] rst_bit, valid_bit, sol, eol, beat, code, short_len, beats_m1, void_line;
+    logic [31:0] rst_bit, valid_bit, sol, eol, beat, code, short_len, beats_m1, void_line, bypass;
     logic [31:0] patterns, rule, alpha, beta, gamma, seq, abort_bit, abort_value, expect_bit;
     logic [31:0] case_id;
     logic [LANES*R_W-1:0] r_bits;
     logic [LANES*W_W-1:0] w_bits;
+    logic [LANES-1:0]     d_bits;
     logic [LANES*W_W-1:0] exp_w;
     logic [LANES-1:0]     exp_d;
     logic [M_SOFT_W-1:0]  exp_soft;
     int count;
     count = $fscanf(vectors,
-                    "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+                    "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
                     rst_bit, valid_bit, sol, eol, beat, code, short_len, beats_m1, void_line,
-                    patterns, rule, alpha, beta, gamma, seq, r_bits, w_bits, abort_bit,
-                    abort_value, expect_bit, exp_w, exp_d, exp_soft, case_id);
+                    bypass, patterns, rule, alpha, beta, gamma, seq, r_bits, w_bits, d_bits,
+                    abort_bit, abort_value, expect_bit, exp_w, exp_d, exp_soft, case_id);
     if (count <= 0) return 1'b0;
     if (count != FIELDS) $fatal(1, "tb_hi_engine: record %0d holds %0d fields", records, count);
     rec.rst_n                  = rst_bit[0];
@@ -98,6 +99,7 @@ module tb_hi_engine
     rec.req.ctx.short_len      = SHORT_W'(short_len);
     rec.req.ctx.beats_m1       = BEAT_W'(beats_m1);
     rec.req.ctx.void_line      = void_line[0];
+    rec.req.ctx.bypass         = bypass[0];
     rec.req.ctx.patterns       = pat_t'(patterns[1:0]);
     rec.req.ctx.rule           = rule_t'(rule[0]);
     rec.req.ctx.hi.alpha       = ALPHA_W'(alpha);
@@ -106,6 +108,7 @@ module tb_hi_engine
     rec.req.ctx.seq            = SEQ_W'(seq);
     rec.req.r                  = r_bits;
     rec.req.w                  = w_bits;
+    rec.req.d                  = d_bits;
     rec.abort_valid            = abort_bit[0];
     rec.abort_seq              = SEQ_W'(abort_value);
     rec.expect_out             = expect_bit[0];
