@@ -381,6 +381,9 @@ module pz_hi_engine
   } select_beat_t;
 
   select_beat_t select_beat;
+  logic         select_valid;
+
+  assign select_valid = scan_decode;
 
   always_ff @(posedge clk) begin
     if (!line_beat[SCAN_IDX-1].ctx.bypass) begin
@@ -399,7 +402,7 @@ module pz_hi_engine
   ) u_lrp_sel (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (scan_decode),
+      .in_valid (select_valid),
       .in_sol   (select_beat.sol),
       .in_eol   (select_beat.eol),
       .in_beat  (select_beat.beat),
@@ -958,7 +961,7 @@ module pz_hi_engine
   localparam int SIDE_AGE = REL_AGE - REL_LAT;
 
   a_bypass_no_select_line :
-  assert property (scan_decode |-> shadow[SCAN_AGE].valid && !shadow[SCAN_AGE].bypass);
+  assert property (select_valid |-> shadow[SCAN_AGE].valid && !shadow[SCAN_AGE].bypass);
 
   a_bypass_no_decoder_line :
   assert property (aligned_valid |-> shadow[TPD_AGE].valid && shadow[TPD_AGE].sol &&
