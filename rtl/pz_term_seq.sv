@@ -69,7 +69,18 @@ module pz_term_seq
     output logic               desc_valid,
     output desc_t              desc,
     output logic  [TIME_W-1:0] desc_due,
-    output logic               out_released
+    output logic  [ITER_W-1:0] desc_iters,
+    output logic               out_released,
+
+    // early termination
+    output logic     et_first,
+    output logic     et_route,
+    output et_info_t et_info,
+    input  logic     et_valid,
+    input  logic     et_pass,
+    input  et_info_t et_result,
+    output logic     ev_et_term,
+    output logic     ev_et_bypass
 );
 
   // ===========================================================================
@@ -102,6 +113,10 @@ module pz_term_seq
 
   if (RD_AHEAD + PHASE_GO + 2 > LANES) begin : g_lead_check
     $error("pz_term_seq: the transpose read lead must fit inside the smallest slot");
+  end
+
+  if (ENTRY_W != ET_ENTRY_W) begin : g_entry_check
+    $error("pz_term_seq: et_info_t must name every entry");
   end
 
   // ===========================================================================
@@ -287,6 +302,41 @@ module pz_term_seq
       end
     end
   end
+
+  // ===========================================================================
+  // Early termination of an entry
+  // ===========================================================================
+
+  // The flags and counts sit beside the entries rather than in them, so that
+  // no register of the schedule reads them.
+  logic [BLOCKS-1:0]             term_q;
+  logic [BLOCKS-1:0][ITER_W-1:0] iters_q;
+  logic                          term_hit;
+  logic                          ev_term_q;
+
+  assign term_hit = et_valid && et_pass && run_cfg_q.et_enable
+      && et_result.iteration >= run_cfg_q.et_min
+      && entry_q[et_result.entry].valid && !term_q[et_result.entry];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_q    <= '0;
+      iters_q   <= '0;
+      ev_term_q <= 1'b0;
+    end else begin
+      ev_term_q <= term_hit;
+      if (term_hit) begin
+        term_q[et_result.entry]  <= 1'b1;
+        iters_q[et_result.entry] <= et_result.iteration;
+      end
+      if (started_q) begin
+        term_q[free_q]  <= 1'b0;
+        iters_q[free_q] <= start_cfg_q.iterations;
+      end
+    end
+  end
+
+  assign ev_et_term = ev_term_q;
 
   // ===========================================================================
   // Input block and idle
@@ -504,6 +554,9 @@ module pz_term_seq
   logic                 frame_kill;
   logic                 eng_abort_q;
   logic    [ SEQ_W-1:0] eng_abort_seq_q;
+  logic                 eng_bypass;
+  logic                 bypass_q;
+  logic                 ev_bypass_q;
   // verilator lint_off UNUSEDSIGNAL
   pz_cfg_t              go_cfg;
   // verilator lint_on UNUSEDSIGNAL
@@ -537,6 +590,10 @@ module pz_term_seq
 
   assign eng_pass = eng_frame.pass;
 
+  // A pass takes its bypass bit here rather than at go, which gains the
+  // L_COMB cycles of the delay for the check result of the pass before.
+  assign eng_bypass = term_q[eng_pass.entry];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_abort_q     <= 1'b0;
@@ -552,6 +609,20 @@ module pz_term_seq
   assign line_end = beat_q == frame_q.beats_m1;
   assign frame_end = line_end && line_q == frame_q.last_line;
   assign frame_kill = eng_abort_q && frame_q.pass.pass == '0 && frame_q.pass.seq == eng_abort_seq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bypass_q    <= 1'b0;
+      ev_bypass_q <= 1'b0;
+    end else begin
+      ev_bypass_q <= eng_go && eng_bypass;
+      if (eng_go) begin
+        bypass_q <= eng_bypass;
+      end
+    end
+  end
+
+  assign ev_et_bypass = ev_bypass_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -584,6 +655,7 @@ module pz_term_seq
     eng_ctx.short_len = frame_q.code.short_len;
     eng_ctx.beats_m1  = frame_q.beats_m1;
     eng_ctx.void_line = line_q < LINE_W'(frame_q.void_lines);
+    eng_ctx.bypass    = bypass_q;
     eng_ctx.patterns  = run_cfg_q.patterns;
     eng_ctx.rule      = run_cfg_q.rule;
     eng_ctx.hi        = run_cfg_q.hi[frame_q.pass.pass];
@@ -610,19 +682,23 @@ module pz_term_seq
   } hold_t;
 
   hold_t [1:0] hold_q;
+  logic  [1:0] hold_bypass_q;
   logic        hold_turn_q;
   logic  [1:0] hold_fire;
   logic  [1:0] hold_kill;
   pass_t       fire_pass;
+  logic        fire_bypass;
 
   always_comb begin
-    fire_pass = '0;
+    fire_pass   = '0;
+    fire_bypass = 1'b0;
     for (int index = 0; index < 2; index++) begin
       hold_kill[index] = eng_abort_q && hold_q[index].pass.pass == '0
           && hold_q[index].pass.seq == eng_abort_seq_q;
       hold_fire[index] = hold_q[index].valid && hold_q[index].count == '0 && !hold_kill[index];
       if (hold_fire[index]) begin
-        fire_pass = hold_q[index].pass;
+        fire_pass   = hold_q[index].pass;
+        fire_bypass = hold_bypass_q[index];
       end
     end
   end
@@ -649,6 +725,14 @@ module pz_term_seq
       if (eng_go) begin
         hold_turn_q <= !hold_turn_q;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_bypass_q <= '0;
+    end else if (eng_go) begin
+      hold_bypass_q[hold_turn_q] <= eng_bypass;
     end
   end
 
@@ -681,6 +765,28 @@ module pz_term_seq
       || (eng_abort_q && eng_abort_seq_q == wr_seq_q);
   assign tp_wr_sob = wr_sob_q && !abort_seq_hit;
   assign tp_wr_seq = wr_seq_q;
+
+  // column passes before the last, decoded, to the pass check
+  logic check_fire;
+
+  assign check_fire = fire_pass.valid && fire_pass.pass[0] && !fire_pass.last && !fire_bypass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      et_first <= 1'b0;
+      et_route <= 1'b0;
+      et_info  <= '0;
+    end else begin
+      et_first <= check_fire;
+      if (fire_pass.valid) begin
+        et_route <= check_fire;
+      end
+      if (check_fire) begin
+        et_info.entry     <= fire_pass.entry;
+        et_info.iteration <= ITER_W'(fire_pass.pass[PASS_W-1:1]) + 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // Transpose read start
@@ -743,6 +849,7 @@ module pz_term_seq
   // verilator lint_off UNUSEDSIGNAL
   entry_t              hand_q;
   // verilator lint_on UNUSEDSIGNAL
+  logic   [ITER_W-1:0] hand_iters_q;
   logic                release_wait_q;
   logic   [TIME_W-1:0] release_end_q;
 
@@ -750,12 +857,14 @@ module pz_term_seq
     if (!rst_n) begin
       desc_valid     <= 1'b0;
       hand_q         <= '0;
+      hand_iters_q   <= '0;
       release_wait_q <= 1'b0;
       release_end_q  <= '0;
     end else begin
       desc_valid <= hand_over;
       if (hand_over) begin
-        hand_q <= entry_q[hand_entry];
+        hand_q       <= entry_q[hand_entry];
+        hand_iters_q <= iters_q[hand_entry];
       end
       if (desc_valid) begin
         release_wait_q <= 1'b1;
@@ -782,6 +891,7 @@ module pz_term_seq
   end
 
   assign desc_due     = hand_q.due;
+  assign desc_iters   = hand_iters_q;
   assign out_released = !release_wait_q;
 
   // ===========================================================================
@@ -861,5 +971,43 @@ module pz_term_seq
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_rd_start |-> ##RD_LAT eng_valid && !eng_from_fmt && eng_sol && eng_beat == '0
       && line_q == '0);
+
+  // A check result is awaited from the first output beat of its pass. It
+  // must arrive before the block's next pass takes its bypass bit, which is
+  // the stopping rule's timing bound.
+  logic [BLOCKS-1:0]             check_wait_q;
+  logic [BLOCKS-1:0][ITER_W-1:0] check_iter_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_wait_q <= '0;
+      check_iter_q <= '0;
+    end else begin
+      if (et_valid) begin
+        check_wait_q[et_result.entry] <= 1'b0;
+      end
+      if (et_first) begin
+        check_wait_q[et_info.entry] <= 1'b1;
+        check_iter_q[et_info.entry] <= et_info.iteration;
+      end
+    end
+  end
+
+  a_et_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_go |-> !check_wait_q[eng_pass.entry]);
+
+  a_et_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      et_valid |-> check_wait_q[et_result.entry]
+      && check_iter_q[et_result.entry] == et_result.iteration);
+
+  // a result names a live, decoding entry at a column pass before the last
+  a_et_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      et_valid |-> entry_q[et_result.entry].valid && !term_q[et_result.entry]
+      && et_result.iteration != '0 && et_result.iteration < run_cfg_q.iterations);
+
+  a_bypass_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_go && eng_bypass |-> eng_pass.pass > 1);
 
 endmodule
