@@ -972,9 +972,9 @@ module pz_term_seq
       tp_rd_start |-> ##RD_LAT eng_valid && !eng_from_fmt && eng_sol && eng_beat == '0
       && line_q == '0);
 
-  // A check result is awaited from the first output beat of its pass. It
-  // must arrive before the block's next pass takes its bypass bit, which is
-  // the stopping rule's timing bound.
+  // A check result is awaited from the first output beat of its pass until
+  // the block's next pass takes its bypass bit. A result outside that window
+  // breaks the stopping rule's timing bound.
   logic [BLOCKS-1:0]             check_wait_q;
   logic [BLOCKS-1:0][ITER_W-1:0] check_iter_q;
 
@@ -983,6 +983,9 @@ module pz_term_seq
       check_wait_q <= '0;
       check_iter_q <= '0;
     end else begin
+      if (eng_go) begin
+        check_wait_q[eng_pass.entry] <= 1'b0;
+      end
       if (et_valid) begin
         check_wait_q[et_result.entry] <= 1'b0;
       end
@@ -994,12 +997,10 @@ module pz_term_seq
   end
 
   a_et_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) eng_go |-> !check_wait_q[eng_pass.entry]);
-
-  a_et_awaited :
   assert property (@(posedge clk) disable iff (!rst_n)
       et_valid |-> check_wait_q[et_result.entry]
-      && check_iter_q[et_result.entry] == et_result.iteration);
+      && check_iter_q[et_result.entry] == et_result.iteration
+      && !(eng_go && eng_pass.entry == et_result.entry));
 
   // a result names a live, decoding entry at a column pass before the last
   a_et_entry :

@@ -17,6 +17,7 @@ module term_seq_bench
   localparam int L_COMB = comb_lat(N_MAX);
   localparam int RD_LAT = tp_rd_lat(N_MAX);
   localparam int HALF = 5;
+  localparam int CHK_LAT = 3;  // pass check, last beat to result
 
   logic                   clk = 1'b0;
   logic                   rst_n = 1'b0;
@@ -51,6 +52,15 @@ module term_seq_bench
   blk_desc_t              desc;
   logic      [TIME_W-1:0] desc_due;
   logic                   out_released;
+  logic      [ITER_W-1:0] desc_iters;
+  logic                   et_first;
+  logic                   et_route;
+  et_info_t               et_info;
+  logic                   et_valid = 1'b0;
+  logic                   et_pass = 1'b0;
+  et_info_t               et_result = '0;
+  logic                   ev_et_term;
+  logic                   ev_et_bypass;
 
   always #HALF clk = ~clk;
 
@@ -112,8 +122,137 @@ module term_seq_bench
       .desc_valid   (desc_valid),
       .desc         (desc),
       .desc_due     (desc_due),
-      .out_released (out_released)
+      .desc_iters   (desc_iters),
+      .out_released (out_released),
+      .et_first     (et_first),
+      .et_route     (et_route),
+      .et_info      (et_info),
+      .et_valid     (et_valid),
+      .et_pass      (et_pass),
+      .et_result    (et_result),
+      .ev_et_term   (ev_et_term),
+      .ev_et_bypass (ev_et_bypass)
   );
+
+  // ===========================================================================
+  // Reference copy without check results
+  // ===========================================================================
+
+  typedef struct packed {
+    logic              slot_open;
+    logic              drained;
+    logic              eng_valid;
+    logic              eng_sol;
+    logic              eng_eol;
+    logic [BEAT_W-1:0] eng_beat;
+    eng_ctx_t          eng_ctx;
+    logic              eng_from_fmt;
+    logic              out_to_stage;
+    logic              tp_wr_sob;
+    logic [BEAT_W-1:0] tp_wr_bw_m1;
+    logic [BEAT_W-1:0] tp_wr_rb_m1;
+    logic [SEQ_W-1:0]  tp_wr_seq;
+    logic              tp_rd_start;
+    logic [TIME_W-1:0] tp_rd_w0;
+    logic [BEAT_W-1:0] tp_rd_bw_m1;
+    logic [BEAT_W-1:0] tp_rd_rb_m1;
+    logic              desc_valid;
+    blk_desc_t         desc;
+    logic [TIME_W-1:0] desc_due;
+    logic              out_released;
+  } sched_t;
+
+  sched_t sched;
+  sched_t ref_sched;
+
+  assign sched = '{
+          slot_open: slot_open,
+          drained: drained,
+          eng_valid: eng_valid,
+          eng_sol: eng_sol,
+          eng_eol: eng_eol,
+          eng_beat: eng_beat,
+          eng_ctx: eng_ctx,
+          eng_from_fmt: eng_from_fmt,
+          out_to_stage: out_to_stage,
+          tp_wr_sob: tp_wr_sob,
+          tp_wr_bw_m1: tp_wr_bw_m1,
+          tp_wr_rb_m1: tp_wr_rb_m1,
+          tp_wr_seq: tp_wr_seq,
+          tp_rd_start: tp_rd_start,
+          tp_rd_w0: tp_rd_w0,
+          tp_rd_bw_m1: tp_rd_bw_m1,
+          tp_rd_rb_m1: tp_rd_rb_m1,
+          desc_valid: desc_valid,
+          desc: desc,
+          desc_due: desc_due,
+          out_released: out_released
+      };
+
+  pz_term_seq #(
+      .N_MAX (N_MAX),
+      .RD_LAT(RD_LAT)
+  ) ref_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .blk_start    (blk_start),
+      .blk_seq      (blk_seq),
+      .blk_tag      (TAG_W'(blk_seq)),
+      .blk_cfg      (blk_cfg),
+      .blk_cfg_index('0),
+      .blk_due_valid(blk_due_valid),
+      .blk_due      (now + TIME_W'(100000)),
+      .blk_done     (blk_done),
+      .blk_done_comb(comb_of(blk_seq)),
+      .blk_abort    (blk_abort),
+      .abort_seq    (blk_seq),
+      .eng_abort    (abort_delay[L_COMB-1]),
+      .eng_abort_seq(abort_seq_delay[L_COMB-1]),
+      .commit_wait  (1'b0),
+      .out_idle     (1'b1),
+      .slot_open    (ref_sched.slot_open),
+      .drained      (ref_sched.drained),
+      .eng_valid    (ref_sched.eng_valid),
+      .eng_sol      (ref_sched.eng_sol),
+      .eng_eol      (ref_sched.eng_eol),
+      .eng_beat     (ref_sched.eng_beat),
+      .eng_ctx      (ref_sched.eng_ctx),
+      .eng_from_fmt (ref_sched.eng_from_fmt),
+      .out_to_stage (ref_sched.out_to_stage),
+      .tp_wr_sob    (ref_sched.tp_wr_sob),
+      .tp_wr_bw_m1  (ref_sched.tp_wr_bw_m1),
+      .tp_wr_rb_m1  (ref_sched.tp_wr_rb_m1),
+      .tp_wr_seq    (ref_sched.tp_wr_seq),
+      .tp_rd_start  (ref_sched.tp_rd_start),
+      .tp_rd_w0     (ref_sched.tp_rd_w0),
+      .tp_rd_bw_m1  (ref_sched.tp_rd_bw_m1),
+      .tp_rd_rb_m1  (ref_sched.tp_rd_rb_m1),
+      .desc_valid   (ref_sched.desc_valid),
+      .desc         (ref_sched.desc),
+      .desc_due     (ref_sched.desc_due),
+      .desc_iters   (),
+      .out_released (ref_sched.out_released),
+      .et_first     (),
+      .et_route     (),
+      .et_info      (),
+      .et_valid     (1'b0),
+      .et_pass      (1'b0),
+      .et_result    ('0),
+      .ev_et_term   (),
+      .ev_et_bypass ()
+  );
+
+  // the schedule with the bypass bit left out
+  function automatic sched_t schedule(sched_t outputs);
+    sched_t result;
+    result                = outputs;
+    result.eng_ctx.bypass = 1'b0;
+    return result;
+  endfunction
+
+  a_same_schedule :
+  assert property (@(posedge clk) disable iff (!rst_n) schedule(sched) == schedule(ref_sched));
 
   // ===========================================================================
   // Expected events
@@ -133,9 +272,34 @@ module term_seq_bench
     code_cfg_t         code;
     logic [BEAT_W-1:0] beats_m1;
     logic              void_line;
+    logic              bypass;
   } beat_ctx_t;
 
   beat_ctx_t want_ctx[int];
+
+  // Early termination. Each block's decisions pass the check from its own
+  // iteration on, drawn at its start, and never when that is I.
+  typedef struct {
+    logic [SEQ_W-1:0]  seq;
+    logic [ITER_W-1:0] iteration;
+  } check_pass_t;
+
+  typedef struct {
+    et_info_t info;
+    logic     pass;
+  } result_t;
+
+  int          converge    [logic [SEQ_W-1:0]];
+  int          want_iters  [logic [SEQ_W-1:0]];
+  et_info_t    entry_of    [logic [SEQ_W-1:0]];
+  check_pass_t want_first  [int];
+  bit          want_route  [int];
+  bit          out_beat    [int];  // engine output beat, and its last pass flag
+  bit          want_bypass [int];
+  bit          want_term   [int];
+  result_t     results     [int];
+  int          terminated;
+  int          bypassed;
 
   task automatic check(bit ok, string what);
     checks++;
@@ -155,25 +319,113 @@ module term_seq_bench
     return 1'b0;
   endfunction
 
-  // schedule of a block accepted at t0 (section 13.2), rows on even passes
+  // schedule of a block accepted at t0 (section 13.2), rows on even passes,
+  // and the passes that early termination checks or bypasses (section 18)
   task automatic expect_block(int t0, logic [SEQ_W-1:0] seq);
+    int iterations = passes / 2;
+    int stop = 0;
+    converge[seq] = $urandom_range(iterations, 1);
+    for (int i = 1; i < iterations; i++) begin
+      if (stop == 0 && blk_cfg.et_enable && i >= int'(blk_cfg.et_min) && i >= converge[seq]) begin
+        stop = i;
+      end
+    end
+    want_iters[seq] = stop == 0 ? iterations : stop;
+    entry_of.delete(seq);
     for (int pass = 0; pass < passes; pass++) begin
       int s_p = t0 + FMT_LAT + L_COMB + pass * interleave * block_time;
       int beats = 1 << (pass % 2 == 0 ? blk_cfg.row.code : blk_cfg.col.code);
       int voids = (pass % 2 == 0 ? int'(blk_cfg.col.short_len) : int'(blk_cfg.row.short_len)) % 32;
+      bit bypass = stop != 0 && pass >= 2 * stop;
+      bit checked = pass % 2 == 1 && pass < passes - 1 && !bypass;
       if (pass > 0) want_rd.push_back(s_p - RD_LAT);
       if (pass < passes - 1) want_wr.push_back(s_p + L_ENG);
       else want_desc.push_back(s_p + L_ENG);
+      if (checked) want_first[s_p+L_ENG] = '{seq: seq, iteration: ITER_W'((pass + 1) / 2)};
+      if (bypass) want_bypass[s_p] = 1'b1;
+      if (stop != 0 && pass == 2 * stop - 1) want_term[s_p+L_ENG+block_time+CHK_LAT] = 1'b1;
       for (int q = 0; q < block_time; q++) begin
         want_ctx[s_p+q] = '{
             seq: seq,
             code: pass % 2 == 0 ? blk_cfg.row : blk_cfg.col,
             beats_m1: BEAT_W'(beats - 1),
-            void_line: q / beats < voids
+            void_line: q / beats < voids,
+            bypass: bypass
         };
+        out_beat[s_p+L_ENG+q] = pass == passes - 1;
+        if (checked) want_route[s_p+L_ENG+q] = 1'b1;
       end
     end
   endtask
+
+  // The second final check sees a pass's T output beats from its first, and
+  // gives its result CHK_LAT cycles after the last.
+  always @(negedge clk) begin
+    et_valid  <= 1'b0;
+    et_pass   <= 1'b0;
+    et_result <= '0;
+    if (rst_n && results.exists(int'(now))) begin
+      et_valid  <= 1'b1;
+      et_pass   <= results[int'(now)].pass;
+      et_result <= results[int'(now)].info;
+      results.delete(int'(now));
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (et_first || want_first.exists(int'(now))) begin
+        check(et_first && want_first.exists(int'(now)), $sformatf(
+              "pass check start at %0d: %0b, expected %0b", now, et_first,
+              want_first.exists(int'(now))));
+      end
+      if (et_first && want_first.exists(int'(now))) begin
+        automatic check_pass_t want = want_first[int'(now)];
+        check(et_info.iteration == want.iteration, $sformatf(
+              "pass check of seq %0d at %0d names iteration %0d, expected %0d", want.seq, now,
+              et_info.iteration, want.iteration));
+        if (entry_of.exists(want.seq)) begin
+          check(et_info.entry == entry_of[want.seq].entry, $sformatf(
+                "seq %0d moved from entry %0d to %0d", want.seq, entry_of[want.seq].entry,
+                et_info.entry));
+        end
+        entry_of[want.seq] = et_info;
+        results[int'(now)+block_time-1+CHK_LAT] = '{
+            info: et_info,
+            pass: int'(want.iteration) >= converge[want.seq]
+        };
+        want_first.delete(int'(now));
+      end
+      if (out_beat.exists(int'(now))) begin
+        check(et_route == want_route.exists(int'(now)) && out_to_stage == out_beat[int'(now)],
+              $sformatf("output beat at %0d: route %0b to stage %0b, expected %0b and %0b", now,
+                        et_route, out_to_stage, want_route.exists(int'(now)), out_beat[int'(now)]));
+        out_beat.delete(int'(now));
+        want_route.delete(int'(now));
+      end
+      if (ev_et_bypass || want_bypass.exists(int'(now))) begin
+        check(ev_et_bypass && want_bypass.exists(int'(now)), $sformatf(
+              "bypass event at %0d: %0b, expected %0b", now, ev_et_bypass,
+              want_bypass.exists(int'(now))));
+        bypassed += int'(ev_et_bypass);
+        want_bypass.delete(int'(now));
+      end
+      if (ev_et_term || want_term.exists(int'(now))) begin
+        check(ev_et_term && want_term.exists(int'(now)), $sformatf(
+              "termination event at %0d: %0b, expected %0b", now, ev_et_term,
+              want_term.exists(int'(now))));
+        terminated += int'(ev_et_term);
+        want_term.delete(int'(now));
+      end
+      if (desc_valid) begin
+        check(desc_iters == ITER_W'(want_iters[desc.seq]), $sformatf(
+              "descriptor of seq %0d ran %0d iterations, expected %0d", desc.seq, desc_iters,
+              want_iters[desc.seq]));
+      end
+      check(schedule(sched) == schedule(ref_sched), $sformatf(
+            "schedule at %0d differs from the copy without check results", now));
+    end
+  end
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -197,7 +449,8 @@ module term_seq_bench
         check(
             eng_valid && eng_ctx.seq == want.seq && eng_ctx.t_m1 == want.code.t_m1
               && eng_ctx.code == want.code.code && eng_ctx.short_len == want.code.short_len
-              && eng_ctx.beats_m1 == want.beats_m1 && eng_ctx.void_line == want.void_line,
+              && eng_ctx.beats_m1 == want.beats_m1 && eng_ctx.void_line == want.void_line
+              && eng_ctx.bypass == want.bypass,
             $sformatf(
             "engine beat at %0d: context %p, expected seq %0d code %p",
             now,
@@ -232,12 +485,16 @@ module term_seq_bench
   // ===========================================================================
 
   task automatic run(code_t code, int iterations, int blocks, logic row_t_m1 = 1'b0,
-                     logic col_t_m1 = 1'b0);
+                     logic col_t_m1 = 1'b0, logic et_enable = 1'b0, int et_min = 1);
     int sent = 0;
+    int was_terminated = terminated;
+    int was_bypassed = bypassed;
     blk_cfg = CFG_RESET;
     blk_cfg.row = pick(code, row_t_m1);
     blk_cfg.col = pick(code, col_t_m1);
     blk_cfg.iterations = ITER_W'(iterations);
+    blk_cfg.et_enable = et_enable;
+    blk_cfg.et_min = ITER_W'(et_min);
     block_time = 32 * (1 << code) * (1 << code);
     interleave = block_time == 32 ? 3 : 2;
     passes = 2 * iterations;
@@ -267,10 +524,16 @@ module term_seq_bench
     check(
         want_rd.size() == 0 && want_wr.size() == 0 && want_desc.size() == 0 && want_ctx.size() == 0,
         "events left over");
+    check(want_first.size() == 0 && want_route.size() == 0 && out_beat.size() == 0
+          && want_bypass.size() == 0 && want_term.size() == 0 && results.size() == 0,
+          "termination events left over");
     check(drained, "not drained at the end");
     check(starts.size() == blocks, "blocks not all started");
     $display("N_MAX=%0d run code %0d I=%0d: %0d blocks started at %p, now %0d", N_MAX, code,
              iterations, starts.size(), starts, now);
+    $display("N_MAX=%0d run code %0d I=%0d ET %0b min %0d: %0d terminated, %0d bypass passes",
+             N_MAX, code, iterations, et_enable, et_min, terminated - was_terminated,
+             bypassed - was_bypassed);
     for (int i = 1; i < starts.size(); i++) begin
       if (i % interleave != 0) begin
         check(starts[i] - starts[i-1] == block_time, $sformatf(
@@ -300,7 +563,8 @@ module term_seq_bench
           seq: blk_seq,
           code: blk_cfg.row,
           beats_m1: '0,
-          void_line: q < int'(blk_cfg.col.short_len) % 32
+          void_line: q < int'(blk_cfg.col.short_len) % 32,
+          bypass: 1'b0
       };
     end
     @(negedge clk);
@@ -318,9 +582,11 @@ module term_seq_bench
   endtask
 
   initial begin
-    done    = 1'b0;
-    checks  = 0;
-    errors  = 0;
+    done       = 1'b0;
+    checks     = 0;
+    errors     = 0;
+    terminated = 0;
+    bypassed   = 0;
     blk_cfg = CFG_RESET;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -336,6 +602,21 @@ module term_seq_bench
     end
     run_abort();
     run(CODE_32, 1, 4);
+
+    // early termination on and off, ET_MIN below and above the convergence
+    run(CODE_32, 2, 7, 1'b1, 1'b1, 1'b1, 1);
+    run(CODE_32, 3, 6, 1'b0, 1'b0, 1'b1, 2);
+    run(CODE_32, 8, 4, 1'b0, 1'b1, 1'b1, 1);
+    run(CODE_32, 8, 4, 1'b1, 1'b0, 1'b1, 5);
+    run(CODE_32, 3, 5, 1'b0, 1'b0, 1'b0, 1);
+    if (N_MAX >= 64) begin
+      run(CODE_64, 3, 5, 1'b0, 1'b0, 1'b1, 1);
+      run(CODE_64, 8, 3, 1'b1, 1'b1, 1'b1, 3);
+    end
+    if (N_MAX >= 256) begin
+      run(CODE_256, 2, 3, 1'b1, 1'b1, 1'b1, 1);
+    end
+    check(terminated > 0 && bypassed > 0, "no block terminated");
     done = 1'b1;
   end
 
