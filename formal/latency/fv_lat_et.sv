@@ -176,6 +176,7 @@ module fv_lat_et
 
   sched_t               sched_a;
   sched_t               sched_b;
+  logic                 terminated_b;
   logic   [STATE_W-1:0] state_a;
   logic   [STATE_W-1:0] state_b;
   pz_cfg_t              run_cfg_q_a;
@@ -285,7 +286,7 @@ module fv_lat_et
       .et_valid     (et_valid),
       .et_pass      (et_pass),
       .et_result    (et_result),
-      .ev_et_term   (),
+      .ev_et_term   (terminated_b),
       .ev_et_bypass (),
       .sched_state  (state_b),
       .run_cfg_q    (run_cfg_q_b),
@@ -350,5 +351,9 @@ module fv_lat_et
   // the configurations the harness gives the copies
   i_state :
   assert property (@(posedge clk) !rst_n || same_state);
+
+  // copy B terminates a block
+  c_terminated :
+  cover property (@(posedge clk) rst_n && terminated_b);
 
 endmodule

@@ -14,9 +14,15 @@
 # script gathers those registers into one wire, in six groups whose widths
 # hold at this size only, and a wrong width stops the script.
 
+[tasks]
+prove
+reach
+
 [options]
-mode prove
-depth 2
+prove: mode prove
+prove: depth 2
+reach: mode cover
+reach: depth 8
 timeout 600
 
 [engines]
