@@ -165,6 +165,8 @@ module pz_link_top
       .comb_held     (comb_held),
       .ev_comb_missed(comb_missed),
       .ev_not_kept   (comb_not_kept),
+      .ev_et_term    (1'b0),
+      .ev_et_bypass  (1'b0),
       .comb_rel_valid(comb_rel_valid),
       .comb_rel_mask (comb_rel_mask),
       .irq           (irq)

@@ -71,6 +71,13 @@ module pz_regs
     input  logic          ev_comb_missed,
     input  logic          ev_not_kept,
 
+    // early termination
+    // The link build has no early termination, so it leaves these unread.
+    // verilator lint_off UNUSEDSIGNAL
+    input logic ev_et_term,
+    input logic ev_et_bypass,
+    // verilator lint_on UNUSEDSIGNAL
+
     output logic irq
 );
 
@@ -103,6 +110,8 @@ module pz_regs
   localparam logic [ADDR_W-1:0] ADDR_COMB_RELEASE = 12'h0C4;
   localparam logic [ADDR_W-1:0] ADDR_COMB_MISSES = 12'h0C8;
   localparam logic [ADDR_W-1:0] ADDR_NOT_KEPT = 12'h0CC;
+  localparam logic [ADDR_W-1:0] ADDR_ET_BLOCKS = 12'h0D0;
+  localparam logic [ADDR_W-1:0] ADDR_ET_BYPASSES = 12'h0D4;
 
   localparam int HI_SEL_W = $clog2(HI_MAX);
   localparam int HI_BASE_LSB = 2 + HI_SEL_W;
@@ -110,6 +119,9 @@ module pz_regs
   // the encoder registers exist in the link build only
   localparam int BUILD_LINK = 1;
   localparam logic HAS_ENC = BUILD == BUILD_LINK;
+
+  // early termination exists in the terminal build only
+  localparam logic HAS_ET = BUILD != BUILD_LINK;
 
   // The terminal build keeps the link build's full-size figure for TOTAL.
   localparam int TOTAL_RESET = BUILD == BUILD_LINK ? link_latency(N_MAX) : link_latency();
@@ -145,7 +157,9 @@ module pz_regs
   localparam int CNT_ENC_DISCARDS = 6;
   localparam int CNT_COMB_MISSES = 7;
   localparam int CNT_NOT_KEPT = 8;
-  localparam int COUNTERS = 9;
+  localparam int CNT_ET_BLOCKS = 9;
+  localparam int CNT_ET_BYPASSES = 10;
+  localparam int COUNTERS = 11;
 
   localparam logic [DATA_W-1:0] COUNT_MAX = '1;
 
@@ -173,16 +187,19 @@ module pz_regs
     return field;
   endfunction
 
+  // the link build reads the early termination fields as zero
   function automatic logic [DATA_W-1:0] decode_word(
       pat_t patterns, rule_t rule, comb_rule_t comb_rule, logic [ITER_W-1:0] iterations,
-      logic const_delay);
+      logic const_delay, logic et_enable, logic [ITER_W-1:0] et_min);
     logic [DATA_W-1:0] word;
-    word       = '0;
-    word[1:0]  = patterns;
-    word[4]    = rule;
-    word[5]    = comb_rule;
-    word[11:8] = iterations;
-    word[16]   = const_delay;
+    word        = '0;
+    word[1:0]   = patterns;
+    word[4]     = rule;
+    word[5]     = comb_rule;
+    word[11:8]  = iterations;
+    word[16]    = const_delay;
+    word[20]    = et_enable && HAS_ET;
+    word[27:24] = HAS_ET ? et_min : '0;
     return word;
   endfunction
 
@@ -216,6 +233,7 @@ module pz_regs
   pz_cfg_t shadow_q;
   logic [IRQS-1:0] irq_enable_q;
   logic iterations_ok;
+  logic et_ok;
   logic dec_ok;
   logic enc_ok;
 
@@ -223,11 +241,14 @@ module pz_regs
   assign iterations_ok = HAS_ENC || (shadow_q.iterations != '0
       && shadow_q.iterations <= ITER_W'(ITER_MAX));
 
+  assign et_ok = !HAS_ET || !shadow_q.et_enable || (shadow_q.et_min != '0
+      && shadow_q.et_min <= ITER_W'(ITER_MAX));
+
   assign dec_ok = code_ok(
       shadow_q.row
   ) && code_ok(
       shadow_q.col
-  ) && shadow_q.patterns != 2'd3 && iterations_ok && lat_chk_ok;
+  ) && shadow_q.patterns != 2'd3 && iterations_ok && et_ok && lat_chk_ok;
   assign enc_ok = code_ok(shadow_q.enc_row) && code_ok(shadow_q.enc_col);
 
   // ===========================================================================
@@ -321,6 +342,8 @@ module pz_regs
     target.count[CNT_ENC_DISCARDS] = paddr == ADDR_ENC_DISCARDS;
     target.count[CNT_COMB_MISSES]  = paddr == ADDR_COMB_MISSES;
     target.count[CNT_NOT_KEPT]     = paddr == ADDR_NOT_KEPT;
+    target.count[CNT_ET_BLOCKS]    = paddr == ADDR_ET_BLOCKS && HAS_ET;
+    target.count[CNT_ET_BYPASSES]  = paddr == ADDR_ET_BYPASSES && HAS_ET;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -366,6 +389,10 @@ module pz_regs
         shadow_q.comb_rule   <= comb_rule_t'(write_word[5]);
         shadow_q.iterations  <= write_word[11:8];
         shadow_q.const_delay <= write_word[16];
+        if (HAS_ET) begin
+          shadow_q.et_enable <= write_word[20];
+          shadow_q.et_min    <= write_word[27:24];
+        end
       end
       if (written.total) begin
         shadow_q.total <= write_word[TOTAL_W-1:0];
@@ -470,6 +497,8 @@ module pz_regs
   assign count_event[CNT_ENC_DISCARDS] = enc_discard && HAS_ENC;
   assign count_event[CNT_COMB_MISSES] = ev_comb_missed;
   assign count_event[CNT_NOT_KEPT] = ev_not_kept;
+  assign count_event[CNT_ET_BLOCKS] = ev_et_term && HAS_ET;
+  assign count_event[CNT_ET_BYPASSES] = ev_et_bypass && HAS_ET;
 
   assign count_clear = written.count;
 
@@ -623,7 +652,9 @@ module pz_regs
         shadow_q.rule,
         shadow_q.comb_rule,
         shadow_q.iterations,
-        shadow_q.const_delay
+        shadow_q.const_delay,
+        shadow_q.et_enable,
+        shadow_q.et_min
       );
       ADDR_TOTAL: read_data = DATA_W'(shadow_q.total);
       ADDR_ENC_CODE: begin
@@ -651,6 +682,14 @@ module pz_regs
       ADDR_COMB_RELEASE: read_data = '0;
       ADDR_COMB_MISSES: read_data = count_q[CNT_COMB_MISSES];
       ADDR_NOT_KEPT: read_data = count_q[CNT_NOT_KEPT];
+      ADDR_ET_BLOCKS: begin
+        read_hit  = HAS_ET;
+        read_data = HAS_ET ? count_q[CNT_ET_BLOCKS] : '0;
+      end
+      ADDR_ET_BYPASSES: begin
+        read_hit  = HAS_ET;
+        read_data = HAS_ET ? count_q[CNT_ET_BYPASSES] : '0;
+      end
       default: begin
         read_hit  = hi_hit;
         read_data = hi_hit ? hi_word(shadow_q.hi[hi_sel]) : '0;
@@ -767,6 +806,50 @@ module pz_regs
     a_count_saturates :
     assert property (@(posedge clk) disable iff (!rst_n)
         count_q[i] == COUNT_MAX && !count_clear[i] |=> count_q[i] == COUNT_MAX);
+  end
+
+  // early termination fields and counters
+  function automatic logic et_fields_ok(logic et_enable, logic [ITER_W-1:0] et_min);
+    return !et_enable || (et_min != '0 && et_min <= ITER_W'(ITER_MAX));
+  endfunction
+
+  a_et_cfg_blk_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      et_fields_ok(cfg_blk.et_enable, cfg_blk.et_min)
+      && et_fields_ok(active_q.et_enable, active_q.et_min));
+
+  a_et_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && HAS_ET && !et_fields_ok(shadow_q.et_enable, shadow_q.et_min)
+      |-> cfg_error && !commit_ok);
+
+  for (genvar i = CNT_ET_BLOCKS; i <= CNT_ET_BYPASSES; i++) begin : g_et_count_assert
+    logic [DATA_W-1:0] count;
+    logic              event_in;
+    logic              clear;
+
+    assign count    = count_q[i];
+    assign event_in = count_event[i];
+    assign clear    = count_clear[i];
+
+    a_et_count_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !clear && count != COUNT_MAX |=> count == $past(count) + DATA_W'($past(event_in)));
+
+    a_et_count_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        clear |=> count == DATA_W'($past(event_in)));
+  end
+
+  if (!HAS_ET) begin : g_no_et
+    a_et_fields_fixed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shadow_q.et_enable == RESET_CFG.et_enable && shadow_q.et_min == RESET_CFG.et_min
+        && cfg_blk.et_enable == RESET_CFG.et_enable && cfg_blk.et_min == RESET_CFG.et_min);
+
+    a_et_counters_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count_q[CNT_ET_BLOCKS] == '0 && count_q[CNT_ET_BYPASSES] == '0);
   end
 
   // pprot and the data bits that no register holds are ignored

@@ -290,4 +290,18 @@ module pz_regs_cfg
       !enc_blk_start |=> active_q.enc_row == $past(active_q.enc_row)
                          && active_q.enc_col == $past(active_q.enc_col));
 
+  // early termination fields move with the other decoder fields, and stay
+  // at their reset values in the link build
+  a_et_apply_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !apply |=> active_q.et_enable == $past(active_q.et_enable)
+                 && active_q.et_min == $past(active_q.et_min));
+
+  if (BUILD == BUILD_LINK) begin : g_link_et
+    a_et_link_reset :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pending_q.et_enable == RESET_CFG.et_enable && pending_q.et_min == RESET_CFG.et_min
+        && active_q.et_enable == RESET_CFG.et_enable && active_q.et_min == RESET_CFG.et_min);
+  end
+
 endmodule
