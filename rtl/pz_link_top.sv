@@ -500,6 +500,7 @@ module pz_link_top
       .desc_valid   (out_desc_valid),
       .desc         (out_desc),
       .due          (out_due),
+      .desc_iters   (ITER_W'(LINK_ITER)),
       .comb_taken   (comb_taken),
       .comb_index   (comb_index),
       .chk_valid    (chk_valid),

@@ -9,7 +9,7 @@ module pz_out_release
     parameter  int BEATS      = LINK_OUT_BEATS,
     parameter  int BLOCKS     = LINK_OUT_BLOCKS,
     parameter  int MACRO_BITS = 4096,
-    localparam int HEADER_W   = $bits(status_t) + TAG_W
+    localparam int HEADER_W   = $bits(status_t) + TAG_W + ITER_W
 ) (
     input logic clk,
     // Assertions are disabled on rst_n, which lint counts as a synchronous use.
@@ -24,6 +24,7 @@ module pz_out_release
     input logic    [TIME_W-1:0] blk_due,
     input status_t              blk_status,
     input logic    [ TAG_W-1:0] blk_tag,
+    input logic    [ITER_W-1:0] blk_iters,
 
     // packed beats
     input logic                         beat_valid,
@@ -76,6 +77,7 @@ module pz_out_release
     logic [TIME_W-1:0] due;
     status_t           status;
     logic [TAG_W-1:0]  tag;
+    logic [ITER_W-1:0] iters;
   } blk_t;
 
   typedef enum logic [1:0] {
@@ -130,7 +132,7 @@ module pz_out_release
       .clk       (clk),
       .rst_n     (rst_n),
       .push      (blk_valid),
-      .push_data (blk_t'{due: blk_due, status: blk_status, tag: blk_tag}),
+      .push_data (blk_t'{due: blk_due, status: blk_status, tag: blk_tag, iters: blk_iters}),
       .full      (queue_full),
       .head_valid(blk_head_valid),
       .head_data (blk_head),
@@ -177,7 +179,7 @@ module pz_out_release
   assign out_last = buffer_head.last;
   assign out_mark_tail = state == REL_STREAM && buffer_valid && cut;
   assign header_push = start && !cut;
-  assign header = {blk_head.tag, blk_head.status};
+  assign header = {blk_head.iters, blk_head.tag, blk_head.status};
   assign released = buffer_pop && buffer_head.last;
 
   // The report is combinational with the start, so the combining buffer

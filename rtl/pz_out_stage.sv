@@ -34,6 +34,7 @@ module pz_out_stage
     input blk_desc_t              desc,
     // verilator lint_on UNUSEDSIGNAL
     input logic      [TIME_W-1:0] due,
+    input logic      [ITER_W-1:0] desc_iters,
 
     // combining buffer taken for the block, with desc_valid
     input logic                  comb_taken,
@@ -71,13 +72,18 @@ module pz_out_stage
   // Types
   // ===========================================================================
 
-  localparam int HEADER_W = $bits(status_t) + TAG_W;
+  // The header queue holds the iterations above the status and tag, and
+  // m_axis_tuser places them above the truncated bit.
+  localparam int STATUS_TAG_W = $bits(status_t) + TAG_W;
+  localparam int HEADER_W = STATUS_TAG_W + ITER_W;
+  localparam int TRUNCATED_BIT = STATUS_TAG_W;
   localparam int TP_ADDR_W = $clog2(tp_depth(N_MAX));
   localparam int BEAT_HALVES = 2;
 
   typedef struct packed {
     logic [TIME_W-1:0]      due;
     logic [TAG_W-1:0]       tag;
+    logic [ITER_W-1:0]      iters;
     logic [CFG_INDEX_W-1:0] cfg_index;
     blk_comb_t              comb;
     logic                   taken;
@@ -91,6 +97,7 @@ module pz_out_stage
   assign info = '{
           due: due,
           tag: desc.tag,
+          iters: desc_iters,
           cfg_index: desc.cfg.cfg_index,
           comb: desc.comb,
           taken: comb_taken,
@@ -280,6 +287,7 @@ module pz_out_stage
       .blk_due      (result_info.due),
       .blk_status   (result_status),
       .blk_tag      (result_info.tag),
+      .blk_iters    (result_info.iters),
       .beat_valid   (beat_valid),
       .beat_data    (beat_data),
       .beat_soft    (beat_soft),
@@ -356,7 +364,11 @@ module pz_out_stage
 
   assign out_pop      = m_axis_tvalid && m_axis_tready;
   assign m_axis_tsoft = head_soft;
-  assign m_axis_tuser = {head_truncated, head_first ? header_head : '0};
+  assign m_axis_tuser = {
+    head_first ? header_head[HEADER_W-1:STATUS_TAG_W] : '0,
+    head_truncated,
+    head_first ? header_head[STATUS_TAG_W-1:0] : '0
+  };
 
   // ===========================================================================
   // Held blocks
@@ -391,6 +403,11 @@ module pz_out_stage
 
   a_desc_with_beat :
   assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> in_valid);
+
+  // a block runs 1 to 8 iterations
+  a_iters_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid |-> desc_iters != '0 && desc_iters <= ITER_W'(8));
 
   // a buffer is taken only for a block that asked to be kept
   a_taken_with_keep :
@@ -432,11 +449,12 @@ module pz_out_stage
 
   a_truncated_on_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && m_axis_tuser[M_USER_W-1] |-> m_axis_tlast);
+      m_axis_tvalid && m_axis_tuser[TRUNCATED_BIT] |-> m_axis_tlast);
 
   a_user_zero_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && !head_first |-> m_axis_tuser[HEADER_W-1:0] == '0);
+      m_axis_tvalid && !head_first |-> m_axis_tuser[STATUS_TAG_W-1:0] == '0
+          && m_axis_tuser[M_USER_W-1:TRUNCATED_BIT+1] == '0);
 
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n) released |-> held != '0);

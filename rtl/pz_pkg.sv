@@ -399,7 +399,7 @@ package pz_pkg;
     logic                   pass;        // [0]
   } status_t;
 
-  localparam int M_USER_W = 97;          // status, tag, truncated
+  localparam int M_USER_W = 101;         // status, tag, truncated, iterations
   localparam int M_SOFT_W = LANES * SOFT_W;  // soft field i of data bit i
 
   // ===========================================================================
