@@ -823,23 +823,28 @@ module pz_regs
       commit && HAS_ET && !et_fields_ok(shadow_q.et_enable, shadow_q.et_min)
       |-> cfg_error && !commit_ok);
 
+  // Each count is checked against a flop of its own, because the lint
+  // simulator refuses $past of an element of the unpacked counter array and
+  // samples a wire copy of it late. Synthesis leaves the flops out.
+`ifndef SYNTHESIS
   for (genvar i = CNT_ET_BLOCKS; i <= CNT_ET_BYPASSES; i++) begin : g_et_count_assert
-    logic [DATA_W-1:0] count;
-    logic              event_in;
-    logic              clear;
+    logic              tracked_q;
+    logic [DATA_W-1:0] expected_q;
 
-    assign count    = count_q[i];
-    assign event_in = count_event[i];
-    assign clear    = count_clear[i];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tracked_q  <= 1'b0;
+        expected_q <= '0;
+      end else begin
+        tracked_q  <= count_q[i] != COUNT_MAX || count_clear[i];
+        expected_q <= (count_clear[i] ? '0 : count_q[i]) + DATA_W'(count_event[i]);
+      end
+    end
 
     a_et_count_step :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !clear && count != COUNT_MAX |=> count == $past(count) + DATA_W'($past(event_in)));
-
-    a_et_count_clear :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        clear |=> count == DATA_W'($past(event_in)));
+    assert property (@(posedge clk) disable iff (!rst_n) tracked_q |-> count_q[i] == expected_q);
   end
+`endif
 
   if (!HAS_ET) begin : g_no_et
     a_et_fields_fixed :

@@ -73,15 +73,19 @@ module tb_regs #(
   localparam logic [11:0] COMB_RELEASE = 12'h0C4;
   localparam logic [11:0] COMB_MISSES = 12'h0C8;
   localparam logic [11:0] NOT_KEPT = 12'h0CC;
+  localparam logic [11:0] ET_BLOCKS = 12'h0D0;
+  localparam logic [11:0] ET_BYPASSES = 12'h0D4;
 
   localparam logic [31:0] CODE_MASK = 32'hFF07_FF07;
-  localparam logic [31:0] DECODE_MASK = 32'h0001_0F33;
+  localparam logic [31:0] DECODE_MASK = LINK ? 32'h0001_0F33 : 32'h0F11_0F33;
+  localparam logic [31:0] DECODE_RESET = LINK ? 32'h0000_0402 : 32'h0100_0402;
   localparam logic [31:0] TOTAL_MASK = 32'h000F_FFFF;
   localparam logic [31:0] HI_MASK = 32'h003F_3F1F;
   localparam logic [31:0] IRQ_MASK = LINK ? 32'h0000_07FF : 32'h0000_063F;
 
-  // the encoder counters come last, so the terminal build checks a prefix
-  localparam logic [11:0] COUNTER_ADDR[9] = '{
+  // the encoder counters exist in the link build only, the early
+  // termination counters in the terminal build only
+  localparam logic [11:0] COUNTER_ADDR[11] = '{
       BLOCKS,
       ABORTS,
       OVERRUNS,
@@ -90,9 +94,10 @@ module tb_regs #(
       COMB_MISSES,
       NOT_KEPT,
       ENC_BLOCKS,
-      ENC_DISCARDS
+      ENC_DISCARDS,
+      ET_BLOCKS,
+      ET_BYPASSES
   };
-  localparam int COUNTERS = LINK ? 9 : 7;
   localparam logic [11:0] READ_ONLY_ADDR[7] = '{
       ID,
       STATUS,
@@ -110,7 +115,7 @@ module tb_regs #(
       12'h0AC,
       12'h0B8,
       12'h0BC,
-      12'h0D0,
+      12'h0D8,
       12'h0FC,
       12'h100,
       12'hFFC,
@@ -186,6 +191,8 @@ module tb_regs #(
   logic    [         NB-1:0] comb_rel_mask;
   logic                      ev_comb_missed;
   logic                      ev_not_kept;
+  logic                      ev_et_term;
+  logic                      ev_et_bypass;
 
   always #HALF clk = ~clk;
 
@@ -233,6 +240,8 @@ module tb_regs #(
       .comb_rel_mask (comb_rel_mask),
       .ev_comb_missed(ev_comb_missed),
       .ev_not_kept   (ev_not_kept),
+      .ev_et_term    (ev_et_term),
+      .ev_et_bypass  (ev_et_bypass),
       .irq           (irq)
   );
 
@@ -284,6 +293,8 @@ module tb_regs #(
     bit enc_discard;
     bit comb_missed;
     bit not_kept;
+    bit et_term;
+    bit et_bypass;
     logic [63:0] tag;
   } side_t;
 
@@ -357,6 +368,9 @@ module tb_regs #(
       cfg.comb_rule   = comb_rule_t'(word[5]);
       cfg.iterations  = word[11:8];
       cfg.const_delay = word[16];
+      // the link build keeps the package's reset values in its copies
+      cfg.et_enable   = LINK ? 1'b0 : word[20];
+      cfg.et_min      = LINK ? ITER_W'(1) : word[27:24];
       cfg.total       = shadow_word[TOTAL][19:0];
       for (int set = 0; set < HI_MAX; set++) begin
         word = shadow_word[HI0+12'(4*set)];
@@ -405,7 +419,14 @@ module tb_regs #(
       low = natural(cfg);
       return code_valid(cfg.row) && code_valid(cfg.col) && cfg.patterns != 2'd3 &&
           (LINK || (int'(cfg.iterations) >= 1 && int'(cfg.iterations) <= ITER_LIMIT)) &&
+          (LINK || !cfg.et_enable || (int'(cfg.et_min) >= 1 && int'(cfg.et_min) <= ITER_LIMIT)) &&
           (!cfg.const_delay || (int'(cfg.total) >= low && int'(cfg.total) <= low + P_MAX));
+    endfunction
+
+    function bit counter_built(logic [11:0] addr);
+      if (addr == ENC_BLOCKS || addr == ENC_DISCARDS) return LINK;
+      if (addr == ET_BLOCKS || addr == ET_BYPASSES) return !LINK;
+      return 1;
     endfunction
 
     // fields whose change restarts the terminal latency check
@@ -416,7 +437,7 @@ module tb_regs #(
     task model_reset();
       shadow_word.delete();
       shadow_word[CODE]     = 0;
-      shadow_word[DECODE]   = 32'h0000_0402;
+      shadow_word[DECODE]   = DECODE_RESET;
       shadow_word[TOTAL]    = L_LINK;
       shadow_word[ENC_CODE] = 0;
       for (int set = 0; set < HI_MAX; set++) shadow_word[HI0+12'(4*set)] = hi_reset(set);
@@ -454,6 +475,8 @@ module tb_regs #(
       enc_discard   = side.enc_discard;
       ev_comb_missed = side.comb_missed;
       ev_not_kept    = side.not_kept;
+      ev_et_term     = side.et_term;
+      ev_et_bypass   = side.et_bypass;
     endtask
 
     // Runs one transfer. The side inputs of access_side are applied in the
@@ -595,10 +618,14 @@ module tb_regs #(
       if (LINK) begin
         read(ENC_BLOCKS, counter[ENC_BLOCKS]);
         read(ENC_DISCARDS, counter[ENC_DISCARDS]);
+        read(ET_BLOCKS, 0, 1);
+        read(ET_BYPASSES, 0, 1);
       end else begin
         read(ENC_CODE, 0, 1);
         read(ENC_BLOCKS, 0, 1);
         read(ENC_DISCARDS, 0, 1);
+        read(ET_BLOCKS, counter[ET_BLOCKS]);
+        read(ET_BYPASSES, counter[ET_BYPASSES]);
       end
       read(ABORT_TAG_LO, abort_tag[31:0]);
       read(ABORT_TAG_HI, abort_tag[63:32]);
@@ -676,6 +703,8 @@ module tb_regs #(
       active.rule             = cfg.rule;
       active.comb_rule        = cfg.comb_rule;
       active.iterations       = cfg.iterations;
+      active.et_enable        = cfg.et_enable;
+      active.et_min           = cfg.et_min;
       active.const_delay      = cfg.const_delay;
       active.total            = cfg.total;
       active.hi               = cfg.hi;
@@ -694,6 +723,10 @@ module tb_regs #(
       counter[NOT_KEPT] += 32'(side.not_kept);
       irq_status[IRQ_COMB_MISSED] |= side.comb_missed;
       irq_status[IRQ_NOT_KEPT] |= side.not_kept;
+      if (!LINK) begin
+        counter[ET_BLOCKS] += 32'(side.et_term);
+        counter[ET_BYPASSES] += 32'(side.et_bypass);
+      end
       if (LINK) begin
         counter[ENC_BLOCKS] += 32'(side.enc_done);
         counter[ENC_DISCARDS] += 32'(side.enc_discard);
@@ -919,6 +952,128 @@ module tb_regs #(
       drained = 1'b1;
       start_block(1);
       drained = 1'b0;
+    endtask
+
+    // =========================================================================
+    // Early termination fields and counters
+    // =========================================================================
+
+    task set_et(input bit enable, input int minimum);
+      write_shadow(DECODE, (shadow_word[DECODE] & ~32'h0F10_0000) | {4'd0, 4'(minimum), 3'd0,
+                                                                      enable, 20'd0});
+    endtask
+
+    // ET_MIN is checked only with termination on, and the fields are
+    // applied after drain like the other decoder fields
+    task et_fields();
+      foreach (COUNTER_ADDR[i]) begin
+        if (COUNTER_ADDR[i] == ET_BLOCKS || COUNTER_ADDR[i] == ET_BYPASSES) begin
+          read(COUNTER_ADDR[i], counter[COUNTER_ADDR[i]]);
+        end
+      end
+      for (int i = 0; i < 3; i++) begin
+        int bad;
+        bad = i == 0 ? 0 : i == 1 ? 9 : 15;
+        write(IRQ_STATUS, IRQ_MASK);
+        irq_status = 0;
+        set_et(1, bad);
+        check(!commit_valid(shadow_cfg()), "model accepts a bad ET_MIN");
+        commit();
+        read(IRQ_STATUS, 32'h04);
+        read(STATUS, status_word());
+        check_cfg_blk(0, $sformatf("refused ET_MIN %0d", bad));
+      end
+      write(IRQ_STATUS, IRQ_MASK);
+      irq_status = 0;
+      set_et(0, 0);
+      term_apply();
+      set_et(0, 12);
+      term_apply();
+      read(IRQ_STATUS, irq_status);
+      check(irq_status[IRQ_CFG_ERROR] == 0, "ET_MIN refused with termination off");
+
+      // both ends of ET_MIN, each offered only once drained
+      for (int minimum = 1; minimum <= ITER_LIMIT; minimum += ITER_LIMIT - 1) begin
+        set_et(1, minimum);
+        commit();
+        read(STATUS, status_word());
+        check_cfg_blk(0, "early termination commit before drain");
+        idle(5);
+        check_cfg_blk(0, "early termination commit still before drain");
+        drained = 1'b1;
+        #1;
+        check_cfg_blk(1, "early termination commit once drained");
+        start_block(1);
+        drained = 1'b0;
+        check(active.et_enable && int'(active.et_min) == minimum, "early termination not applied");
+        check_cfg_blk(0, "early termination applied");
+      end
+
+      // a refused commit keeps the pending one
+      set_et(1, 3);
+      commit();
+      set_et(1, 0);
+      commit();
+      drained = 1'b1;
+      #1;
+      check_cfg_blk(1, "pending kept over a refused ET_MIN");
+      start_block(1);
+      drained = 1'b0;
+
+      // the fields follow the strobes of bytes 2 and 3
+      write_shadow(DECODE, 32'h0000_0000, 4'h4);
+      read(DECODE, shadow_word[DECODE]);
+      write_shadow(DECODE, 32'hF5FF_FFFF, 4'h8);
+      read(DECODE, shadow_word[DECODE]);
+      write_shadow(DECODE, 32'h0010_0000, 4'h4);
+      read(DECODE, shadow_word[DECODE]);
+      term_apply();
+      check(active.et_enable && int'(active.et_min) == 5, "strobed fields not applied");
+
+      // the counters count only their own event and raise no interrupt
+      write(IRQ_STATUS, IRQ_MASK);
+      irq_status = 0;
+      write(IRQ_ENABLE, IRQ_MASK);
+      irq_enable = IRQ_MASK;
+      repeat (20) begin
+        side_t side;
+        side           = NO_SIDE;
+        side.et_term   = 1'($urandom());
+        side.et_bypass = 1'($urandom());
+        idle(1, side);
+        model_events(side);
+      end
+      idle(1, '{et_term: 1, default: 0});
+      model_events('{et_term: 1, default: 0});
+      idle(1, '{et_bypass: 1, default: 0});
+      model_events('{et_bypass: 1, default: 0});
+      #1;
+      check(irq === 1'b0, "irq raised by an early termination event");
+      write(IRQ_ENABLE, 0);
+      irq_enable = 0;
+      read(ET_BLOCKS, counter[ET_BLOCKS]);
+      read(ET_BYPASSES, counter[ET_BYPASSES]);
+      set_et(0, 1);
+      term_apply();
+      read_all();
+    endtask
+
+    // the link build reads the fields as zero, ignores writes and has no
+    // early termination counters
+    task et_absent();
+      write_shadow(DECODE, shadow_word[DECODE] | 32'h0F10_0000);
+      read(DECODE, shadow_word[DECODE]);
+      commit();
+      read(STATUS, status_word());
+      check_cfg_blk(1, "commit with the early termination bits written");
+      start_block(1);
+      write(ET_BLOCKS, 32'hFFFF_FFFF, 4'hF, 1);
+      write(ET_BYPASSES, 32'hFFFF_FFFF, 4'hF, 1);
+      idle(3, '{et_term: 1, et_bypass: 1, default: 0});
+      read(ET_BLOCKS, 0, 1);
+      read(ET_BYPASSES, 0, 1);
+      read(IRQ_STATUS, irq_status);
+      read_all();
     endtask
 
     // Totals just outside the range of the shadow's natural latency are
@@ -1533,6 +1688,12 @@ module tb_regs #(
       read(LATENCY, RESET_LATENCY);
       read(ACTIVE_TOTAL, RESET_LATENCY);
       read(TOTAL, RESET_TOTAL);
+      read(DECODE, DECODE_RESET);
+      check(cfg_blk.et_enable == 1'b0 && cfg_blk.et_min == ITER_W'(1),
+            "early termination fields of cfg_blk out of reset");
+
+      if (LINK) et_absent();
+      else et_fields();
 
       if (REDUCED) begin
         code_table();
@@ -1599,6 +1760,8 @@ module tb_regs #(
           side.enc_discard = 1'($urandom());
           side.comb_missed = 1'($urandom());
           side.not_kept    = 1'($urandom());
+          side.et_term     = 1'($urandom());
+          side.et_bypass   = 1'($urandom());
           side.tag     = {$urandom(), $urandom()};
           idle(1, side);
           model_events(side);
@@ -1611,12 +1774,23 @@ module tb_regs #(
       read(BLOCKS, counter[BLOCKS]);
       model_events('{done: 1, default: 0});
       read(BLOCKS, counter[BLOCKS]);
+      if (!LINK) begin
+        access_side.et_term = 1;
+        read(ET_BLOCKS, counter[ET_BLOCKS]);
+        model_events('{et_term: 1, default: 0});
+        read(ET_BLOCKS, counter[ET_BLOCKS]);
+        access_side.et_bypass = 1;
+        read(ET_BYPASSES, counter[ET_BYPASSES]);
+        model_events('{et_bypass: 1, default: 0});
+        read(ET_BYPASSES, counter[ET_BYPASSES]);
+      end
 
       // clear, and clear with an increment in the same cycle
-      for (int i = 0; i < COUNTERS; i++) begin
+      foreach (COUNTER_ADDR[i]) begin
         logic [11:0] addr;
         side_t every;
         addr  = COUNTER_ADDR[i];
+        if (!counter_built(addr)) continue;
         every = '{
             done: 1,
             abort: 1,
@@ -1627,6 +1801,8 @@ module tb_regs #(
             enc_discard: 1,
             comb_missed: 1,
             not_kept: 1,
+            et_term: 1,
+            et_bypass: 1,
             tag: 64'(i),
             default: 0
         };
