@@ -2334,7 +2334,7 @@ def write(trace, result, folder, name):
             out.write(" ".join(fields) + "\n")
     with open(folder / f"{name}.exp", "w") as out:
         for cycle, data, last, user, soft in result.transfers:
-            out.write(f"{cycle:x} {data:08x} {last:x} {user:025x} {soft:056x}\n")
+            out.write(f"{cycle:x} {data:08x} {last:x} {user:026x} {soft:056x}\n")
     with open(folder / f"{name}.enc", "w") as out:
         for item in trace.enc_items:
             accept = 0xFFFFFFFF if item["accept"] is None else item["accept"]

@@ -7,16 +7,21 @@
 ``<case>.stim`` holds one line per clock cycle, in hexadecimal:
 
     rst_n tvalid tuser tdata tready apb_op paddr pwdata rdata mask irq
-    s_ready window
+    s_ready window marks
 
 The first eleven fields are those of the link top's case files, except that
 ``apb_op`` carries in its bits above bit 3 the wait states that the access
 must take. ``s_ready`` is the expected ``s_axis_tready`` of the cycle. ``window`` is 0 or the
 measuring window that a start-of-block accepted in the cycle belongs to.
+``marks`` holds what the model knows of the cycle for the cover points: bit 0
+a block in a bypass pass, bits 1 and 2 the setup of a COMMIT refused for
+ET_MIN = 0 and for ET_MIN above 8.
 
 ``<case>.exp`` holds one line per expected m_axis transfer:
 
-    cycle tdata tlast tuser
+    cycle tdata tlast tuser info
+
+with ``info`` the model's facts of the beat's block (``beat_info``).
 
 ``<case>.win`` holds one line per measuring window:
 
@@ -62,6 +67,7 @@ CODE, DECODE, TOTAL, HI = 0x014, 0x018, 0x01C, 0x040
 BLOCKS, ABORTS, OVERRUNS, DISCARDS, FAILS = 0x080, 0x084, 0x088, 0x08C, 0x090
 ABORT_TAG_LO, ABORT_TAG_HI, LATENCY, ACTIVE_TOTAL = 0x0A0, 0x0A4, 0x0B0, 0x0B4
 COMB_HELD, COMB_RELEASE, COMB_MISSES, NOT_KEPT = 0x0C0, 0x0C4, 0x0C8, 0x0CC
+ET_BLOCKS, ET_BYPASSES = terminal.ET_BLOCKS, terminal.ET_BYPASSES
 
 COMMIT = 1
 IRQ_ABORT, IRQ_OVERRUN, IRQ_CFG_ERROR, IRQ_DISCARD, IRQ_FAIL, IRQ_APPLIED = (
@@ -121,6 +127,8 @@ class Bench:
         self.checked_write = -COMMIT_SETTLE
         self.arrays = {}          # tag -> code array sent, for a retransmission
         self.comb_reads = {}      # setup cycle -> register the combining model fills in
+        self.marks = {}           # cycle -> bits 1 and 2 of the marks field
+        self.reaches = []         # what the case must reach, by the names of REACHES
 
     # Stepping
     def advance(self, hold=None):
@@ -222,7 +230,7 @@ class Bench:
     @staticmethod
     def check_config(seen, intended, start):
         fields = ("row_code", "col_code", "row_short", "col_short", "patterns", "rule",
-                  "comb_rule", "hi", "iterations", "const_delay")
+                  "comb_rule", "hi", "iterations", "const_delay", "et_enable", "et_min")
         for name in fields:
             if getattr(seen, name) != getattr(intended, name):
                 raise SystemExit(f"block at cycle {start} runs with {name} = "
@@ -340,6 +348,7 @@ def solve(bench):
     result.transfers = []
     result.comb_values = {}
     result.sessions = []
+    result.bypass = []
     decoded = {}
     for blocks, first, end in segments_of(bench):
         grids = [bench.grids[block.tag] if block.complete else None for block in blocks]
@@ -353,13 +362,20 @@ def solve(bench):
         decoded = {entry.block.start: entry.result for entry in session.entries
                    if entry.frame is not None}
         output = session.output
+        paired = back_to_back(blocks, decoded)
+        for block in blocks:
+            if block.start in decoded:
+                span = block.times.bypass_span(decoded[block.start].iterations)
+                if span is not None and span[0] <= end:
+                    result.bypass.append((span[0], min(span[1], end)))
         for cycle, index, beat, last, truncated in output.transfers:
             if cycle >= end:
                 continue
             frame = output.frames[index]
             word = decoded[frame.block.start].beats[beat]
             user = word.user | int(truncated) << decoder.TRUNCATED_BIT
-            result.transfers.append((cycle, word.data, int(last), user))
+            info = beat_info(frame.block, decoded[frame.block.start], frame.block.start in paired)
+            result.transfers.append((cycle, word.data, int(last), user, info))
         if first is not None:
             result.comb_values.update(comb_reads(bench, session, first, end))
             reads = [(setup + 1, addr) for setup, addr in bench.comb_reads.items()
@@ -370,8 +386,13 @@ def solve(bench):
         if not decoded[frame.block.start].passed and frame.kept > 0:
             fails += 1
     registers = term.registers
+    terminated = [decoded[block.start] for block in term.complete
+                  if decoded[block.start].iterations < block.cfg.iterations]
+    bypasses = sum(terminal.bypass_passes(decoded[block.start], block.cfg)
+                   for block in term.complete)
     result.counters = {BLOCKS: len(term.complete), ABORTS: term.aborts,
-                       OVERRUNS: output.overruns, DISCARDS: term.discards, FAILS: fails}
+                       OVERRUNS: output.overruns, DISCARDS: term.discards, FAILS: fails,
+                       ET_BLOCKS: len(terminated), ET_BYPASSES: bypasses}
     result.abort_tag = term.last_aborted.tag if term.last_aborted else None
     result.irq_status = ((IRQ_ABORT if term.aborts else 0)
                          | (IRQ_OVERRUN if output.overruns else 0)
@@ -387,6 +408,39 @@ def solve(bench):
     result.output = output
     result.session = session
     return result
+
+
+def beat_info(block, decoded, paired):
+    """Model facts of a frame's block, as ``pz_et_cover`` takes them.
+
+    Bits 3:0 I, 7:4 the first iteration whose stopping check passed (0 for
+    none), 8 et_enable, 15:12 ET_MIN, 16 a t = 2 code, 17 both codes at
+    maximum shortening, 18 back to back with a block of the other kind,
+    31:24 T/32.
+    """
+    cfg = block.cfg
+    first = decoded.checks[0] if decoded.checks else 0
+    t2 = code_t(cfg.row_code) == 2 or code_t(cfg.col_code) == 2
+    max_short = cfg.s1 == cfg.k1 - 1 and cfg.s2 == cfg.k2 - 1
+    return (cfg.iterations | first << 4 | int(cfg.et_enable) << 8 | cfg.et_min << 12
+            | int(t2) << 16 | int(max_short) << 17 | int(paired) << 18
+            | (cfg.block_time // LANES) << 24)
+
+
+def back_to_back(blocks, decoded):
+    """Starts of complete blocks one block time from a block of the other kind,
+    terminated beside full, on one configuration."""
+    complete = sorted((block for block in blocks if block.start in decoded),
+                      key=lambda block: block.start)
+    paired = set()
+    for a, b in zip(complete, complete[1:]):
+        if a.cfg != b.cfg or b.start - a.start != a.cfg.block_time:
+            continue
+        full_a = decoded[a.start].iterations == a.cfg.iterations
+        full_b = decoded[b.start].iterations == b.cfg.iterations
+        if full_a != full_b:
+            paired.update((a.start, b.start))
+    return paired
 
 
 def comb_reads(bench, session, first, end):
@@ -1111,6 +1165,254 @@ CASES = {"b2b": case_b2b, "parity": case_parity, "changes": case_changes, "const
 
 
 # -----------------------------------------------------------------------------
+# Early termination
+# -----------------------------------------------------------------------------
+
+DRAWS = 400     # blocks drawn for one target before a case gives up
+
+
+def et_config(entry, rng, n_max):
+    """Configuration of an early termination group, with random parameters."""
+    cfg = make_config(entry, entry["iterations"], rng, n_max)
+    changes = dict(et_enable=bool(entry.get("et", True)), et_min=entry.get("et_min", 1))
+    for name in ("patterns", "rule"):
+        if name in entry:
+            changes[name] = entry[name]
+    return cfg.with_(**changes)
+
+
+def first_check(result):
+    return result.checks[0] if result.checks else 0
+
+
+def converging(bench, cfg, target, snr_db, tries=DRAWS):
+    """An R grid whose first passing stopping check is at iteration ``target``
+    (0 for none before I), drawn again until it is."""
+    for _ in range(tries):
+        _, arrays, y = channel.random_blocks(cfg, 1, snr_ebn0(cfg, snr_db), bench.rng)
+        r = grid.fill_empty(channel.quantize(y[0]), cfg, bench.rng)
+        result = terminal.decode_block(r, cfg)
+        if first_check(result) == target:
+            return r, arrays, result
+    raise SystemExit(f"no block of {tries} at {snr_db} dB first passes its check at "
+                     f"iteration {target}")
+
+
+def target_snr(entry, target):
+    table = entry["snr_db"]
+    return table.get(str(target), table["any"]) if isinstance(table, dict) else table
+
+
+def et_group(bench, entry, rng, measure=None, request=0):
+    """Commit one configuration and send blocks that converge where the entry says,
+    back to back from an always-valid source."""
+    cfg = et_config(entry, rng, bench.n_max)
+    grids = [converging(bench, cfg, target, target_snr(entry, target))[:2]
+             for target in entry["blocks"]]
+    end = bench.commit(cfg)
+    end = bench.apb_read(STATUS, status_of, 0x1, end)
+    bench.run_to(end)
+    if measure is None:
+        measure = len(grids) > cfg.interleave
+    bench.open_window(cfg, measure)
+    started = [bench.offer(cfg, r=r, arrays=arrays, request=request) for r, arrays in grids]
+    bench.drain_queue()
+    bench.close_window()
+    bench.report.append((cfg, len(started)))
+    return cfg, started
+
+
+def case_et(bench, spec, rng):
+    """Groups of blocks that terminate where the model says, back to back."""
+    opening(bench)
+    for entry in spec["groups"]:
+        et_group(bench, entry, rng)
+    return bench.cycle
+
+
+def case_et_overrun(bench, spec, rng):
+    """A terminated block cut by a sink stall, with later blocks in their slots."""
+    opening(bench)
+    cfg, group = et_group(bench, spec["group"], rng, measure=False)
+    beat = cfg.frame_beats // 2
+    target = group[spec["cut"]]
+    find_cut(bench, target, beat)
+    bench.plan.append((target.start, beat))
+    return bench.cycle
+
+
+def case_et_reset(bench, spec, rng):
+    """Reset while a block is in bypass, then a terminated block after it."""
+    opening(bench)
+    cfg, group = et_group(bench, spec["group"], rng, measure=False)
+    target = group[spec["reset_in"]]
+    result = terminal.decode_block(bench.grids[target.tag], target.cfg)
+    span = target.times.bypass_span(result.iterations)
+    if span is None:
+        raise SystemExit("the block chosen for the reset does not terminate")
+    bench.run_to((span[0] + span[1]) // 2)
+    bench.reset(spec["reset_cycles"])
+    end = bench.apb_write(IRQ_ENABLE, IRQ_ALL, bench.cycle + 1)
+    bench.run_to(end)
+    et_group(bench, spec["after"], rng, measure=False)
+    return bench.cycle
+
+
+def refused_commit(bench, cfg, et_min, bit):
+    """A COMMIT of ``cfg`` with termination on and ET_MIN out of range, then
+    CFG_ERROR read and cleared."""
+    end = bench.apb_write(IRQ_STATUS, IRQ_ALL)
+    end = bench.apb_read(IRQ_STATUS, 0, IRQ_ALL, end)
+    bench.expect_irq(end + 1, False)
+    decode = terminal.decode_word(cfg) & ~(0xF << terminal.ET_MIN_SHIFT)
+    end = bench.apb_write(DECODE, decode | 1 << terminal.ET_ENABLE_BIT
+                          | et_min << terminal.ET_MIN_SHIFT, end + 2)
+    setup = bench.place(end)
+    end = bench.apb_write(CTRL, COMMIT, setup)
+    bench.marks[setup] = bench.marks.get(setup, 0) | bit
+    refused = bench.term.registers.refused
+    end = bench.apb_read(STATUS, status_of, 0xFF01, end + 2)
+    bench.run_to(end)
+    if bench.term.registers.refused != refused + 1:
+        raise SystemExit(f"the model did not refuse a COMMIT with ET_MIN = {et_min}")
+    end = bench.apb_read(IRQ_STATUS, IRQ_CFG_ERROR, IRQ_ALL)
+    bench.expect_irq(end + 1, True)
+    bench.run_to(end + 4)
+
+
+def case_et_refused(bench, spec, rng):
+    """COMMITs with termination on and ET_MIN 0 or 9 refused, the blocks after
+    them on the configuration before."""
+    opening(bench)
+    cfg, _ = et_group(bench, spec["group"], rng, measure=False)
+    bench.wait_idle()
+    bench.run_to(bench.term.output_end() + 20)
+    refused_commit(bench, cfg, 0, 2)
+    refused_commit(bench, cfg, 9, 4)
+    bench.run_to(bench.writes_from(bench.cycle, [(DECODE, terminal.decode_word(cfg))]) + 2)
+    bench.open_window(cfg, measure=False)
+    for target in spec["group"]["blocks"]:
+        r, arrays, _ = converging(bench, cfg, target, target_snr(spec["group"], target))
+        bench.offer(cfg, r=r, arrays=arrays)
+    bench.drain_queue()
+    bench.close_window()
+    if spec.get("edge"):
+        et_group(bench, spec["edge"], rng, measure=False)
+    return bench.cycle
+
+
+def case_et_comb(bench, spec, rng):
+    """A failed block kept, then its retransmission combined and terminated, and a
+    terminated block that asked to be kept."""
+    opening(bench)
+    entry = spec["group"]
+    cfg = et_config(entry, rng, bench.n_max).with_(comb_rule=spec.get("comb_rule", 0))
+    bench.run_to(bench.commit(cfg))
+    kept = failing(bench, cfg, snr_ebn0(cfg, spec["fail_snr_db"]))
+    expect(bench, kept, kept=True, index=0)
+    bench.drain_queue()
+    past_frames(bench, [kept])
+    held_read(bench, 0x1)
+
+    # the retransmission is drawn until the combined R terminates
+    stored = grid.format_input(bench.grids[kept.tag], cfg)
+    for _ in range(DRAWS):
+        y = channel.awgn(channel.modulate(grid.code_to_grid(bench.arrays[kept.tag], cfg)),
+                         snr_ebn0(cfg, spec["resend_snr_db"]), cfg.rate, bench.rng)
+        y[:, grid.empty_mask(cfg)] = 1.0
+        r = grid.fill_empty(channel.quantize(y[0]), cfg, bench.rng)
+        combined = comb.combine(stored, grid.format_input(r, cfg), cfg.comb_rule)
+        if terminal.decode_block(combined, cfg).iterations < cfg.iterations:
+            break
+    else:
+        raise SystemExit("no retransmission terminates once combined")
+    block = bench.offer(cfg, r=r, arrays=bench.arrays[kept.tag],
+                        request=comb_request(combine=1, index=0))
+    expect(bench, block, outcome=COMBINED, read=0, passed=True)
+    r, arrays, _ = converging(bench, cfg, 1, target_snr(entry, 1))
+    last = bench.offer(cfg, r=r, arrays=arrays, request=KEEP)
+    expect(bench, last, kept=False, passed=True)
+    bench.drain_queue()
+    past_frames(bench, [block, last])
+    held_read(bench, 0)
+    return bench.cycle
+
+
+CASES.update({"et": case_et, "et_overrun": case_et_overrun, "et_reset": case_et_reset,
+              "et_refused": case_et_refused, "et_comb": case_et_comb})
+
+
+# Each name is a condition of pz_et_cover on a frame's first beat, with the
+# model's result of the frame's block.
+def _terminated(cfg, result):
+    return result.iterations < cfg.iterations
+
+
+REACHES = {
+    "after_first": lambda cfg, result, frame, paired: (
+        cfg.iterations >= 2 and result.iterations == 1),
+    "after_last_chance": lambda cfg, result, frame, paired: (
+        cfg.iterations >= 3 and result.iterations == cfg.iterations - 1),
+    "never": lambda cfg, result, frame, paired: (
+        cfg.et_enable and cfg.iterations >= 2 and not result.checks
+        and result.iterations == cfg.iterations),
+    "min_held": lambda cfg, result, frame, paired: (
+        cfg.et_enable and result.checks and result.checks[0] < cfg.et_min < cfg.iterations
+        and result.iterations == cfg.et_min),
+    "off": lambda cfg, result, frame, paired: (
+        not cfg.et_enable and result.checks and result.iterations == cfg.iterations),
+    "b2b_i2": lambda cfg, result, frame, paired: (
+        paired and _terminated(cfg, result) and cfg.iterations == 2),
+    "b2b_i3": lambda cfg, result, frame, paired: (
+        paired and _terminated(cfg, result) and cfg.iterations == 3),
+    "b2b_i8": lambda cfg, result, frame, paired: (
+        paired and _terminated(cfg, result) and cfg.iterations == 8),
+    "b2b_t32": lambda cfg, result, frame, paired: (
+        paired and _terminated(cfg, result) and cfg.block_time == 32),
+    "b2b_t2048": lambda cfg, result, frame, paired: (
+        paired and _terminated(cfg, result) and cfg.block_time == 2048),
+    "t2": lambda cfg, result, frame, paired: (
+        _terminated(cfg, result) and 2 in (code_t(cfg.row_code), code_t(cfg.col_code))),
+    "overrun": lambda cfg, result, frame, paired: (
+        _terminated(cfg, result) and frame.cut and frame.kept > 0),
+    "combined": lambda cfg, result, frame, paired: (
+        _terminated(cfg, result) and result.status >> comb.OUTCOME_SHIFT & 3 == COMBINED),
+    "max_shortening": lambda cfg, result, frame, paired: (
+        _terminated(cfg, result) and cfg.s1 == cfg.k1 - 1 and cfg.s2 == cfg.k2 - 1),
+}
+
+
+def check_et(bench, spec, result):
+    """Fails unless the case reaches every condition that it is named for."""
+    frames = [frame for frame in result.frames if frame.kept > 0]
+    for name in spec["reaches"]:
+        if name == "change":
+            reached = False
+            for before, after in zip(frames, frames[1:]):
+                first = result.decoded[before.block.start]
+                if (first.iterations < before.block.cfg.iterations
+                        and before.block.cfg.cfg_index != after.block.cfg.cfg_index):
+                    reached = True
+        elif name == "reset_in_bypass":
+            resets = [cycle for cycle in bench.rst if cycle - 1 not in bench.rst]
+            reached = any(first <= cycle <= last for cycle in resets
+                          for first, last in result.bypass)
+        elif name in ("refused_min_zero", "refused_min_high"):
+            bit = 2 if name == "refused_min_zero" else 4
+            reached = any(value & bit for value in bench.marks.values())
+        else:
+            test = REACHES[name]
+            paired = set()
+            for blocks in bench.term.segments:
+                paired |= back_to_back(blocks, {start: value for start, value
+                                                in result.decoded.items()})
+            reached = any(test(frame.block.cfg, result.decoded[frame.block.start], frame,
+                               frame.block.start in paired) for frame in frames)
+        if not reached:
+            raise SystemExit(f"the case does not reach {name}")
+
+
+# -----------------------------------------------------------------------------
 # Checks of the plan against the model
 # -----------------------------------------------------------------------------
 
@@ -1145,7 +1447,18 @@ def check_drain_cut(bench, result):
             raise SystemExit(f"block {next_start} does not leave at its latency")
 
 
-def check_case(kind, bench, result):
+def check_case(kind, bench, result, spec=None):
+    if spec is not None and spec.get("reaches"):
+        check_et(bench, spec, result)
+    if kind == "et_overrun":
+        cuts = {(frame.block.start, frame.kept) for frame in result.frames if frame.cut}
+        if cuts != set(bench.plan):
+            raise SystemExit(f"cuts {sorted(cuts)} are not the planned {sorted(bench.plan)}")
+    if kind in ("et_overrun", "et_reset"):
+        for frame in result.frames:
+            if not frame.cut and frame.first != frame.block.start + frame.block.cfg.latency:
+                raise SystemExit(f"block at {frame.block.start} leaves at {frame.first}")
+        return
     if kind == "drain_cut":
         check_drain_cut(bench, result)
     elif kind == "t2_errors":
@@ -1172,7 +1485,7 @@ def check_case(kind, bench, result):
                 raise SystemExit("a constant-delay frame misses the total")
     if kind == "sob_storm" and bench.term.aborts < 100:
         raise SystemExit("the storm aborted too few blocks")
-    if kind.startswith("comb_"):
+    if kind.startswith("comb_") or kind == "et_comb":
         check_comb(bench, result)
 
 
@@ -1184,6 +1497,9 @@ def write(bench, result, folder, name):
     folder.mkdir(parents=True, exist_ok=True)
     rng = bench.rng
     term = bench.term
+    bypass = set()
+    for first, last in result.bypass:
+        bypass.update(range(first, min(last, bench.cycle - 1) + 1))
     with open(folder / f"{name}.stim", "w") as out:
         for cycle in range(bench.cycle):
             beat = bench.lines.get(cycle)
@@ -1201,11 +1517,12 @@ def write(bench, result, folder, name):
                       f"{data:040x}", f"{bench.sink.get(cycle, 1):x}", f"{op:x}",
                       f"{addr:03x}", f"{wdata:08x}", f"{rdata:08x}", f"{mask:08x}",
                       f"{bench.irq.get(cycle, 0):x}", f"{term.ready_trace[cycle]:x}",
-                      f"{bench.window_of.get(cycle, 0):x}"]
+                      f"{bench.window_of.get(cycle, 0):x}",
+                      f"{int(cycle in bypass) | bench.marks.get(cycle, 0):x}"]
             out.write(" ".join(fields) + "\n")
     with open(folder / f"{name}.exp", "w") as out:
-        for cycle, data, last, user in result.transfers:
-            out.write(f"{cycle:x} {data:08x} {last:x} {user:025x}\n")
+        for cycle, data, last, user, info in result.transfers:
+            out.write(f"{cycle:x} {data:08x} {last:x} {user:026x} {info:08x}\n")
     with open(folder / f"{name}.win", "w") as out:
         for window, (iterations, latency, measure) in sorted(bench.windows.items()):
             out.write(f"{window:x} {iterations:x} {latency:x} {measure:x}\n")
@@ -1223,7 +1540,7 @@ def build(name, spec, n_max=TERM_N_MAX):
     bench.combined_passes = 0
     CASES[spec["kind"]](bench, spec, rng)
     result = closing(bench, bench.cycle + 8)
-    check_case(spec["kind"], bench, result)
+    check_case(spec["kind"], bench, result, spec)
     return bench, result
 
 

@@ -98,7 +98,7 @@ def test_noiseless_block_round_trip(name, patterns, rule):
     assert bits[: info[0].size] == info[0].reshape(-1).tolist()
     assert not any(bits[info[0].size:])
     assert [beat.last for beat in beats] == [False] * (len(beats) - 1) + [True]
-    assert beats[0].user == result.status | tag << 32
+    assert beats[0].user == result.status | tag << 32 | 4 << 97
     assert all(beat.user == 0 for beat in beats[1:])
 
 

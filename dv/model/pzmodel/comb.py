@@ -412,7 +412,8 @@ def _take(store, entry, cycle, session, decode, soft):
     entry.status = entry.result.status | status_fields(entry.outcome, kept, entry.index or 0)
     entry.result.status = entry.status
     soft_values = entry.result.soft if soft else None
-    entry.result.beats = decoder.frame(entry.result.info, entry.status, block.tag, soft_values)
+    entry.result.beats = decoder.frame(entry.result.info, entry.status, block.tag, soft_values,
+                                       entry.result.iterations)
 
 
 def _end(store, entry, cycle, session):

@@ -7,8 +7,10 @@
 source sends it (empty lanes may hold anything) and returns a
 ``BlockResult``: the final decisions, pass flag, corrected-bit count, status
 word, E8's soft values and the frame beats (``tdata``, ``tlast``, ``tuser``,
-``tsoft``) of the Penzance-TPC interface, section 2.2. With ``stages=True`` it
-also keeps the W and D grids that leave every engine.
+``tsoft``) of the Penzance-TPC interface, section 2.2. The first beat's
+``tuser`` carries the iterations run in bits 100 to 97, which the link build
+gives as 4. With ``stages=True`` it also keeps the W and D grids that leave
+every engine.
 
 ``decode_blocks(r_grids, cfg)`` decodes a stack of blocks of one
 configuration at once and returns the final decision grids, and with
@@ -20,7 +22,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import code, engine, grid
-from .config import HALF_ITERATIONS, LANES, W_MAX
+from .config import HALF_ITERATIONS, LANES, LINK_ITER, W_MAX
 from .engine import SOFT_MAX
 
 CORRECTED_SHIFT = 1
@@ -28,6 +30,8 @@ CORRECTED_BITS = 17
 CFG_INDEX_SHIFT = 24
 TAG_SHIFT = 32
 TRUNCATED_BIT = 96
+ITERATIONS_SHIFT = 97
+ITERATIONS_BITS = 4
 SOFT_BITS = 7
 
 
@@ -49,6 +53,8 @@ class BlockResult:
     beats: list                    # FrameBeat of the frame
     soft: np.ndarray = None        # E8 soft value of each information bit
     stages: list = field(default_factory=list)  # (W grid, D grid) of E1 to E8
+    iterations: int = LINK_ITER    # iterations run, tuser[100:97]
+    checks: tuple = ()             # iterations i < I whose stopping check passed
 
 
 # -----------------------------------------------------------------------------
@@ -155,12 +161,18 @@ def pack_soft(soft_values):
             for beat in fields.reshape(-1, LANES).tolist()]
 
 
-def frame(info_bits, status, tag, soft_values=None):
+def first_user(status, tag, iterations=LINK_ITER):
+    """``tuser`` of a frame's first beat."""
+    return (status | (tag & ((1 << 64) - 1)) << TAG_SHIFT
+            | (iterations & ((1 << ITERATIONS_BITS) - 1)) << ITERATIONS_SHIFT)
+
+
+def frame(info_bits, status, tag, soft_values=None, iterations=LINK_ITER):
     words = pack_frame(info_bits)
     soft_words = [0] * len(words) if soft_values is None else pack_soft(soft_values)
     beats = []
     for index, (data, soft) in enumerate(zip(words, soft_words)):
-        user = status | (tag & ((1 << 64) - 1)) << TAG_SHIFT if index == 0 else 0
+        user = first_user(status, tag, iterations) if index == 0 else 0
         beats.append(FrameBeat(data=data, last=index == len(words) - 1, user=user, soft=soft))
     return beats
 

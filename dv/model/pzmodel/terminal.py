@@ -13,8 +13,12 @@ the store read lead L_COMB of soft combining like every engine start.
 ``n_max`` is the size of the terminal top that runs the block (256 by
 default), and ``TermBuild(n_max)`` holds the latency constants of that size.
 ``decode_block(r, cfg, tag)`` returns the link model's ``BlockResult`` after
-2I passes. ``PassTimes(start, cfg)`` gives the cycles of every pass of a
-block accepted at ``start``.
+2I passes, with the iterations the block ran and the iterations whose
+stopping check passed (section 18). A block whose configuration has
+``et_enable`` set terminates after the first iteration i < I, i >= ET_MIN,
+whose column pass passes the check of section 8.1, and its later passes are
+bypass passes (``bypass_pass``). ``PassTimes(start, cfg)`` gives the cycles
+of every pass of a block accepted at ``start``.
 
 ``Terminal`` is the input side cycle by cycle: ``step`` takes what the
 source presents in a cycle (with the start beat's combining request,
@@ -29,7 +33,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import code, decoder, grid, timing
-from .config import (COMB_EXTRA, ENG_PIPE, HI_RESET, LANES, OUT_LATENCY, PATTERN_FIELD,
+from .config import (COMB_EXTRA, ENG_PIPE, HI_RESET, LANES, OUT_LATENCY, PATTERN_FIELD, W_MAX,
                      BlockConfig, LinkBuild, code_k, held_codes)
 
 # -----------------------------------------------------------------------------
@@ -134,9 +138,13 @@ class TermConfig(BlockConfig):
     hi:         tuple = field(default=HI_TERM_RESET)
     n_max:      int = TERM_N_MAX
     iterations: int = 4
+    et_enable:  bool = False
+    et_min:     int = 1
 
     def __post_init__(self):
         super().__post_init__()
+        if not 0 <= self.et_min <= 15:
+            raise ValueError(f"ET_MIN is a four-bit field, not {self.et_min}")
         if len(self.hi) != TERM_HI:
             raise ValueError(f"{TERM_HI} half-iteration parameter sets are needed")
         if not 1 <= self.iterations <= ITERATIONS_MAX:
@@ -179,24 +187,93 @@ class TermConfig(BlockConfig):
 # Decode
 # -----------------------------------------------------------------------------
 
-def decode_grids(r_grids, cfg):
-    """W and D grids after the last pass, for a stack of R grids."""
-    r = grid.format_input(r_grids, cfg)
-    w = None
-    for index in range(cfg.passes):
-        w, d = decoder.half_iteration(r, w, cfg, index + 1)
+def bypass_pass(d_grids, cfg):
+    """W and D grids leaving a bypass pass.
+
+    D is the previous pass's D and W is zero, except on empty lanes (shortened
+    lanes and void lines), where W stays +31 and D 0.
+    """
+    empty = grid.empty_mask(cfg)
+    w = np.zeros(np.shape(d_grids), dtype=np.int64)
+    w[..., empty] = W_MAX
+    d = np.array(d_grids, dtype=np.uint8)
+    d[..., empty] = 0
     return w, d
 
 
+@dataclass
+class PassRun:
+    """Outcome of the 2I passes of a stack of blocks."""
+
+    w: np.ndarray
+    d: np.ndarray
+    iterations: np.ndarray    # iterations run, per block
+    checks: list              # per block, iterations i < I whose check passed
+    bypassed: list            # per block, indices of its bypass passes
+
+
+def run_passes(r_grids, cfg):
+    """Every pass of a stack of R grids, with the stopping rule of section 18.2.
+
+    A bypass pass leaves R as it is, so R stays the formatted input.
+    """
+    r = grid.format_input(r_grids, cfg)
+    count = r.shape[0]
+    iterations = np.full(count, cfg.iterations, dtype=np.int64)
+    terminated = np.zeros(count, dtype=bool)
+    checks = [[] for _ in range(count)]
+    bypassed = [[] for _ in range(count)]
+    w = d = None
+    for index in range(cfg.passes):
+        if terminated.all():
+            w, d = bypass_pass(d, cfg)
+        else:
+            w_next, d_next = decoder.half_iteration(r, w, cfg, index + 1)
+            if terminated.any():
+                w_skip, d_skip = bypass_pass(d, cfg)
+                w_next[terminated] = w_skip[terminated]
+                d_next[terminated] = d_skip[terminated]
+            w, d = w_next, d_next
+        for block in np.nonzero(terminated)[0]:
+            bypassed[block].append(index)
+        iteration = (index + 1) // 2
+        if index % 2 == 0 or iteration >= cfg.iterations:
+            continue
+
+        # the check sees only the column passes that were decoded
+        for block in np.nonzero(~terminated)[0]:
+            if not decoder.final_check(d[block], cfg):
+                continue
+            checks[block].append(iteration)
+            if cfg.et_enable and iteration >= cfg.et_min:
+                terminated[block] = True
+                iterations[block] = iteration
+    return PassRun(w=w, d=d, iterations=iterations, checks=checks, bypassed=bypassed)
+
+
+def decode_grids(r_grids, cfg):
+    """W and D grids after the last pass, for a stack of R grids."""
+    run = run_passes(r_grids, cfg)
+    return run.w, run.d
+
+
 def decode_block(r_grid, cfg, tag=0):
-    _, d = decode_grids(np.asarray(r_grid)[None], cfg)
-    d = d[0]
+    run = run_passes(np.asarray(r_grid)[None], cfg)
+    d = run.d[0]
     passed = decoder.final_check(d, cfg)
     corrected = decoder.corrected_bits(d, r_grid, cfg)
     status = decoder.status_word(passed, corrected, cfg.cfg_index)
     info = code.info_bits(grid.grid_to_code(d, cfg), cfg)
+    iterations = int(run.iterations[0])
     return decoder.BlockResult(decisions=d, passed=passed, corrected=corrected, status=status,
-                               info=info, beats=decoder.frame(info, status, tag))
+                               info=info, beats=decoder.frame(info, status, tag,
+                                                              iterations=iterations),
+                               iterations=iterations, checks=tuple(run.checks[0]))
+
+
+def bypass_passes(result, cfg):
+    """Bypass passes of a decoded block, 2(I - i) when it ran i < I iterations."""
+    return 2 * (cfg.iterations - result.iterations)
 
 
 # -----------------------------------------------------------------------------
@@ -243,6 +320,14 @@ class PassTimes:
         """Last engine output beat of the block."""
         return self.final + self.cfg.block_time - 1
 
+    def bypass_span(self, iterations):
+        """First and last cycle in which a block that ran ``iterations`` < I is in
+        bypass, from the first beat of pass 2i entering the engine to the last
+        engine output beat."""
+        if iterations >= self.cfg.iterations:
+            return None
+        return self.engine(2 * iterations), self.engine_end
+
 
 # -----------------------------------------------------------------------------
 # Registers
@@ -250,8 +335,11 @@ class PassTimes:
 
 CTRL, CODE, DECODE, TOTAL, HI = 0x004, 0x014, 0x018, 0x01C, 0x040
 COMB_HELD, COMB_RELEASE, COMB_MISSES, NOT_KEPT = 0x0C0, 0x0C4, 0x0C8, 0x0CC
+ET_BLOCKS, ET_BYPASSES = 0x0D0, 0x0D4
 CTRL_COMMIT = 1
-RESET_DECODE = PATTERN_FIELD[16] | 4 << 8
+ET_ENABLE_BIT = 20
+ET_MIN_SHIFT = 24
+RESET_DECODE = PATTERN_FIELD[16] | 4 << 8 | 1 << ET_MIN_SHIFT
 
 # TOTAL resets to the link build's L_LINK at N_MAX = 128 in both builds
 RESET_TOTAL = LinkBuild().l_link
@@ -263,7 +351,8 @@ def code_word(cfg):
 
 def decode_word(cfg):
     return (PATTERN_FIELD[cfg.patterns] | cfg.rule << 4 | cfg.comb_rule << 5
-            | cfg.iterations << 8 | int(cfg.const_delay) << 16)
+            | cfg.iterations << 8 | int(cfg.const_delay) << 16
+            | int(cfg.et_enable) << ET_ENABLE_BIT | (cfg.et_min & 0xF) << ET_MIN_SHIFT)
 
 
 def hi_word(alpha, beta, gamma):
@@ -308,10 +397,13 @@ class Registers:
                     patterns=patterns, rule=decode >> 4 & 1, comb_rule=decode >> 5 & 1,
                     iterations=decode >> 8 & 0xF,
                     const_delay=bool(decode >> 16 & 1), total=self.shadow[TOTAL] & 0xFFFFF,
-                    hi=tuple(hi))
+                    et_enable=bool(decode >> ET_ENABLE_BIT & 1),
+                    et_min=decode >> ET_MIN_SHIFT & 0xF, hi=tuple(hi))
 
     def check(self, fields):
         if fields["patterns"] is None or not 1 <= fields["iterations"] <= ITERATIONS_MAX:
+            return False
+        if fields["et_enable"] and not 1 <= fields["et_min"] <= ITERATIONS_MAX:
             return False
         if fields["row_code"] not in self.build.codes or fields["col_code"] not in self.build.codes:
             return False

@@ -18,6 +18,8 @@ module tb_link_top
   localparam int INFO_W     = 32;
   localparam int STIM_FIELDS = 14;
   localparam int EXP_FIELDS  = 5;
+  localparam int ITER_LSB    = 97;
+  localparam int EXP_USER_W  = 101;
   localparam int ENC_FIELDS  = 4;
   localparam int CODE_FIELDS = 7;
   localparam int L_ENC       = 8;  // start accepted by an idle encoder to its first grid beat
@@ -188,11 +190,11 @@ module tb_link_top
   } code_beat_t;
 
   typedef struct {
-    int                  cycle;
-    logic [M_DATA_W-1:0] data;
-    logic                last;
-    logic [M_USER_W-1:0] user;
-    logic [M_SOFT_W-1:0] tsoft;
+    int                    cycle;
+    logic [  M_DATA_W-1:0] data;
+    logic                  last;
+    logic [EXP_USER_W-1:0] user;
+    logic [  M_SOFT_W-1:0] tsoft;
   } transfer_t;
 
   string       case_path;
@@ -298,6 +300,7 @@ module tb_link_top
   logic  rst_q;
   int    checks;
   int    errors;
+  int    field_errors;
   int    transfers;
   int    soft_fields;
   int    apb_checks;
@@ -322,10 +325,14 @@ module tb_link_top
     if (errors <= REPORTS) $display("ERROR: tb_link_top: cycle %0d: %s", cycle, text);
   endtask
 
+  // The iterations field is compared on its own, so that a top whose tuser is
+  // narrower than the specification's shows that field alone as missing.
   task automatic check_transfer();
     transfer_t                beat;
     logic signed [SOFT_W-1:0] seen_soft;
     logic signed [SOFT_W-1:0] want_soft;
+    logic [EXP_USER_W-1:0]    user;
+    user = EXP_USER_W'(m_axis_tuser);
     if (expected.size() == 0) begin
       fail($sformatf("unexpected m_axis beat %h", m_axis_tdata));
       return;
@@ -335,9 +342,16 @@ module tb_link_top
     if (beat.cycle != cycle) begin
       fail($sformatf("beat %h expected in cycle %0d", beat.data, beat.cycle));
     end
-    if (m_axis_tdata !== beat.data || m_axis_tlast !== beat.last || m_axis_tuser !== beat.user) begin
+    if (m_axis_tdata !== beat.data || m_axis_tlast !== beat.last
+        || user[ITER_LSB-1:0] !== beat.user[ITER_LSB-1:0]) begin
       fail($sformatf("m_axis data/last/user %h/%b/%h, expected %h/%b/%h", m_axis_tdata,
-                     m_axis_tlast, m_axis_tuser, beat.data, beat.last, beat.user));
+                     m_axis_tlast, user[ITER_LSB-1:0], beat.data, beat.last,
+                     beat.user[ITER_LSB-1:0]));
+    end
+    if (user[EXP_USER_W-1:ITER_LSB] !== beat.user[EXP_USER_W-1:ITER_LSB]) begin
+      field_errors++;
+      fail($sformatf("m_axis_tuser[100:97] %h, expected %h (tuser is %0d bits)",
+                     user[EXP_USER_W-1:ITER_LSB], beat.user[EXP_USER_W-1:ITER_LSB], M_USER_W));
     end
 
     // soft fields, lane by lane
@@ -669,6 +683,9 @@ module tb_link_top
       fail("pz_soft_port_cover checked no cycle out of reset");
     end
     if (transfers == 0 || apb_checks == 0) $fatal(1, "tb_link_top: the case checked nothing");
+    if (field_errors != 0) begin
+      $display("tb_link_top: %0d beats with a wrong iterations field", field_errors);
+    end
     if (errors != 0) $fatal(1, "tb_link_top: %0d errors", errors);
     $display("PASS %s checks=%0d", NAME, checks);
     $finish;

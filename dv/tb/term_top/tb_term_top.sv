@@ -14,11 +14,13 @@ module tb_term_top
   localparam int APB_ADDR_W  = 12;
   localparam int APB_DATA_W  = 32;
   localparam int REPORTS     = 20;
-  localparam int STIM_FIELDS = 13;
-  localparam int EXP_FIELDS  = 4;
+  localparam int STIM_FIELDS = 14;
+  localparam int EXP_FIELDS  = 5;
   localparam int WIN_FIELDS  = 4;
   localparam int WINDOWS     = 64;
   localparam int TAG_LSB     = 32;
+  localparam int ITER_LSB    = 97;
+  localparam int EXP_USER_W  = 101;
 
   // ===========================================================================
   // Design under test
@@ -143,13 +145,15 @@ module tb_term_top
     irq_check_t            irq;
     logic                  s_ready;
     int                    window;
+    logic [31:0]           marks;
   } stim_t;
 
   typedef struct {
-    int                  cycle;
-    logic [M_DATA_W-1:0] data;
-    logic                last;
-    logic [M_USER_W-1:0] user;
+    int                    cycle;
+    logic [  M_DATA_W-1:0] data;
+    logic                  last;
+    logic [EXP_USER_W-1:0] user;
+    logic [          31:0] info;
   } transfer_t;
 
   // measuring window: its blocks' latency and the input rate between its starts
@@ -179,14 +183,14 @@ module tb_term_top
   start_t    starts[logic [TAG_W-1:0]];
 
   function automatic bit read_stim(output stim_t rec);
-    logic [31:0] rst_bit, valid_bit, ready_bit, op, addr, irq_check, s_ready, window;
+    logic [31:0] rst_bit, valid_bit, ready_bit, op, addr, irq_check, s_ready, window, marks;
     logic [S_USER_W-1:0] tuser;
     logic [S_DATA_W-1:0] tdata;
     logic [APB_DATA_W-1:0] wdata, rdata, mask;
     int count;
-    count = $fscanf(stim_file, "%h %h %h %h %h %h %h %h %h %h %h %h %h\n", rst_bit, valid_bit,
-                    tuser, tdata, ready_bit, op, addr, wdata, rdata, mask, irq_check, s_ready,
-                    window);
+    count = $fscanf(stim_file, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", rst_bit,
+                    valid_bit, tuser, tdata, ready_bit, op, addr, wdata, rdata, mask, irq_check,
+                    s_ready, window, marks);
     if (count <= 0) return 1'b0;
     if (count != STIM_FIELDS) $fatal(1, "tb_term_top: stimulus line holds %0d fields", count);
     rec.rst_n   = rst_bit[0];
@@ -203,6 +207,7 @@ module tb_term_top
     rec.irq     = irq_check_t'(irq_check);
     rec.s_ready = s_ready[0];
     rec.window  = int'(window);
+    rec.marks   = marks;
     if (rec.window >= WINDOWS) $fatal(1, "tb_term_top: window %0d out of range", rec.window);
     return 1'b1;
   endfunction
@@ -216,7 +221,7 @@ module tb_term_top
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "tb_term_top: cannot open %s", path);
     forever begin
-      count = $fscanf(file, "%h %h %h %h\n", cycle, beat.data, last, beat.user);
+      count = $fscanf(file, "%h %h %h %h %h\n", cycle, beat.data, last, beat.user, beat.info);
       if (count <= 0) break;
       if (count != EXP_FIELDS) $fatal(1, "tb_term_top: expected line holds %0d fields", count);
       beat.cycle = int'(cycle);
@@ -261,6 +266,18 @@ module tb_term_top
   int    ready_checks;
   int    accepted;
   bit    frame_open;
+  int    field_errors;
+
+  // Set at the negative edge with the checks, so they are stable at the next
+  // rising edge, where the cover points sample them.
+  logic                  cover_beat;
+  logic                  cover_first;
+  logic                  cover_last;
+  logic [EXP_USER_W-1:0] cover_user;
+  logic [          31:0] cover_info;
+  logic                  cover_bypass;
+  logic [           1:0] cover_refused;
+  logic                  cover_irq;
 
   task automatic fail(string text);
     errors++;
@@ -309,8 +326,13 @@ module tb_term_top
     checks++;
   endtask
 
+  // The iterations field is compared on its own, so that a top whose tuser is
+  // narrower than the specification's shows that field alone as missing.
   task automatic check_transfer();
-    transfer_t beat;
+    transfer_t             beat;
+    logic [EXP_USER_W-1:0] user;
+    user = EXP_USER_W'(m_axis_tuser);
+    cover_first = !frame_open;
     if (!frame_open) note_frame();
     frame_open = !m_axis_tlast;
     if (expected.size() == 0) begin
@@ -318,13 +340,23 @@ module tb_term_top
       return;
     end
     beat = expected.pop_front();
+    cover_beat = 1'b1;
+    cover_user = user;
+    cover_info = beat.info;
     transfers++;
     if (beat.cycle != cycle) begin
       fail($sformatf("beat %h expected in cycle %0d", beat.data, beat.cycle));
     end
-    if (m_axis_tdata !== beat.data || m_axis_tlast !== beat.last || m_axis_tuser !== beat.user) begin
+    if (m_axis_tdata !== beat.data || m_axis_tlast !== beat.last
+        || user[ITER_LSB-1:0] !== beat.user[ITER_LSB-1:0]) begin
       fail($sformatf("m_axis data/last/user %h/%b/%h, expected %h/%b/%h", m_axis_tdata,
-                     m_axis_tlast, m_axis_tuser, beat.data, beat.last, beat.user));
+                     m_axis_tlast, user[ITER_LSB-1:0], beat.data, beat.last,
+                     beat.user[ITER_LSB-1:0]));
+    end
+    if (user[EXP_USER_W-1:ITER_LSB] !== beat.user[EXP_USER_W-1:ITER_LSB]) begin
+      field_errors++;
+      fail($sformatf("m_axis_tuser[100:97] %h, expected %h (tuser is %0d bits)",
+                     user[EXP_USER_W-1:ITER_LSB], beat.user[EXP_USER_W-1:ITER_LSB], M_USER_W));
     end
     checks++;
   endtask
@@ -354,6 +386,11 @@ module tb_term_top
 
   always @(negedge clk) begin
     if (running && !rst_n) frame_open = 1'b0;
+    cover_beat      = 1'b0;
+    cover_last      = m_axis_tlast;
+    cover_bypass    = running && current.marks[0];
+    cover_refused   = running && rst_n ? current.marks[2:1] : 2'b00;
+    cover_irq       = irq === 1'b1;
     if (running && cycle >= 0) begin
       if (s_axis_tready !== current.s_ready) begin
         fail($sformatf("s_axis_tready %b, expected %b (tvalid %b, start %b)", s_axis_tready,
@@ -463,6 +500,7 @@ module tb_term_top
     access_live   = 1'b0;
     wait_left     = 0;
     frame_open    = 1'b0;
+    field_errors  = 0;
     repeat (3) @(posedge clk);
 
     cycle   = -1;
@@ -494,8 +532,13 @@ module tb_term_top
     report_windows();
     $display("tb_term_top: %0d cycles, %0d output beats, %0d ready cycles, %0d register accesses",
              cycle + 1, transfers, ready_checks, apb_checks);
+    if (field_errors != 0) begin
+      $display("tb_term_top: %0d beats with a wrong iterations field", field_errors);
+    end
 `ifndef PZ_GATE_LEVEL
     errors += g_ran.missing();
+    $display("MEASURED pz_lat_pass_chk ran %0d cycles", g_ran.pass_cycles());
+    if (u_et_cover.checked_cycles == 0) fail("pz_et_cover checked no cycle out of reset");
 `endif
     if (transfers == 0 || apb_checks == 0) $fatal(1, "tb_term_top: the case checked nothing");
     if (errors != 0) $fatal(1, "tb_term_top: %0d errors", errors);
@@ -509,11 +552,36 @@ module tb_term_top
     function automatic int missing();
       return g_shipped.u_dut.u_ran_chk.missing();
     endfunction
+    function automatic int pass_cycles();
+      return int'(g_shipped.u_dut.u_term_seq.u_lat_pass_chk.checked_cycles);
+    endfunction
   end else begin : g_ran
     function automatic int missing();
       return g_reduced.u_dut.u_ran_chk.missing();
     endfunction
+    function automatic int pass_cycles();
+      return int'(g_reduced.u_dut.u_term_seq.u_lat_pass_chk.checked_cycles);
+    endfunction
   end
+
+  // ===========================================================================
+  // Early termination cover points
+  // ===========================================================================
+
+  pz_et_cover #(
+      .USER_W(EXP_USER_W)
+  ) u_et_cover (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .transfer      (cover_beat),
+      .first         (cover_first),
+      .last          (cover_last),
+      .user          (cover_user),
+      .info          (cover_info),
+      .in_bypass     (cover_bypass),
+      .refused_commit(cover_refused),
+      .irq           (cover_irq)
+  );
 `endif
 
   // ===========================================================================
