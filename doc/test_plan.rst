@@ -61,7 +61,8 @@ Checker                Bound to              Observes
 =====================  ====================  ==========================================
 
 ``pz_soft_port_cover`` is placed in the link top testbench instead of being
-bound, and observes ``m_axis`` with its soft sideband. The FILLING state of a
+bound, and observes ``m_axis`` with its soft sideband. ``pz_et_cover`` is
+placed in the terminal top testbench in the same way (section 2.5). The FILLING state of a
 buffer is not a port of ``pz_comb``, so ``pz_comb_cover`` rebuilds it from the
 take, the final check and the frame report of each buffer.
 
@@ -496,6 +497,112 @@ information source must be valid in each of these cycles, and at most three
 information beats, the encoder's buffer, may be accepted in them. A block
 of (128,120) rows over (128,113) columns gives a window of 48 cycles, and
 one of (128,113) rows shortened by 64 over (64,51) columns a window of 14.
+
+2.5 Early termination
+---------------------
+
+Early termination is tested at the terminal top against the model, which
+decides the stopping rule of the Penzance-TPC specification, section 18.2,
+on every column pass and runs the later passes of a terminated block as
+bypass passes. Every case names, for each block it sends, the iteration at
+which the block's stopping check first passes (or none before I), and its
+generator draws noise from the case's seed until the model gives that
+iteration. A case also fails to generate unless the model reaches every
+condition that the case is named for, by the conditions of its cover point
+below. Each frame is checked in its cycle with the iterations field of
+``m_axis_tuser`` (bits 100 to 97), the status word and tag, and every case
+reads ET_BLOCKS and ET_BYPASSES with the other counters at its end. Every
+terminal case, those written before termination included, does the same
+with termination off, where the field is I and both counters read zero.
+The link top testbench checks the field at 4 on every first beat.
+
+The cases are listed below. Each runs in Verilator and in the simulator.
+All but one run at N_MAX = 64, and every first beat leaves at its block's
+natural latency.
+
+======================  ============================================================
+Test                    Stimulus
+======================  ============================================================
+term64_et_first         (64,57)^2 at I = 4, two blocks that terminate after
+                        iteration 1 and one after iteration 2
+term64_et_late          (64,57)^2 at I = 4, two blocks that terminate after
+                        iteration 3
+term64_et_never         (32,26)^2 at I = 3, termination on, two blocks whose check
+                        never passes and one that terminates after iteration 1
+term64_et_min           (32,26)^2 at I = 5 and ET_MIN = 3, blocks whose check first
+                        passes after iteration 1 or 2, which run three iterations
+term64_et_off           (32,26)^2 at I = 3, termination off with ET_MIN = 0, blocks
+                        whose check passes after iteration 1 or 2
+term64_et_b2b_i2        (32,26)^2 at I = 2 (T = 32, K = 3), seven blocks back to
+                        back, terminated and full in turn, input rate measured
+term64_et_b2b_i3        (64,57)^2 at I = 3 (T = 128, K = 2), five blocks, as above
+term64_et_b2b_i8        (32,26)^2 at I = 8, six blocks terminating after iteration
+                        1, 2 or 3 between full ones, as above
+term_et_b2b_t2048       (256,247)^2 at I = 2 (T = 2,048, K = 2) on the top at
+                        N_MAX = 256, a full block between two terminated ones
+term64_et_t2            (32,21) rows over (64,51) columns at I = 3, blocks that
+                        terminate after iteration 1 and 2 and one that runs full
+term64_et_change        terminated (32,26)^2 blocks, then a COMMIT of (64,57) rows
+                        shortened by 9 over (32,26) columns shortened by 3 at I = 2,
+                        applied after the drain
+term64_et_overrun       three terminated (64,57)^2 blocks at I = 3, the third cut at
+                        its middle beat by a sink stall
+term64_et_reset         two (32,26)^2 blocks at I = 8 that terminate after iteration
+                        1, reset halfway through the first one's bypass passes, then
+                        a terminated block at I = 3
+term64_et_comb          (32,26)^2 at I = 4, a failed block kept, its retransmission
+                        combined and terminated, which frees the buffer, and a
+                        terminated block with keep set, which is not kept
+term64_et_short         (32,26) rows over (64,57) columns, both at s = k - 1, two
+                        blocks that terminate after iteration 1
+term64_et_refused       COMMITs with termination on and ET_MIN of 0 and of 9, each
+                        refused with CFG_ERROR, blocks after them on the previous
+                        configuration, then ET_MIN = 8 at I = 4 accepted, where no
+                        block terminates
+======================  ============================================================
+
+``pz_et_cover`` takes the transfers of ``m_axis`` with the expected frame's
+model facts (I, the first passing check, the enable, ET_MIN, t = 2 codes,
+maximum shortening, T and whether the block starts one block time from a
+block of the other kind), the model's bypass intervals, the COMMITs that the
+model refuses for ET_MIN, and ``irq``. Its cover points are listed below.
+The frame's iterations field in each is the one seen at the port.
+
+======================================  ========  ====================  ========================================================
+Cover point                             Build     Test                  Reached when
+======================================  ========  ====================  ========================================================
+pz_et_cover.c_et_after_first            terminal  term64_et_first       a frame of a block at I >= 2 reports one iteration
+pz_et_cover.c_et_after_last_chance      terminal  term64_et_late        a frame of a block at I >= 3 reports I - 1 iterations
+pz_et_cover.c_et_never                  terminal  term64_et_never       termination is on, no check passes before I and the
+                                                                        frame reports I
+pz_et_cover.c_et_min_held               terminal  term64_et_min         the check first passes before ET_MIN and the frame
+                                                                        reports ET_MIN
+pz_et_cover.c_et_off                    terminal  term64_et_off         termination is off, a check passes before I and the
+                                                                        frame reports I
+pz_et_cover.c_et_b2b_i2                 terminal  term64_et_b2b_i2      a terminated block starts one block time from a full
+                                                                        one, at I = 2
+pz_et_cover.c_et_b2b_i3                 terminal  term64_et_b2b_i3      as above, at I = 3
+pz_et_cover.c_et_b2b_i8                 terminal  term64_et_b2b_i8      as above, at I = 8
+pz_et_cover.c_et_b2b_t32                terminal  term64_et_b2b_i2      as above, at T = 32
+pz_et_cover.c_et_b2b_t2048              terminal  term_et_b2b_t2048     as above, at T = 2,048
+pz_et_cover.c_et_t2                     terminal  term64_et_t2          a block with a t = 2 code terminates
+pz_et_cover.c_et_change                 terminal  term64_et_change      the first frame of a new configuration follows a
+                                                                        terminated block's frame
+pz_et_cover.c_et_overrun                terminal  term64_et_overrun     a terminated block's frame is cut by an overrun
+pz_et_cover.c_et_reset_in_bypass        terminal  term64_et_reset       reset is asserted while the model has a block in a
+                                                                        bypass pass
+pz_et_cover.c_et_combined               terminal  term64_et_comb        a combined block terminates
+pz_et_cover.c_et_max_shortening         terminal  term64_et_short       a block with both codes at s = k - 1 terminates
+pz_et_cover.c_et_refused_min_zero       terminal  term64_et_refused     irq rises after a COMMIT with ET_MIN = 0 refused
+pz_et_cover.c_et_refused_min_high       terminal  term64_et_refused     irq rises after a COMMIT with ET_MIN = 9 refused
+======================================  ========  ====================  ========================================================
+
+The pass schedule checker ``pz_lat_pass_chk`` is bound to ``pz_term_seq`` in
+every terminal test, and ``pz_term_ran_chk`` fails a test whose checker ran
+no cycle out of reset. The testbench prints the checker's cycle count, so
+the cases at I = 2 and I = 8 with terminated blocks (term64_et_b2b_i2,
+term64_et_b2b_i8 and term_et_b2b_t2048) show it running over their bypass
+passes.
 
 3 Line and branch coverage
 ==========================
