@@ -511,7 +511,9 @@ iteration. A case also fails to generate unless the model reaches every
 condition that the case is named for, by the conditions of its cover point
 below. Each frame is checked in its cycle with the iterations field of
 ``m_axis_tuser`` (bits 100 to 97), the status word and tag, and every case
-reads ET_BLOCKS and ET_BYPASSES with the other counters at its end. Every
+reads ET_BLOCKS and ET_BYPASSES with the other counters at its end. The
+cases of several blocks back to back also read DECODE back after each
+COMMIT, with ``et_enable`` and ET_MIN in bits 20 and 27 to 24. Every
 terminal case, those written before termination included, does the same
 with termination off, where the field is I and both counters read zero.
 The link top testbench checks the field at 4 on every first beat.
@@ -542,9 +544,10 @@ term_et_b2b_t2048       (256,247)^2 at I = 2 (T = 2,048, K = 2) on the top at
                         N_MAX = 256, a full block between two terminated ones
 term64_et_t2            (32,21) rows over (64,51) columns at I = 3, blocks that
                         terminate after iteration 1 and 2 and one that runs full
-term64_et_change        terminated (32,26)^2 blocks, then a COMMIT of (64,57) rows
-                        shortened by 9 over (32,26) columns shortened by 3 at I = 2,
-                        applied after the drain
+term64_et_change        terminated (32,26)^2 blocks, ET_BLOCKS and ET_BYPASSES
+                        cleared by writes and read as zero, then a COMMIT of (64,57)
+                        rows shortened by 9 over (32,26) columns shortened by 3 at
+                        I = 2, applied after the drain
 term64_et_overrun       three terminated (64,57)^2 blocks at I = 3, the third cut at
                         its middle beat by a sink stall
 term64_et_reset         two (32,26)^2 blocks at I = 8 that terminate after iteration

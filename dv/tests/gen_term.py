@@ -386,13 +386,9 @@ def solve(bench):
         if not decoded[frame.block.start].passed and frame.kept > 0:
             fails += 1
     registers = term.registers
-    terminated = [decoded[block.start] for block in term.complete
-                  if decoded[block.start].iterations < block.cfg.iterations]
-    bypasses = sum(terminal.bypass_passes(decoded[block.start], block.cfg)
-                   for block in term.complete)
     result.counters = {BLOCKS: len(term.complete), ABORTS: term.aborts,
-                       OVERRUNS: output.overruns, DISCARDS: term.discards, FAILS: fails,
-                       ET_BLOCKS: len(terminated), ET_BYPASSES: bypasses}
+                       OVERRUNS: output.overruns, DISCARDS: term.discards, FAILS: fails}
+    result.counters.update(et_counts(bench, term.complete, decoded))
     result.abort_tag = term.last_aborted.tag if term.last_aborted else None
     result.irq_status = ((IRQ_ABORT if term.aborts else 0)
                          | (IRQ_OVERRUN if output.overruns else 0)
@@ -408,6 +404,27 @@ def solve(bench):
     result.output = output
     result.session = session
     return result
+
+
+# Cycles that a write clearing ET_BLOCKS or ET_BYPASSES keeps from their
+# counting events, whose cycles the specification gives only to within this
+ET_CLEAR_MARGIN = 16
+
+
+def et_counts(bench, blocks, decoded):
+    """ET_BLOCKS and ET_BYPASSES after the last write to each."""
+    counts = {}
+    for addr, kind in ((ET_BLOCKS, 0), (ET_BYPASSES, 1)):
+        clears = [cycle for cycle, (written, _) in bench.writes.items() if written == addr]
+        events = [cycle for block in blocks
+                  for cycle in block.times.et_events(decoded[block.start].iterations)[kind]]
+        for clear in clears:
+            near = [cycle for cycle in events if abs(cycle - clear) < ET_CLEAR_MARGIN]
+            if near:
+                raise SystemExit(f"the write of {addr:#x} at {clear} is near a count at {near[0]}")
+        last = max(clears, default=-1)
+        counts[addr] = sum(1 for cycle in events if cycle > last)
+    return counts
 
 
 def beat_info(block, decoded, paired):
@@ -1222,11 +1239,26 @@ def et_group(bench, entry, rng, measure=None, request=0):
     return cfg, started
 
 
+DECODE_FIELDS = 0x0F110F33
+
+
 def case_et(bench, spec, rng):
-    """Groups of blocks that terminate where the model says, back to back."""
+    """Groups of blocks that terminate where the model says, back to back.
+
+    With ``clear_between``, ET_BLOCKS and ET_BYPASSES are written and read as
+    zero once a group has drained. Each group's DECODE is read back.
+    """
     opening(bench)
-    for entry in spec["groups"]:
-        et_group(bench, entry, rng)
+    for index, entry in enumerate(spec["groups"]):
+        if index and spec.get("clear_between"):
+            bench.wait_idle()
+            bench.run_to(bench.term.output_end() + 20)
+            end = bench.apb_write(ET_BLOCKS, 0)
+            end = bench.apb_write(ET_BYPASSES, int(rng.integers(1, 1 << 32)), end)
+            end = bench.apb_read(ET_BLOCKS, 0, cycle=end + 1)
+            bench.run_to(bench.apb_read(ET_BYPASSES, 0, cycle=end))
+        cfg, _ = et_group(bench, entry, rng)
+        bench.apb_read(DECODE, terminal.decode_word(cfg), DECODE_FIELDS)
     return bench.cycle
 
 
@@ -1259,10 +1291,14 @@ def case_et_reset(bench, spec, rng):
 
 
 def refused_commit(bench, cfg, et_min, bit):
-    """A COMMIT of ``cfg`` with termination on and ET_MIN out of range, then
-    CFG_ERROR read and cleared."""
-    end = bench.apb_write(IRQ_STATUS, IRQ_ALL)
-    end = bench.apb_read(IRQ_STATUS, 0, IRQ_ALL, end)
+    """A COMMIT of ``cfg`` with termination on and ET_MIN out of range.
+
+    Only CFG_ERROR is enabled around it, so that irq rises with the refusal
+    whatever else IRQ_STATUS holds, and only that bit is cleared before it.
+    """
+    end = bench.apb_write(IRQ_ENABLE, IRQ_CFG_ERROR)
+    end = bench.apb_write(IRQ_STATUS, IRQ_CFG_ERROR, end)
+    end = bench.apb_read(IRQ_STATUS, 0, IRQ_CFG_ERROR, end)
     bench.expect_irq(end + 1, False)
     decode = terminal.decode_word(cfg) & ~(0xF << terminal.ET_MIN_SHIFT)
     end = bench.apb_write(DECODE, decode | 1 << terminal.ET_ENABLE_BIT
@@ -1275,8 +1311,9 @@ def refused_commit(bench, cfg, et_min, bit):
     bench.run_to(end)
     if bench.term.registers.refused != refused + 1:
         raise SystemExit(f"the model did not refuse a COMMIT with ET_MIN = {et_min}")
-    end = bench.apb_read(IRQ_STATUS, IRQ_CFG_ERROR, IRQ_ALL)
+    end = bench.apb_read(IRQ_STATUS, IRQ_CFG_ERROR, IRQ_CFG_ERROR)
     bench.expect_irq(end + 1, True)
+    end = bench.apb_write(IRQ_ENABLE, IRQ_ALL, end + 2)
     bench.run_to(end + 4)
 
 

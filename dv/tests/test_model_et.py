@@ -175,3 +175,14 @@ def test_link_frames_report_four_iterations():
     r, _ = noiseless(cfg)
     result = decoder.decode_block(r, cfg, tag=0x55)
     assert result.iterations == 4 and iterations_field(result.beats[0]) == 4
+
+
+def test_counting_events():
+    cfg = TermConfig(row_code=1, col_code=1, iterations=4, et_enable=True)
+    times = PassTimes(0, cfg)
+    assert times.et_events(4) == ([], [])
+    blocks, bypasses = times.et_events(2)
+    assert blocks == [times.engine(3) + 36 + 128 - 1 + terminal.CHK_LAT + 1]
+    assert bypasses == [times.engine(4), times.engine(5), times.engine(6), times.engine(7)]
+    # the result reaches the sequencer before the next pass's framing does
+    assert blocks[0] < bypasses[0] - 1

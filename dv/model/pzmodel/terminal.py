@@ -56,6 +56,9 @@ ITERATIONS_MAX = 8
 BUILD_TERM     = 2
 TERM_NB        = 4
 
+# stopping check depth from a pass's last engine output beat to its result
+CHK_LAT = 3
+
 # the pass transpose's write-to-read turnaround beyond one block time
 TURNAROUND = TERM_L_ENG + 8
 
@@ -319,6 +322,17 @@ class PassTimes:
     def engine_end(self):
         """Last engine output beat of the block."""
         return self.final + self.cfg.block_time - 1
+
+    def et_events(self, iterations):
+        """Cycles in which ET_BLOCKS and ET_BYPASSES count for a block that ran
+        ``iterations``: the passing result, CHK_LAT + 1 cycles after the
+        terminating pass's last output beat, and the first beat of each bypass
+        pass entering the engine."""
+        if iterations >= self.cfg.iterations:
+            return [], []
+        result = (self.engine(2 * iterations - 1) + self.build.l_eng + self.cfg.block_time - 1
+                  + CHK_LAT + 1)
+        return [result], [self.engine(index) for index in range(2 * iterations, self.cfg.passes)]
 
     def bypass_span(self, iterations):
         """First and last cycle in which a block that ran ``iterations`` < I is in
