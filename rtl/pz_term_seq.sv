@@ -233,6 +233,8 @@ module pz_term_seq
   logic    [     TIME_W-1:0] slot_kt_q;
   logic    [     TIME_W-1:0] end_off_q;
   logic    [    PHASE_W-1:0] rd_phase_q;
+  logic    [      POS_W-1:0] row_info_q;
+  logic    [      POS_W-1:0] col_info_q;
   logic    [     INFO_W-1:0] info_bits_q;
   logic    [     TIME_W-1:0] frame_m1_q;
   logic    [     SPAN_W-1:0] span_q;
@@ -250,6 +252,8 @@ module pz_term_seq
       slot_kt_q   <= '0;
       end_off_q   <= '0;
       rd_phase_q  <= '0;
+      row_info_q  <= '0;
+      col_info_q  <= '0;
       info_bits_q <= '0;
       frame_m1_q  <= '0;
       span_q      <= '0;
@@ -263,7 +267,11 @@ module pz_term_seq
       span_q <= SPAN_W'(int'(run_q.last_pass) * (run_q.k3 ? 3 : 2) * int'(run_q.grid)) << LANE_W;
       end_off_q <= TIME_W'(FMT_LAT + L_ENG) + TIME_W'(span_q) + TIME_W'(run_q.t_m1);
       rd_phase_q <= run_q.t_m1 - PHASE_W'(RD_AHEAD);
-      info_bits_q <= info_len(run_cfg_q.row) * info_len(run_cfg_q.col);
+      // The lengths are registered ahead of the multiply, whose product is
+      // read only at the block's release end, to keep it off the worst path.
+      row_info_q <= info_len(run_cfg_q.row);
+      col_info_q <= info_len(run_cfg_q.col);
+      info_bits_q <= row_info_q * col_info_q;
       frame_m1_q <= TIME_W'(info_round[INFO_W:LANE_W]) - 1'b1;
     end
   end

@@ -37,8 +37,8 @@ rename u_read_delay.valid_q read_delay_valid
 rename u_read_delay.data_q read_delay_data
 add -wire state_start 130
 connect -set state_start started_q,start_seq_q,start_tag_q,start_time_q,due_valid_q,due_q,start_index_q
-add -wire state_run 188
-connect -set state_run run_q,run_index_q,slot_kt_q,end_off_q,rd_phase_q,info_bits_q,frame_m1_q,span_q
+add -wire state_run 204
+connect -set state_run run_q,run_index_q,slot_kt_q,end_off_q,rd_phase_q,row_info_q,col_info_q,info_bits_q,frame_m1_q,span_q
 add -wire state_entry 567
 connect -set state_entry entry_q,free_q,input_entry_q,input_busy_q,abort_q,input_end_q,finish_live_q,finish_end_q
 add -wire state_grid 150
@@ -47,11 +47,11 @@ add -wire state_frame 379
 connect -set state_frame go_delay_valid,go_delay_data,eng_abort_q,eng_abort_seq_q,frame_q,beat_q,line_q
 add -wire state_out 295
 connect -set state_out hold_q,hold_turn_q,wr_sob_q,wr_seq_q,tp_wr_bw_m1,tp_wr_rb_m1,out_to_stage,read_delay_valid,read_delay_data,tp_rd_start,tp_rd_w0,tp_rd_bw_m1,tp_rd_rb_m1,desc_valid,hand_q,release_wait_q,release_end_q
-add -wire sched_state 1709
+add -wire sched_state 1725
 connect -set sched_state state_start,state_run,state_entry,state_grid,state_frame,state_out
 cd ..
 expose pz_term_seq/w:sched_state pz_term_seq/w:run_cfg_q pz_term_seq/w:start_cfg_q
-read_slang pz_pkg.sv fv_lat_et.sv --top fv_lat_et -G N_MAX=32 -G ITER_MAX=8 -G STATE_W=1709
+read_slang pz_pkg.sv fv_lat_et.sv --top fv_lat_et -G N_MAX=32 -G ITER_MAX=8 -G STATE_W=1725
 prep -top fv_lat_et
 flatten
 memory_map
