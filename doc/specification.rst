@@ -739,7 +739,8 @@ proved with the property, and none is assumed.
   distinct cycles, are at most the last three started and started at least
   T cycles apart, and that a slot opens only when its slots are free or no
   block is in flight. Aborts are left out, and the tag, due cycle and
-  combining fields are zero, since the schedule does not read them.
+  combining fields are zero, since the schedule does not read them. The
+  check result input of early termination is tied low (section 18.8).
 * lat_pack. Two blocks of any shortening arrive in the first or second
   cycle and 32 or 33 cycles later, each in either slot phase, which covers
   both frames end to end (the second frame's last beat is due by cycle
@@ -2349,8 +2350,17 @@ tp_rd_start         out  transpose read start at S_p - TP_RD_LAT, with
                          ``tp_rd_w0``, ``tp_rd_bw_m1`` and ``tp_rd_rb_m1``
 desc_valid          out  descriptor (``blk_desc_t``) and ``desc_due`` of the
                          block whose last pass gives its first output beat
+desc_iters          out  iterations the block ran, with ``desc_valid``
 out_released        out  every block handed to the output stage is past its
                          release end, due + F - 1
+et_first            out  first output beat of a checked pass (section 18.2),
+                         in the cycle of ``tp_wr_sob``
+et_route            out  the engine output beat belongs to a checked pass
+et_info             out  ``et_info_t`` of the checked pass, with ``et_first``
+et_valid            in   check result of a pass, with ``et_pass`` and
+                         ``et_result`` (``et_info_t``)
+ev_et_term          out  a block terminated, in the cycle after its result
+ev_et_bypass        out  first engine input beat of a bypass pass
 ==================  ===  =====================================================
 
 The register block applies a pending commit at a start-of-block only in a
@@ -3214,9 +3224,12 @@ not a bypass pass. It tests every column syndrome as the column streams out
 and every row syndrome accumulated over the columns, for the block's codes
 of either t, and gives one result per pass, carrying ``et_info_t``
 (the block's sequencer entry and i). The output stage's instance never sees
-these passes. The sequencer sets the entry's terminated flag and its
-iteration count in the cycle after a passing result, when termination is
-enabled and i >= ET_MIN.
+these passes. The sequencer marks them from the holder that gives a pass's
+first output beat, so ``et_first`` and ``et_route`` leave the registers of
+``tp_wr_sob`` and ``out_to_stage`` in the same cycles. It sets the entry's
+terminated flag and its iteration count in the cycle after a passing
+result, when termination is enabled and i >= ET_MIN. A result for an entry
+that holds no block or has already terminated is ignored.
 
 The next pass of the block takes its bypass bit from the entry when its
 framing reaches the engine side, one cycle before its first beat enters the
@@ -3230,9 +3243,12 @@ to its result. The slack is therefore
 which is smallest at T = 32 (K = 3) and T = 64 (K = 2), where it is 23
 cycles at N_MAX = 256 (L_ENG = 36) and 29 cycles at N_MAX = 64
 (L_ENG = 30). It grows with T above 64. L_ENG is B_MAX + 28 for codes of
-either t (section 17.7), so one bound covers both. The sequencer asserts
-that no result arrives for an entry whose next pass has reached the engine
-side.
+either t (section 17.7), so one bound covers both. The sequencer awaits a
+result for an entry from the first output beat of its checked pass until
+the next pass of the block takes its bypass bit, and asserts that every
+result falls in that window, names the iteration awaited and names a
+valid, unterminated entry with 1 <= i < I. A result that never arrives is
+not flagged there, and the block then runs on.
 
 18.3 Transpose word
 -------------------
@@ -3266,11 +3282,18 @@ line to the three units.
 
 Each sequencer entry holds a terminated flag and the iterations the block
 ran, I until it terminates and i after. The flag and the count clear when
-the entry is taken at a start-of-block. The sequencer marks the engine
-framing of every pass of a terminated block with ``eng_ctx.bypass``, and
-gives the count with the descriptor. Every other output of the sequencer
-is the same, cycle by cycle, with termination enabled or tied off, which
-the proof of section 18.8 holds.
+the entry is taken at a start-of-block. They are held beside the entries,
+and no register of the schedule reads them. The sequencer marks the engine
+framing of every later pass of a terminated block with ``eng_ctx.bypass``,
+on every beat of the pass. The bit is taken from the entry in the cycle
+before the pass's first engine input beat, when its framing loads on the
+engine side, and not when the s_axis side schedules the pass L_COMB cycles
+earlier. ``ev_et_bypass`` is high in the cycle of that first beat, and
+``ev_et_term`` in the cycle after the terminating result, once per block.
+The count leaves on ``desc_iters`` with the descriptor. Every other output
+of the sequencer is the same, cycle by cycle, with termination enabled or
+tied off, and a terminated block keeps its slots, which the proof of
+section 18.8 holds.
 
 The status word keeps its layout, and ``m_axis_tuser`` widens by the
 iterations field to 101 bits, bits 100 to 97 holding the iterations run on
@@ -3328,3 +3351,39 @@ ev_et_bypass        out  a bypass pass's first beat enters the engine
 ``pz_out_stage`` takes ``desc_iters`` (ITER_W bits) with the descriptor and
 carries it to the first beat of the frame. ``pz_regs`` takes ``ev_et_term``
 and ``ev_et_bypass``.
+
+18.8 Proofs
+-----------
+
+The lat_et run takes two copies of ``pz_term_seq`` at N_MAX = 32 and
+ITER_MAX = 8. Both take the same block starts at open slots, block ends,
+aborts, commit waits, output idle flags and configurations, with I from 1
+to 8, t and the shortenings free, and the tag, due cycle and combining
+fields free. Copy A has ``et_valid`` tied low. Copy B takes check results
+of any entry, iteration and outcome in any cycle, and its own
+``et_enable`` and ET_MIN with every configuration. Every output of section
+15.9 but ``eng_ctx.bypass`` and the ports of section 18.7 must be equal in
+the two copies in every cycle. The invariant beside the property is that
+every register of the schedule agrees in the two copies, the configuration
+registers apart from their termination fields. Registers without reset
+are assumed to power up alike in both copies, so that only the termination
+inputs tell them apart. The induction closes at 2 steps (1 fails), so the
+result holds for any number of blocks. A cover task reaches a terminated
+block in copy B at step 6. The unit testbench runs the same comparison as
+a concurrent assertion against a second instance with ``et_valid`` tied
+low, in Verilator and in the simulator.
+
+The runs are given below, made by ``make formal`` one at a time on one
+core of a shared machine, with the elapsed time that it reports.
+
+==============  =====  =====  ===============  ====  ======
+Run             Mode   Depth  Engine           Time  Result
+==============  =====  =====  ===============  ====  ======
+lat_et_prove    prove  2      smtbmc bitwuzla  12 s  pass
+lat_et_reach    cover  8      smtbmc bitwuzla  9 s   pass
+==============  =====  =====  ===============  ====  ======
+
+The prove task was seen to fail on two faults planted in a copy of the
+sequencer: a terminated block that releases its slots, which also fails a
+bounded run from reset at step 7, and a bypass pass that raises
+``out_to_stage``.
