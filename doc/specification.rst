@@ -3380,7 +3380,7 @@ core of a shared machine, with the elapsed time that it reports.
 Run             Mode   Depth  Engine           Time  Result
 ==============  =====  =====  ===============  ====  ======
 lat_et_prove    prove  2      smtbmc bitwuzla  12 s  pass
-lat_et_reach    cover  8      smtbmc bitwuzla  9 s   pass
+lat_et_reach    cover  8      smtbmc bitwuzla  8 s   pass
 ==============  =====  =====  ===============  ====  ======
 
 The prove task was seen to fail on two faults planted in a copy of the

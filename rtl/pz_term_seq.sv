@@ -596,7 +596,7 @@ module pz_term_seq
       .out_data (eng_frame)
   );
 
-  assign eng_pass = eng_frame.pass;
+  assign eng_pass   = eng_frame.pass;
 
   // A pass takes its bypass bit here rather than at go, which gains the
   // L_COMB cycles of the delay for the check result of the pass before.

@@ -9,22 +9,22 @@ module fv_lat_et
     parameter int ITER_MAX = 8,
     parameter int STATE_W  = 1
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   blk_start,
-    input logic                   blk_abort,
-    input logic [      TAG_W-1:0] blk_tag,
-    input logic [CFG_INDEX_W-1:0] blk_cfg_index,
-    input logic [     TIME_W-1:0] blk_due,
-    input blk_comb_t              blk_done_comb,
-    input logic                   commit_wait,
-    input logic                   out_idle,
-    input pz_cfg_t                new_cfg,
-    input logic                   new_et_enable,
-    input logic [     ITER_W-1:0] new_et_min,
-    input logic                   et_valid,
-    input logic                   et_pass,
-    input et_info_t               et_result
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        blk_start,
+    input logic                        blk_abort,
+    input logic      [      TAG_W-1:0] blk_tag,
+    input logic      [CFG_INDEX_W-1:0] blk_cfg_index,
+    input logic      [     TIME_W-1:0] blk_due,
+    input blk_comb_t                   blk_done_comb,
+    input logic                        commit_wait,
+    input logic                        out_idle,
+    input pz_cfg_t                     new_cfg,
+    input logic                        new_et_enable,
+    input logic      [     ITER_W-1:0] new_et_min,
+    input logic                        et_valid,
+    input logic                        et_pass,
+    input et_info_t                    et_result
 );
 
   localparam int L_COMB = comb_lat(N_MAX);
@@ -77,7 +77,7 @@ module fv_lat_et
   end
 
   // the combining store hands the abort on L_COMB cycles later
-  logic [L_COMB-1:0]             abort_pipe;
+  logic [L_COMB-1:0]            abort_pipe;
   logic [L_COMB-1:0][SEQ_W-1:0] abort_seq_pipe;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -122,9 +122,13 @@ module fv_lat_et
     new_cfg_b.et_min    = new_et_min;
   end
 
+  logic [SHORT_W-1:0] row_k;
+  logic [SHORT_W-1:0] col_k;
+
+  assign row_k = SHORT_W'(code_k(CODE_32, new_cfg.row.t_m1));
+  assign col_k = SHORT_W'(code_k(CODE_32, new_cfg.col.t_m1));
   assign new_ok = new_cfg.row.code == CODE_32 && new_cfg.col.code == CODE_32
-      && new_cfg.row.short_len < SHORT_W'(code_k(CODE_32, new_cfg.row.t_m1))
-      && new_cfg.col.short_len < SHORT_W'(code_k(CODE_32, new_cfg.col.t_m1))
+      && new_cfg.row.short_len < row_k && new_cfg.col.short_len < col_k
       && new_cfg.iterations >= ITER_W'(1) && new_cfg.iterations <= ITER_W'(ITER_MAX);
 
   assign start_cfg_a = drained_a && new_ok ? new_cfg : run_cfg_a;
@@ -174,15 +178,15 @@ module fv_lat_et
     logic              out_released;
   } sched_t;
 
-  sched_t               sched_a;
-  sched_t               sched_b;
-  logic                 terminated_b;
-  logic   [STATE_W-1:0] state_a;
-  logic   [STATE_W-1:0] state_b;
-  pz_cfg_t              run_cfg_q_a;
-  pz_cfg_t              run_cfg_q_b;
-  pz_cfg_t              start_cfg_q_a;
-  pz_cfg_t              start_cfg_q_b;
+  sched_t                sched_a;
+  sched_t                sched_b;
+  logic                  terminated_b;
+  logic    [STATE_W-1:0] state_a;
+  logic    [STATE_W-1:0] state_b;
+  pz_cfg_t               run_cfg_q_a;
+  pz_cfg_t               run_cfg_q_b;
+  pz_cfg_t               start_cfg_q_a;
+  pz_cfg_t               start_cfg_q_b;
 
   // elaborated at N_MAX and ITER_MAX by the proof script
   pz_term_seq u_tied (
@@ -327,12 +331,15 @@ module fv_lat_et
     init <= 1'b0;
   end
 
+  logic same_run;
+  logic same_start;
+  logic same_given;
   logic same_state;
 
-  assign same_state = state_a == state_b
-      && schedule_cfg(run_cfg_q_a) == schedule_cfg(run_cfg_q_b)
-      && schedule_cfg(start_cfg_q_a) == schedule_cfg(start_cfg_q_b)
-      && schedule_cfg(run_cfg_a) == schedule_cfg(run_cfg_b);
+  assign same_run   = schedule_cfg(run_cfg_q_a) == schedule_cfg(run_cfg_q_b);
+  assign same_start = schedule_cfg(start_cfg_q_a) == schedule_cfg(start_cfg_q_b);
+  assign same_given = schedule_cfg(run_cfg_a) == schedule_cfg(run_cfg_b);
+  assign same_state = state_a == state_b && same_run && same_start && same_given;
 
   // Registers without reset power up alike in both copies, so that only the
   // termination inputs tell them apart.

@@ -289,15 +289,17 @@ module term_seq_bench
     logic     pass;
   } result_t;
 
-  int          converge    [logic [SEQ_W-1:0]];
-  int          want_iters  [logic [SEQ_W-1:0]];
-  et_info_t    entry_of    [logic [SEQ_W-1:0]];
-  check_pass_t want_first  [int];
-  bit          want_route  [int];
-  bit          out_beat    [int];  // engine output beat, and its last pass flag
-  bit          want_bypass [int];
-  bit          want_term   [int];
-  result_t     results     [int];
+  typedef logic [SEQ_W-1:0] seq_t;
+
+  int          converge   [seq_t];
+  int          want_iters [seq_t];
+  et_info_t    entry_of   [seq_t];
+  check_pass_t want_first [int];
+  bit          want_route [int];
+  bit          out_beat   [int];  // engine output beat, and its last pass flag
+  bit          want_bypass[int];
+  bit          want_term  [int];
+  result_t     results    [int];
   int          terminated;
   int          bypassed;
 
@@ -373,54 +375,52 @@ module term_seq_bench
   end
 
   always @(negedge clk) begin
+    automatic int cycle = int'(now);
+    automatic bit first = want_first.exists(cycle);
+    automatic bit route = want_route.exists(cycle);
+    automatic bit bypass = want_bypass.exists(cycle);
+    automatic bit term = want_term.exists(cycle);
     if (rst_n) begin
-      if (et_first || want_first.exists(int'(now))) begin
-        check(et_first && want_first.exists(int'(now)), $sformatf(
-              "pass check start at %0d: %0b, expected %0b", now, et_first,
-              want_first.exists(int'(now))));
+      if (et_first || first) begin
+        check(et_first && first, $sformatf(
+              "pass check start at %0d: %0b, expected %0b", cycle, et_first, first));
       end
-      if (et_first && want_first.exists(int'(now))) begin
-        automatic check_pass_t want = want_first[int'(now)];
+      if (et_first && first) begin
+        automatic check_pass_t want = want_first[cycle];
         check(et_info.iteration == want.iteration, $sformatf(
-              "pass check of seq %0d at %0d names iteration %0d, expected %0d", want.seq, now,
-              et_info.iteration, want.iteration));
+              "pass check of seq %0d: iteration %0d", want.seq, et_info.iteration));
         if (entry_of.exists(want.seq)) begin
           check(et_info.entry == entry_of[want.seq].entry, $sformatf(
-                "seq %0d moved from entry %0d to %0d", want.seq, entry_of[want.seq].entry,
-                et_info.entry));
+                "seq %0d moved to entry %0d", want.seq, et_info.entry));
         end
         entry_of[want.seq] = et_info;
-        results[int'(now)+block_time-1+CHK_LAT] = '{
+        results[cycle+block_time-1+CHK_LAT] = '{
             info: et_info,
             pass: int'(want.iteration) >= converge[want.seq]
         };
-        want_first.delete(int'(now));
+        want_first.delete(cycle);
       end
-      if (out_beat.exists(int'(now))) begin
-        check(et_route == want_route.exists(int'(now)) && out_to_stage == out_beat[int'(now)],
-              $sformatf("output beat at %0d: route %0b to stage %0b, expected %0b and %0b", now,
-                        et_route, out_to_stage, want_route.exists(int'(now)), out_beat[int'(now)]));
-        out_beat.delete(int'(now));
-        want_route.delete(int'(now));
+      if (out_beat.exists(cycle)) begin
+        check(et_route == route && out_to_stage == out_beat[cycle], $sformatf(
+              "output beat at %0d: route %0b, to stage %0b", cycle, et_route, out_to_stage));
+        out_beat.delete(cycle);
+        want_route.delete(cycle);
       end
-      if (ev_et_bypass || want_bypass.exists(int'(now))) begin
-        check(ev_et_bypass && want_bypass.exists(int'(now)), $sformatf(
-              "bypass event at %0d: %0b, expected %0b", now, ev_et_bypass,
-              want_bypass.exists(int'(now))));
+      if (ev_et_bypass || bypass) begin
+        check(ev_et_bypass && bypass, $sformatf(
+              "bypass event at %0d: %0b, expected %0b", cycle, ev_et_bypass, bypass));
         bypassed += int'(ev_et_bypass);
-        want_bypass.delete(int'(now));
+        want_bypass.delete(cycle);
       end
-      if (ev_et_term || want_term.exists(int'(now))) begin
-        check(ev_et_term && want_term.exists(int'(now)), $sformatf(
-              "termination event at %0d: %0b, expected %0b", now, ev_et_term,
-              want_term.exists(int'(now))));
+      if (ev_et_term || term) begin
+        check(ev_et_term && term, $sformatf(
+              "termination event at %0d: %0b, expected %0b", cycle, ev_et_term, term));
         terminated += int'(ev_et_term);
-        want_term.delete(int'(now));
+        want_term.delete(cycle);
       end
       if (desc_valid) begin
         check(desc_iters == ITER_W'(want_iters[desc.seq]), $sformatf(
-              "descriptor of seq %0d ran %0d iterations, expected %0d", desc.seq, desc_iters,
-              want_iters[desc.seq]));
+              "descriptor of seq %0d: %0d iterations", desc.seq, desc_iters));
       end
       check(schedule(sched) == schedule(ref_sched), $sformatf(
             "schedule at %0d differs from the copy without check results", now));
@@ -524,9 +524,10 @@ module term_seq_bench
     check(
         want_rd.size() == 0 && want_wr.size() == 0 && want_desc.size() == 0 && want_ctx.size() == 0,
         "events left over");
-    check(want_first.size() == 0 && want_route.size() == 0 && out_beat.size() == 0
+    check(
+        want_first.size() == 0 && want_route.size() == 0 && out_beat.size() == 0
           && want_bypass.size() == 0 && want_term.size() == 0 && results.size() == 0,
-          "termination events left over");
+        "termination events left over");
     check(drained, "not drained at the end");
     check(starts.size() == blocks, "blocks not all started");
     $display("N_MAX=%0d run code %0d I=%0d: %0d blocks started at %p, now %0d", N_MAX, code,
@@ -587,7 +588,7 @@ module term_seq_bench
     errors     = 0;
     terminated = 0;
     bypassed   = 0;
-    blk_cfg = CFG_RESET;
+    blk_cfg    = CFG_RESET;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     run(CODE_32, 1, 7);
