@@ -3383,7 +3383,9 @@ lat_et_prove    prove  2      smtbmc bitwuzla  12 s  pass
 lat_et_reach    cover  8      smtbmc bitwuzla  8 s   pass
 ==============  =====  =====  ===============  ====  ======
 
-The prove task was seen to fail on two faults planted in a copy of the
-sequencer: a terminated block that releases its slots, which also fails a
-bounded run from reset at step 7, and a bypass pass that raises
-``out_to_stage``.
+On two faults planted in a copy of the sequencer, a terminated block that
+releases its slots and a bypass pass that raises ``out_to_stage``, the
+prove task was seen to end without a proof, its induction step failing.
+A bounded run from reset fails on the first fault at step 7. The second
+needs a bypass pass, which comes about 130 cycles after reset, and was not
+run to a bounded failure.
