@@ -69,6 +69,7 @@ module tb_out_lead #(
       .desc_valid   (desc_valid),
       .desc         (desc),
       .due          (due),
+      .desc_iters   (ITER_W'(LINK_ITER)),
       .comb_taken   (1'b0),
       .comb_index   ('0),
       .chk_valid    (),

@@ -35,6 +35,7 @@ module tb_out_stage
   logic                       desc_valid;
   blk_desc_t                  desc;
   logic      [    TIME_W-1:0] due;
+  logic      [    ITER_W-1:0] desc_iters;
   logic                       comb_taken;
   logic      [COMB_IDX_W-1:0] comb_index;
   logic                       chk_valid;
@@ -73,6 +74,7 @@ module tb_out_stage
       .desc_valid   (desc_valid),
       .desc         (desc),
       .due          (due),
+      .desc_iters   (desc_iters),
       .comb_taken   (comb_taken),
       .comb_index   (comb_index),
       .chk_valid    (chk_valid),
@@ -196,6 +198,7 @@ module tb_out_stage
     content_t content;
     logic [63:0] tag;
     logic [7:0] cfg_index;
+    int iterations;
     bit pass;
     int corrected;
     bit keep;
@@ -233,6 +236,7 @@ module tb_out_stage
       t             = 32 * bc * br;
       tag           = {draw(32'hffff_ffff), draw(32'hffff_ffff)};
       cfg_index     = 8'(draw(256));
+      iterations    = int'(draw(8)) + 1;
       keep          = draw(2) == 0;
       taken         = keep && draw(4) != 0;
       index         = int'(draw(8));
@@ -536,6 +540,7 @@ module tb_out_stage
     in_rsp        <= '0;
     comb_taken    <= 1'(draw(2));
     comb_index    <= 3'(draw(8));
+    desc_iters    <= ITER_W'(draw(16));
     m_axis_tready <= sink_ready(cycle);
     while (drive_index < blocks.size() && cycle >= blocks[drive_index].e0 + blocks[drive_index].t)
     drive_index++;
@@ -576,6 +581,7 @@ module tb_out_stage
         desc_valid <= 1'b1;
         comb_taken <= blk.taken;
         comb_index <= 3'(blk.index);
+        desc_iters <= ITER_W'(blk.iterations);
         desc       <= d;
         due        <= TIME_W'(blk.due);
       end
@@ -621,9 +627,16 @@ module tb_out_stage
   int kept_dropped = 0;
   int kept_statuses = 0;
 
+  // status [31:0], tag [95:32] and iterations [100:97] on a first beat only,
+  // truncated [96] on a cut frame's last beat
+  int iterations_seen[9];
+
   function automatic logic [M_USER_W-1:0] expected_user(out_beat_t beat);
     logic [M_USER_W-1:0] user = '0;
-    if (beat.first) user[95:0] = {blocks[beat.block].tag, blocks[beat.block].status()};
+    if (beat.first) begin
+      user[95:0]   = {blocks[beat.block].tag, blocks[beat.block].status()};
+      user[100:97] = 4'(blocks[beat.block].iterations);
+    end
     user[96] = beat.truncated;
     return user;
   endfunction
@@ -658,6 +671,7 @@ module tb_out_stage
       end else if (m_axis_tvalid) begin
         automatic out_beat_t head = model_fifo[0];
         checks++;
+        if (head.first && m_axis_tready) iterations_seen[blocks[head.block].iterations]++;
         if (m_axis_tdata !== head.data || m_axis_tlast !== head.last
             || m_axis_tuser !== expected_user(
                 head
@@ -1055,6 +1069,13 @@ module tb_out_stage
     $display("kept frames sent %0d, dropped %0d, kept statuses %0d", kept_sent, kept_dropped,
              kept_statuses);
     check_s3_cases();
+    checks++;
+    for (int i = 1; i <= 8; i++) begin
+      if (iterations_seen[i] == 0) fault($sformatf("no first beat with %0d iterations", i));
+    end
+    $display("first beats sent with 1 to 8 iterations: %0d %0d %0d %0d %0d %0d %0d %0d",
+             iterations_seen[1], iterations_seen[2], iterations_seen[3], iterations_seen[4],
+             iterations_seen[5], iterations_seen[6], iterations_seen[7], iterations_seen[8]);
     checks++;
     if (check_index != blocks.size()) begin
       fault($sformatf("%0d check results, expected %0d", check_index, blocks.size()));
