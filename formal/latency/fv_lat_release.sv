@@ -17,6 +17,7 @@ module fv_lat_release
     input logic [  TIME_W-1:0] blk_due,
     input status_t             blk_status,
     input logic [   TAG_W-1:0] blk_tag,
+    input logic [  ITER_W-1:0] blk_iters,
     input logic                beat_valid,
     input logic [   LANES-1:0] beat_data,
     input logic                beat_first,
@@ -25,7 +26,7 @@ module fv_lat_release
     input logic                out_pop
 );
 
-  localparam int HEADER_W = $bits(status_t) + TAG_W;
+  localparam int HEADER_W = $bits(status_t) + TAG_W + ITER_W;
   localparam int BEAT_T_W = LANES + 2;
 
   // ===========================================================================
@@ -70,6 +71,7 @@ module fv_lat_release
       .blk_due       (blk_due),
       .blk_status    (blk_status),
       .blk_tag       (blk_tag),
+      .blk_iters     (blk_iters),
       .beat_valid    (beat_valid),
       .beat_data     (beat_data),
       .beat_first    (beat_first),

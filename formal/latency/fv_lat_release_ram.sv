@@ -14,7 +14,7 @@ module fv_lat_release_ram
     parameter  int TRACK      = 16,
     parameter  bit CUTS       = 1'b0,
     localparam int BEAT_W     = LANES + 2,
-    localparam int BLOCK_W    = TIME_W + $bits(status_t) + TAG_W
+    localparam int BLOCK_W    = TIME_W + $bits(status_t) + TAG_W + ITER_W
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -26,7 +26,7 @@ module fv_lat_release_ram
     input logic              out_pop
 );
 
-  localparam int HEADER_W = $bits(status_t) + TAG_W;
+  localparam int HEADER_W = $bits(status_t) + TAG_W + ITER_W;
   localparam int TRACK_W = $clog2(TRACK);
   localparam int INDEX_W = $clog2(FRAME_MAX);
   localparam int SEQ_W = $clog2(BEATS + 1);
@@ -171,6 +171,7 @@ module fv_lat_release_ram
       .blk_due         (blk_due),
       .blk_status      ('0),
       .blk_tag         ('0),
+      .blk_iters       ('0),
       .beat_valid      (beat_valid),
       .beat_data       (beat_data),
       .beat_first      (beat_first),

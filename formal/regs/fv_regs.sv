@@ -32,7 +32,9 @@ module fv_regs
     input logic               enc_discard,
     input logic [LINK_NB-1:0] comb_held,
     input logic               ev_comb_missed,
-    input logic               ev_not_kept
+    input logic               ev_not_kept,
+    input logic               ev_et_term,
+    input logic               ev_et_bypass
 );
 
   // ===========================================================================
@@ -94,6 +96,8 @@ module fv_regs
       .comb_rel_mask (comb_rel_mask),
       .ev_comb_missed(ev_comb_missed),
       .ev_not_kept   (ev_not_kept),
+      .ev_et_term    (ev_et_term),
+      .ev_et_bypass  (ev_et_bypass),
 `ifdef FORMAL
       // exposed from the unit's active and pending copies by the proof script
       .active_q      (active),
