@@ -21,7 +21,7 @@ m_axis_tvalid               out  1      hard output valid
 m_axis_tready               in   1      hard output ready
 m_axis_tdata                out  32     32 information bits, first bit in bit 0
 m_axis_tlast                out  1      last beat of a frame
-m_axis_tuser                out  97     bits 31 to 0 status, 95 to 32 tag (first beat only, zero elsewhere), 96 truncated (last beat of a cut frame)
+m_axis_tuser                out  101    bits 31 to 0 status, 95 to 32 tag, 100 to 97 iterations (first beat only, zero elsewhere), 96 truncated (last beat of a cut frame)
 m_axis_tsoft                out  224    soft value of each information bit, field i in bits 7i+6 to 7i for ``m_axis_tdata`` bit i
 psel                        in   1      APB4 select
 penable                     in   1      APB4 enable
@@ -112,7 +112,8 @@ a start-of-block accepted at a slot start is discarded and counted.
 ---------------
 
 A frame is ceil((k1-s1)*(k2-s2)/32) beats, the last with ``tlast``. The
-first beat carries the status word below and the tag. With the sink ready,
+first beat carries the status word below, the tag and the iterations that
+the block ran. With the sink ready,
 the first beat is valid exactly L_LINK (or L_TOTAL) cycles after the first
 input beat, and the following beats on consecutive cycles.
 
@@ -132,6 +133,11 @@ Bits      Field       Meaning
 
 ``m_axis_tuser[96]`` (truncated) is set only on the ``tlast`` beat of a frame
 that was cut by an overrun.
+
+``m_axis_tuser[100:97]`` holds the iterations run, from 1 to 8, on the first
+beat of every frame and zero on the other beats. The link build always gives
+4. The terminal build gives the configured count I, or the iteration after
+which the block terminated early (Penzance-TPC specification, section 18).
 
 2.3 Encoder streams
 -------------------
@@ -215,7 +221,7 @@ of its byte is set.
 The register map is given below. Access types are RO (read only), RW (read
 and write), W1 (write 1 to act, reads zero), W1C (write 1 to clear) and RC
 (read, any write clears). Registers marked link exist in the link build
-only.
+only, and those marked terminal in the terminal build only.
 
 =======  ============  ======  ============  =========================================================
 Offset   Name          Access  Reset         Contents
@@ -233,8 +239,10 @@ Offset   Name          Access  Reset         Contents
                                              refused, [10] block not kept
 0x010    IRQ_ENABLE    RW      0x00000000    same bits as IRQ_STATUS
 0x014    CODE          RW      0x00000000    [2:0] row code, [15:8] s2, [18:16] column code, [31:24] s1
-0x018    DECODE        RW      0x00000402    [1:0] patterns, [4] rule, [5] combining rule,
-                                             [11:8] iterations, [16] constant delay
+0x018    DECODE        RW      0x00000402,   [1:0] patterns, [4] rule, [5] combining rule,
+                               0x01000402    [11:8] iterations, [16] constant delay,
+                                             [20] early termination (terminal), [27:24] ET_MIN
+                                             (terminal)
 0x01C    TOTAL         RW      see below     [19:0] programmed total, cycles
 0x020    ENC_CODE      RW      0x00000000    encoder codes, same layout as CODE (link)
 0x040    HI0 to HI15   RW      section 4.2   at 0x040 + 4i: [4:0] alpha, [13:8] beta, [21:16] gamma
@@ -253,6 +261,8 @@ Offset   Name          Access  Reset         Contents
 0x0C4    COMB_RELEASE  W1      0x00000000    [NB-1:0] free buffer b (section 5)
 0x0C8    COMB_MISSES   RC      0x00000000    combining requests missed or refused
 0x0CC    NOT_KEPT      RC      0x00000000    failed blocks to keep that found no free buffer
+0x0D0    ET_BLOCKS     RC      0x00000000    blocks terminated early (terminal)
+0x0D4    ET_BYPASSES   RC      0x00000000    bypass passes run (terminal)
 =======  ============  ======  ============  =========================================================
 
 A code field holds the code index {t - 1, m - 5} of the Penzance-TPC
@@ -279,6 +289,14 @@ sum and 1 the rounded mean. NB is 8 in the link build and 4 in the terminal
 build. The link build reads HI0 to HI7 and
 ignores the iteration field. The terminal build reads HI0 to HI15, one set per
 pass.
+
+With DECODE[20] set, the terminal build stops decoding a block after
+iteration i once its decisions form a codeword, i is below I and i is at
+least ET_MIN (Penzance-TPC specification, section 18). ET_BLOCKS counts
+each block so terminated, in the cycle of the check that terminates it.
+ET_BYPASSES counts each later pass of such a block, when its first beat
+enters the engine. The link build reads DECODE[20] and DECODE[27:24] as
+zero and ignores writes to them.
 
 Fields not listed read zero and ignore writes. STATUS[3] is IRQ_STATUS[7]
 seen through STATUS, so it is cleared only through IRQ_STATUS.
@@ -307,7 +325,8 @@ N_MAX  L_LINK  Reset word
 The configuration resets to the (32,26) product code without shortening,
 16 patterns, the competitor rule, 4 iterations, constant delay off, the
 total of section 4.1 and encoder (32,26) without shortening, in both
-builds. The half-iteration parameters reset to the values below.
+builds. The terminal build also resets to early termination off with
+ET_MIN = 1. The half-iteration parameters reset to the values below.
 
 =====  =====  =====  =====  ============
 HI     alpha  beta   gamma  Word
@@ -330,9 +349,10 @@ Request      Accepted when
 ===========  ======================================================================
 COMMIT       both codes of length at most N_MAX (128 link, 256 terminal), of
              either t, s1 and s2 at most k - 1 with k of the code's own t,
-             patterns not 3, in the terminal build iterations 1 to 8, and
-             with constant delay on, L <= TOTAL <= L + P_MAX, where L is L_LINK or
-             L_TERM of the shadow and P_MAX is 1,024 (link) or 65,536 (terminal)
+             patterns not 3, in the terminal build iterations 1 to 8 and, with
+             early termination on, ET_MIN 1 to 8, and with constant delay on,
+             L <= TOTAL <= L + P_MAX, where L is L_LINK or L_TERM of the shadow
+             and P_MAX is 1,024 (link) or 65,536 (terminal)
 ENC_COMMIT   link build only: both encoder codes of length at most N_MAX, s1
              and s2 at most k - 1 with k of the code's own t
 ===========  ======================================================================

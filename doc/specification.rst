@@ -1401,7 +1401,8 @@ until the next COMMIT.
 
 A COMMIT is checked in the cycle of its APB write. It is refused when a code
 exceeds the build's N_MAX, a shortening exceeds k - 1, the pattern field is 3,
-the iteration count is outside 1 to 8 (terminal build), or constant-delay mode
+the iteration count is outside 1 to 8 (terminal build), early termination is
+enabled with ET_MIN outside 1 to 8 (terminal build), or constant-delay mode
 is selected with a total outside [natural, natural + P_MAX]. A refused commit
 sets the sticky configuration-error bit, raises its interrupt and leaves the
 pending and active copies unchanged. A valid commit replaces any commit still
@@ -2120,6 +2121,9 @@ comb_rel_mask   out  NB           bits written as 1 with their byte strobe, with
                                   ``comb_rel_valid``
 ev_comb_missed  in   1            combining missed or refused (section 16.4)
 ev_not_kept     in   1            block to keep failed with no buffer taken
+ev_et_term      in   1            terminal: a block terminated early, counted in ET_BLOCKS
+ev_et_bypass    in   1            terminal: a bypass pass's first beat entered the engine,
+                                  counted in ET_BYPASSES
 lat_act_cfg     out  pz_cfg_t     active copy, to the latency controller
 lat_chk_cfg     out  pz_cfg_t     shadow copy, to the latency controller
 lat_natural     in   20 bits      natural latency of the active configuration
@@ -2256,6 +2260,8 @@ in_rsp         in   -        E8 output beat (``eng_rsp_t``)
 desc_valid     in   1        first E8 beat of a block, with ``desc`` and ``due``
 desc           in   -        block descriptor (``blk_desc_t``)
 due            in   24       cycle in which the first ``m_axis`` beat is due
+desc_iters     in   4        iterations the block ran, with ``desc_valid``, given on
+                             the frame's first beat
 comb_taken     in   1        ``pz_comb`` took a buffer for the block, with
                              ``desc_valid``
 comb_index     in   3        buffer taken, with ``comb_taken``

@@ -36,6 +36,8 @@
 #define PZ_COMB_RELEASE_OFFSET  0x0C4u
 #define PZ_COMB_MISSES_OFFSET   0x0C8u
 #define PZ_NOT_KEPT_OFFSET      0x0CCu
+#define PZ_ET_BLOCKS_OFFSET     0x0D0u  /* terminal build only */
+#define PZ_ET_BYPASSES_OFFSET   0x0D4u  /* terminal build only */
 
 #define PZ_HI_COUNT             16u
 
@@ -111,6 +113,10 @@
 #define PZ_DECODE_ITERATIONS_MASK   0x00000F00u
 #define PZ_DECODE_CONST_DELAY_SHIFT 16u
 #define PZ_DECODE_CONST_DELAY_MASK  0x00010000u
+#define PZ_DECODE_ET_ENABLE_SHIFT   20u     /* terminal build only */
+#define PZ_DECODE_ET_ENABLE_MASK    0x00100000u
+#define PZ_DECODE_ET_MIN_SHIFT      24u     /* terminal build only */
+#define PZ_DECODE_ET_MIN_MASK       0x0F000000u
 
 #define PZ_PATTERNS_4           0u
 #define PZ_PATTERNS_8           1u
@@ -153,6 +159,13 @@
 #define PZ_STATUS_WORD_KEPT_INDEX_MASK  0x00E00000u
 #define PZ_STATUS_WORD_CFG_INDEX_SHIFT  24u
 #define PZ_STATUS_WORD_CFG_INDEX_MASK   0xFF000000u
+
+/* iterations run, m_axis_tuser[100:97] of a frame's first beat, and the
+ * truncated flag, m_axis_tuser[96] of a cut frame's last beat */
+#define PZ_M_USER_ITERATIONS_SHIFT  97u
+#define PZ_M_USER_ITERATIONS_BITS   4u
+#define PZ_M_USER_TRUNCATED_BIT     96u
+#define PZ_LINK_ITERATIONS          4u
 
 /* combining outcome in the status word */
 #define PZ_COMB_NONE            0u
@@ -210,6 +223,7 @@
 #define PZ_IRQ_ENABLE_RESET     0x00000000u
 #define PZ_CODE_RESET           0x00000000u
 #define PZ_DECODE_RESET         0x00000402u
+#define PZ_DECODE_TERMINAL_RESET 0x01000402u
 #define PZ_TOTAL_RESET          PZ_LINK_LATENCY
 #define PZ_ENC_CODE_RESET       0x00000000u
 #define PZ_COUNTER_RESET        0x00000000u
