@@ -612,25 +612,14 @@ module pz_rel
   end
 
   always_ff @(posedge clk) begin
-    if (p2_valid) begin
-      out_rsp.sol        <= p2_sol;
-      out_rsp.eol        <= p2_eol;
-      out_rsp.beat       <= p2_beat;
-      out_rsp.seq        <= p2_seq;
-      out_rsp.r          <= p2_r;
-      out_rsp.w          <= pass_w;
-      out_rsp.d          <= p2_d;
-      out_rsp.soft_value <= pass_soft;
-    end else begin
-      out_rsp.sol        <= o2_sol;
-      out_rsp.eol        <= o2_eol;
-      out_rsp.beat       <= o2_beat;
-      out_rsp.seq        <= o2_seq;
-      out_rsp.r          <= o2_r;
-      out_rsp.w          <= lane_w;
-      out_rsp.d          <= lane_d;
-      out_rsp.soft_value <= lane_soft;
-    end
+    out_rsp.sol        <= p2_valid ? p2_sol : o2_sol;
+    out_rsp.eol        <= p2_valid ? p2_eol : o2_eol;
+    out_rsp.beat       <= p2_valid ? p2_beat : o2_beat;
+    out_rsp.seq        <= p2_valid ? p2_seq : o2_seq;
+    out_rsp.r          <= p2_valid ? p2_r : o2_r;
+    out_rsp.w          <= p2_valid ? pass_w : lane_w;
+    out_rsp.d          <= p2_valid ? p2_d : lane_d;
+    out_rsp.soft_value <= p2_valid ? pass_soft : lane_soft;
   end
 
   // ===========================================================================
