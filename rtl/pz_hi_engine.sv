@@ -673,12 +673,20 @@ module pz_hi_engine
   // ===========================================================================
 
   // pz_rel takes its beats from a copy of the last line buffer stage that
-  // keeps its value through bypass beats. The copy loads a stage ahead,
-  // because the lane lookup behind it is among the engine's longest paths.
+  // keeps its value through bypass beats. The copy and its valid bit load a
+  // stage ahead, because the lane lookup behind them is among the engine's
+  // longest paths.
   logic      rel_valid;
   eng_beat_t rel_beat;
 
-  assign rel_valid = line_valid[DEPTH-1] && !line_beat[DEPTH-1].ctx.bypass;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid <= 1'b0;
+    end else begin
+      rel_valid <= line_valid[DEPTH-2] && !line_beat[DEPTH-2].ctx.bypass &&
+          !(abort_valid && line_beat[DEPTH-2].ctx.seq == abort_seq);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!line_beat[DEPTH-2].ctx.bypass) begin
@@ -985,6 +993,10 @@ module pz_hi_engine
 
   a_bypass_record_held :
   assert property (line_valid[SCAN_IDX] && scan.ctx.bypass |=> $stable(record_head));
+
+  a_rel_copy :
+  assert property (rel_valid == (line_valid[DEPTH-1] && !line_beat[DEPTH-1].ctx.bypass) &&
+                   (!rel_valid || rel_beat == line_beat[DEPTH-1]));
 
   a_bypass_rel_held :
   assert property (line_valid[DEPTH-1] && line_beat[DEPTH-1].ctx.bypass |-> $stable(rel_beat));
