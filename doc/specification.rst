@@ -286,7 +286,8 @@ Cycle                   Stage
 ======================  ===========================================================
 age 1                   input register
 age 2                   alpha*W rounded, shortened lanes of the beat
-age 3                   R', y and mag, written to the line buffer
+age 3                   R', y and mag, written to the line buffer, or the input D
+                        as y on a bypass line (section 18.4)
 age 6                   line scan: framing, S1 and S3 of every code, parity,
                         ``pz_lrp_sel`` input
 e + 10                  LRP set and line record meet, alignment starts
@@ -295,8 +296,9 @@ s0 + B_MAX + 18         mags of the line read from the buffer into ``pz_tp_dec``
 s0 + B_MAX + 20         candidates enter ``pz_rel``
 s0 + B_MAX + 21 to 26   Cd, differing candidates, competitor metrics, F per entry
 age L_ENG - 2           decision meets the beat, F and Cd of every lane, and
-                        whether F is a measured gap
-age L_ENG - 1           W, D and the soft value
+                        whether F is a measured gap, or a bypass beat leaves the
+                        line buffer
+age L_ENG - 1           W, D and the soft value, or the bypass register
 age L_ENG               output register
 ======================  ===========================================================
 
@@ -661,7 +663,7 @@ Run                      Result  Induction closes, or bound  CPU time
 =======================  ======  ==========================  ========
 lat_seq                  pass    3 steps                     14 s
 lat_store                pass    2 steps                     60 s
-lat_engine               pass    30 steps                    59 s
+lat_engine               pass    30 steps                    21 s
 lat_pack                 pass    130 cycles                  136 s
 lat_release_ram_buffer   pass    2 steps                     25 s
 lat_release_ram_queue    pass    2 steps                     79 s
@@ -674,9 +676,13 @@ lat_comb                 pass    8 steps                     7 s
 =======================  ======  ==========================  ========
 
 The engine is proved at N_MAX = 32 (L_ENG = 29), where every line is one
-beat. Its R, W, t, shortening, pattern count, rule and half-iteration
-parameters are free. The expected framing is a delay line of L_ENG stages,
-and the induction closes at 30 steps, one past L_ENG. In the lat_release
+beat. Its R, W, D, t, shortening, void and bypass bits, pattern count, rule
+and half-iteration parameters are free. The expected beats are a delay line
+of L_ENG stages, and the induction closes at 30 steps, one past L_ENG.
+Every beat must leave with its own R, and a bypass beat with its own D and
+the W and soft value of its fixed lanes (section 18.4). W, D and the soft
+value that ``pz_rel`` forms for a decoded beat are cut to free values, which
+the properties read only on bypass beats. In the lat_release
 run, frames hold up to 22 beats, the longest at 32-by-32 codes, their due
 cycles are at least 32 cycles apart and the blocks are queued 8 to 2,048
 cycles ahead. The sink's full
@@ -761,6 +767,8 @@ earlier one, and the release task on a due compare one cycle early (cycle
 one cycle late, the slots of passes 2 and later moved by one, and pass 0
 carrying the next block's sequence number. At L_ENG = 29, the engine run
 fails (at cycle 30) when its harness expects every beat one cycle early, and
+also (at cycle 30) when the bypass beats leave the line buffer one stage
+early, so that they reach the output at L_ENG - 1, and
 the induction of lat_seq fails when its harness expects the output holder to
 fire one cycle early.
 
@@ -3260,6 +3268,47 @@ selector proof's argument of section 5.5 still holds. Bypass beats take a
 short path around the reliability unit's last stages and join the engine's
 output register. The engine asserts that a bypass line presents no valid
 line to the three units.
+
+A bypass beat carries its input D through the input registers and then in
+the y field of the line buffer, in place of the hard decision. R takes its
+usual path. The line buffer's mags and the unit inputs are held as the
+following table gives, by the age of the beat (section 5.2).
+
+==============  ===========================================  ==========================================
+Age             Bypass beat                                  Held
+==============  ===========================================  ==========================================
+1 and 2         D registered beside R                        none
+3               D written as y, the mags of the beat ahead   mags of the line buffer
+                repeated
+6               framing only                                 the selector's sol, eol, beat and
+                                                             shortened lanes (a copy loaded at age 5),
+                                                             the line record's first stage, the
+                                                             syndrome accumulators
+L_ENG - 2       leaves the last line buffer stage            the beat of ``pz_rel`` (a copy loaded at
+                                                             age L_ENG - 3)
+L_ENG - 1       bypass register in ``pz_rel``: R, D, sol,    ``pz_rel`` O2 stage, which reloads the
+                eol, beat, seq and the fixed lanes           held beat
+L_ENG           output register, W and the soft value        none
+                formed from the fixed lanes
+==============  ===========================================  ==========================================
+
+Each copy loads in the cycle before the age it serves and keeps its value
+when the beat it would take is a bypass beat, so no hold multiplexer sits in
+front of a unit. The alignment stage, the side pipes and the pattern
+decoder take no valid line, and their data settle on the last decoded
+line's values within their depth. The line scan's syndrome logic still
+switches on D, although its accumulators hold.
+
+A bypass line is framed like any other. When its eol beat closes it at the
+line scan, a mark is set on its sol beat, which is beats_m1 stages further
+on, and the mark moves with the beat to age L_ENG - 2, where it lets the
+line out. A bypass line cut short by a new sol, or beats that follow no
+sol, therefore leave no beat. An abort drops bypass beats of its sequence
+in every stage, the bypass register included. The engine asserts that
+every bypass beat leaves with its R, its D and the W and soft value of its
+fixed lanes, that the three units see a line only at the sol beat of a
+decoded line, and that their held inputs do not change while a bypass beat
+passes.
 
 18.5 Sequencer and output
 -------------------------
