@@ -641,17 +641,17 @@ module pz_hi_engine
     end
   end
 
-  eng_beat_t        pass_beat;
-  logic             pass_live;
-  logic             pass_now;
-  logic             pass_open;
-  logic [SEQ_W-1:0] pass_open_seq;
-  logic             pass_valid;
+  eng_beat_t             pass_beat;
+  logic                  pass_live;
+  logic                  pass_now;
+  logic                  pass_open;
+  logic      [SEQ_W-1:0] pass_open_seq;
+  logic                  pass_valid;
 
-  assign pass_beat  = line_beat[DEPTH-1];
+  assign pass_beat = line_beat[DEPTH-1];
   assign pass_live  = line_valid[DEPTH-1] && pass_beat.ctx.bypass &&
       !(abort_valid && pass_beat.ctx.seq == abort_seq);
-  assign pass_now   = pass_beat.sol ? pass_mark[REL_AGE] : pass_open;
+  assign pass_now = pass_beat.sol ? pass_mark[REL_AGE] : pass_open;
   assign pass_valid = pass_live && pass_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -806,7 +806,9 @@ module pz_hi_engine
   // every beat of a line is a bypass beat or none is
   a_in_bypass_line :
   assert property (in_in_line && !in_req.eol ##1 in_valid && !in_req.sol |->
-                   in_req.ctx.bypass == $past(in_req.ctx.bypass));
+                   in_req.ctx.bypass == $past(
+      in_req.ctx.bypass
+  ));
 
   // ---------------------------------------------------------------------------
   // Alpha copies

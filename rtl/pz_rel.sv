@@ -554,15 +554,15 @@ module pz_rel
   // A bypass beat skips the lane lookup and W and joins the output register.
   // Its y holds the input D, and W and the soft value are zero except on
   // shortened lanes and void lines.
-  logic                         p2_valid;
-  logic                         p2_sol;
-  logic                         p2_eol;
-  logic [BEAT_W-1:0]            p2_beat;
-  logic [ SEQ_W-1:0]            p2_seq;
-  logic [ LANES-1:0][  R_W-1:0] p2_r;
-  logic [ LANES-1:0]            p2_d;
-  logic [ LANES-1:0]            p2_fixed;
-  logic [ LANES-1:0]            pass_fixed;
+  logic                       p2_valid;
+  logic                       p2_sol;
+  logic                       p2_eol;
+  logic [BEAT_W-1:0]          p2_beat;
+  logic [ SEQ_W-1:0]          p2_seq;
+  logic [ LANES-1:0][R_W-1:0] p2_r;
+  logic [ LANES-1:0]          p2_d;
+  logic [ LANES-1:0]          p2_fixed;
+  logic [ LANES-1:0]          pass_fixed;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
