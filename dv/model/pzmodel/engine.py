@@ -13,8 +13,8 @@ position (step 11). ``detail=True`` adds the intermediate values that the
 engine units produce (syndrome, LRP set, the 16 ``cand_t``, decision, F and
 the source of F), as ``LineDetail``.
 
-A bypass line (``ctx.bypass``, section 18.4 of the specification) is not
-decoded. It takes the input decisions ``d`` of the previous pass, of the
+A bypass line (``ctx.bypass``, Penzance-TPC specification, section 18.4)
+is not decoded. It takes the input decisions ``d`` of the previous pass, of the
 same shape as ``r``, and gives W = 0, D = d and soft value 0, except that
 shortened positions and void lines give W = +31, D = 0 and +63. Its detail
 is None.
