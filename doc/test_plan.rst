@@ -507,7 +507,12 @@ on every column pass and runs the later passes of a terminated block as
 bypass passes. Every case names, for each block it sends, the iteration at
 which the block's stopping check first passes (or none before I), and its
 generator draws noise from the case's seed until the model gives that
-iteration. A case also fails to generate unless the model reaches every
+iteration. Every case with terminated blocks but term64_et_short and
+term64_et_comb also holds at least one block whose decisions at termination
+differ from those of the same block decoded over all I iterations, so that
+a top that never stops gives other data there. Those blocks are decoded
+under the competitor rule, because the simplified rule seldom moves a
+decision once the block is a codeword. A case also fails to generate unless the model reaches every
 condition that the case is named for, by the conditions of its cover point
 below. Each frame is checked in its cycle with the iterations field of
 ``m_axis_tuser`` (bits 100 to 97), the status word and tag, and every case
@@ -527,8 +532,8 @@ Test                    Stimulus
 ======================  ============================================================
 term64_et_first         (64,57)^2 at I = 4, two blocks that terminate after
                         iteration 1 and one after iteration 2
-term64_et_late          (64,57)^2 at I = 4, two blocks that terminate after
-                        iteration 3
+term64_et_late          (64,57)^2 at I = 3, two blocks that terminate after
+                        iteration 2
 term64_et_never         (32,26)^2 at I = 3, termination on, two blocks whose check
                         never passes and one that terminates after iteration 1
 term64_et_min           (32,26)^2 at I = 5 and ET_MIN = 3, blocks whose check first

@@ -1185,7 +1185,7 @@ CASES = {"b2b": case_b2b, "parity": case_parity, "changes": case_changes, "const
 # Early termination
 # -----------------------------------------------------------------------------
 
-DRAWS = 400     # blocks drawn for one target before a case gives up
+DRAWS = 2000    # blocks drawn for one target before a case gives up
 
 
 def et_config(entry, rng, n_max):
@@ -1204,20 +1204,34 @@ def first_check(result):
 
 def converging(bench, cfg, target, snr_db, tries=DRAWS):
     """An R grid whose first passing stopping check is at iteration ``target``
-    (0 for none before I), drawn again until it is."""
+    (0 for none before I), drawn again until it is.
+
+    A target written as a string ending in "d" (such as "1d") also needs the
+    block's decisions to differ from those of the same block decoded with
+    termination off, so that a top that ran every iteration gives other data.
+    """
+    differs = isinstance(target, str) and target.endswith("d")
+    iteration = int(str(target).rstrip("d"))
     for _ in range(tries):
         _, arrays, y = channel.random_blocks(cfg, 1, snr_ebn0(cfg, snr_db), bench.rng)
         r = grid.fill_empty(channel.quantize(y[0]), cfg, bench.rng)
         result = terminal.decode_block(r, cfg)
-        if first_check(result) == target:
-            return r, arrays, result
+        if first_check(result) != iteration:
+            continue
+        if differs:
+            full = terminal.decode_block(r, cfg.with_(et_enable=False))
+            if result.iterations == cfg.iterations or (full.decisions == result.decisions).all():
+                continue
+        return r, arrays, result
     raise SystemExit(f"no block of {tries} at {snr_db} dB first passes its check at "
                      f"iteration {target}")
 
 
 def target_snr(entry, target):
     table = entry["snr_db"]
-    return table.get(str(target), table["any"]) if isinstance(table, dict) else table
+    if not isinstance(table, dict):
+        return table
+    return table.get(str(target).rstrip("d"), table["any"])
 
 
 def et_group(bench, entry, rng, measure=None, request=0):
