@@ -8,7 +8,9 @@ module pz_et_cover
     parameter int USER_W = 101
 ) (
     input logic clk,
+    // verilator lint_off SYNCASYNCNET
     input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
 
     // m_axis transfer of the cycle, tuser zero-extended to the full width
     input logic              transfer,
