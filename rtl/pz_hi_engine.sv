@@ -641,17 +641,17 @@ module pz_hi_engine
     end
   end
 
-  eng_beat_t        pass_beat;
-  logic             pass_live;
-  logic             pass_now;
-  logic             pass_open;
-  logic [SEQ_W-1:0] pass_open_seq;
-  logic             pass_valid;
+  eng_beat_t             pass_beat;
+  logic                  pass_live;
+  logic                  pass_now;
+  logic                  pass_open;
+  logic      [SEQ_W-1:0] pass_open_seq;
+  logic                  pass_valid;
 
-  assign pass_beat  = line_beat[DEPTH-1];
+  assign pass_beat = line_beat[DEPTH-1];
   assign pass_live  = line_valid[DEPTH-1] && pass_beat.ctx.bypass &&
       !(abort_valid && pass_beat.ctx.seq == abort_seq);
-  assign pass_now   = pass_beat.sol ? pass_mark[REL_AGE] : pass_open;
+  assign pass_now = pass_beat.sol ? pass_mark[REL_AGE] : pass_open;
   assign pass_valid = pass_live && pass_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -673,12 +673,20 @@ module pz_hi_engine
   // ===========================================================================
 
   // pz_rel takes its beats from a copy of the last line buffer stage that
-  // keeps its value through bypass beats. The copy loads a stage ahead,
-  // because the lane lookup behind it is among the engine's longest paths.
+  // keeps its value through bypass beats. The copy and its valid bit load a
+  // stage ahead, because the lane lookup behind them is among the engine's
+  // longest paths.
   logic      rel_valid;
   eng_beat_t rel_beat;
 
-  assign rel_valid = line_valid[DEPTH-1] && !line_beat[DEPTH-1].ctx.bypass;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid <= 1'b0;
+    end else begin
+      rel_valid <= line_valid[DEPTH-2] && !line_beat[DEPTH-2].ctx.bypass &&
+          !(abort_valid && line_beat[DEPTH-2].ctx.seq == abort_seq);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!line_beat[DEPTH-2].ctx.bypass) begin
@@ -798,7 +806,9 @@ module pz_hi_engine
   // every beat of a line is a bypass beat or none is
   a_in_bypass_line :
   assert property (in_in_line && !in_req.eol ##1 in_valid && !in_req.sol |->
-                   in_req.ctx.bypass == $past(in_req.ctx.bypass));
+                   in_req.ctx.bypass == $past(
+      in_req.ctx.bypass
+  ));
 
   // ---------------------------------------------------------------------------
   // Alpha copies
@@ -985,6 +995,10 @@ module pz_hi_engine
 
   a_bypass_record_held :
   assert property (line_valid[SCAN_IDX] && scan.ctx.bypass |=> $stable(record_head));
+
+  a_rel_copy :
+  assert property (rel_valid == (line_valid[DEPTH-1] && !line_beat[DEPTH-1].ctx.bypass) &&
+                   (!rel_valid || rel_beat == line_beat[DEPTH-1]));
 
   a_bypass_rel_held :
   assert property (line_valid[DEPTH-1] && line_beat[DEPTH-1].ctx.bypass |-> $stable(rel_beat));
