@@ -625,7 +625,7 @@ lat_engine       4     ``pz_hi_engine``, N_MAX = 32,    smtbmc, yices    prove  
 lat_pack         6     ``pz_out_reader`` and            abc bmc3         bmc    130    two blocks, data zero
                        ``pz_out_pack``, N_MAX = 32
 lat_release_ram  7     ``pz_fifo``, tasks buffer and    smtbmc,          prove  2      pushes, pops and data free, no
-                       queue, 34 and 120 bits, 12       bitwuzla                       push when full, no pop when
+                       queue, 34 and 124 bits, 12       bitwuzla                       push when full, no pop when
                        entries in RAM                                                  empty
 lat_release_ram  7, 8  ``pz_out_release``, task         smtbmc,          bmc    18     frames of 1 or 2 beats due 2
                        release, 12 beats and 12         bitwuzla                       cycles apart, queued 8 to 23
@@ -711,7 +711,7 @@ proved with the property, and none is assumed.
   before the output holder's deadline moved. The harness was not closed at
   eight stages.
 * lat_release_ram. The buffer and queue tasks take ``pz_fifo`` alone at
-  the widths of the beat buffer (34 bits) and of the block queue (120
+  the widths of the beat buffer (34 bits) and of the block queue (124
   bits, with its head register), 12 entries deep, so that pairs pass
   through the RAM wrapper and the 64x256 macro model. Pushes, pops and data
   are free, except that nothing is pushed into a full queue or popped from
@@ -1354,8 +1354,8 @@ The macros of the output stage are listed below.
 Store               Array, link and terminal     Link                          Terminal
 ==================  ===========================  ============================  ==============
 release buffer      pairs of 258 and 34 bits     6 of 256x256, 3 of 256x32     20 of 2048x39
-block queue         pairs of 120 bits            1 of 64x256                   3 of 256x256
-header queue        pairs of 96 bits             1 of 64x256                   1 of 64x256
+block queue         pairs of 124 bits            1 of 64x256                   3 of 256x256
+header queue        pairs of 100 bits            1 of 64x256                   1 of 64x256
 reader queue        pairs of 68 and 70 bits      flops                         1 of 64x256
 output FIFO         pairs of 256 and 32 bits     2 of 64x256                   flops
 output transpose    16 banks of 256 and 32 bits  16 of 64x256                  16 of 256x32

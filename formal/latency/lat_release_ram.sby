@@ -5,7 +5,7 @@
 # The release buffer and block queue are built with 12 entries each and a
 # macro threshold of 256 bits, so both queues run through pz_ram_sp and the
 # 64x256 macro model, as in the builds. The buffer and queue tasks take
-# pz_fifo alone at each queue's width (34 and 120 bits, the block queue with
+# pz_fifo alone at each queue's width (34 and 124 bits, the block queue with
 # its head register), with free pushes and pops that never push when full
 # or pop when empty, and a freely chosen entry followed to the head. They
 # prove by k-induction that the full flag follows the count, the head is
@@ -54,7 +54,7 @@ queue_names = ["phase", "in_head", "in_tail", "in_count", "out_head", "out_tail"
                "ram_write", "ram_read", "ram_pairs", "ram_pairs_zero", "ram_pairs_one", "ram_pending",
                "ram_store", "ram_load", "ram_en", "ram_we", "ram_addr", "ram_rdata"]
 if task in ("buffer", "queue"):
-    width, head = (34, 0) if task == "buffer" else (120, 1)
+    width, head = (34, 0) if task == "buffer" else (124, 1)
     output(f"read_slang --ignore-assertions pz_ram_sp.sv fakeram7_64x256.sv pz_fifo.sv --top pz_fifo "
            f"-G WIDTH={width} -G DEPTH=12 -G MACRO_BITS=256 -G HEAD_REG={head}")
     output("proc")
