@@ -165,6 +165,8 @@ module pz_link_top
       .comb_held     (comb_held),
       .ev_comb_missed(comb_missed),
       .ev_not_kept   (comb_not_kept),
+      .ev_et_term    (1'b0),
+      .ev_et_bypass  (1'b0),
       .comb_rel_valid(comb_rel_valid),
       .comb_rel_mask (comb_rel_mask),
       .irq           (irq)
@@ -399,6 +401,10 @@ module pz_link_top
     eng_req[0].ctx  = seq_ctx[0];
     eng_req[0].r    = comb_r;
     eng_req[0].w    = '0;
+    eng_req[0].d    = '0;
+
+    // no early termination in the link build
+    eng_req[0].ctx.bypass = 1'b0;
   end
 
   // later stages, fed by the transposes
@@ -409,10 +415,12 @@ module pz_link_top
       eng_req[k].eol  = seq_eol[k];
       eng_req[k].beat = seq_beat[k];
       eng_req[k].ctx  = seq_ctx[k];
+      eng_req[k].d    = '0;
       for (int lane = 0; lane < LANES; lane++) begin
         eng_req[k].r[lane] = tp_rd_data[k-1][lane][SYM_W-1:W_W];
         eng_req[k].w[lane] = tp_rd_data[k-1][lane][W_W-1:0];
       end
+      eng_req[k].ctx.bypass = 1'b0;
     end
   end
 
@@ -498,6 +506,7 @@ module pz_link_top
       .desc_valid   (out_desc_valid),
       .desc         (out_desc),
       .due          (out_due),
+      .desc_iters   (ITER_W'(LINK_ITER)),
       .comb_taken   (comb_taken),
       .comb_index   (comb_index),
       .chk_valid    (chk_valid),

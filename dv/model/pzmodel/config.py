@@ -49,6 +49,7 @@ ENG_PIPE   = 28
 P_MAX      = 1024
 FIFO_DEPTH = 64
 HALF_ITERATIONS = 8
+LINK_ITER  = 4
 LINK_NB    = 8
 COMB_EXTRA = 6
 
@@ -315,6 +316,7 @@ class LineContext:
     beta:     int = 0
     gamma:    int = 0
     seq:      int = 0
+    bypass:   bool = False
 
     def __post_init__(self):
         if self.code not in CODES:
@@ -348,4 +350,4 @@ class LineContext:
     def decode_key(self):
         """Fields that change the decode, seq excluded."""
         return (self.code, self.short, self.beats, self.void, self.patterns, self.rule,
-                self.alpha, self.beta, self.gamma)
+                self.alpha, self.beta, self.gamma, self.bypass)
