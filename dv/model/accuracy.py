@@ -20,7 +20,15 @@ printed for information too, at the Eb/N0 of each transmission.
 The double-error-correcting (64,51) product code is measured the same way
 against the same 0.25 dB, with its own floating-point schedule and its
 4, 8 and 16 pattern curves under both rules for information. ``--only``
-runs one of the two codes.
+runs one of the two codes, or the early termination figures alone.
+
+Early termination of the terminal build is printed for information on the
+(64,57) target blocks at I = 8: the bit error rate and the mean iterations
+run with termination off and on. The stopping rule is applied here to the
+model's half-iterations. After column pass 2i - 1 with ET_MIN <= i < I, a
+block stops when every row and column of that pass's decisions is a
+codeword (``code.product_check``, the model's final check), and that pass's
+decisions are its output.
 
 ``--sweep`` runs instead the sweep that chose the floating-point schedule of
 (64,51)^2, on blocks of its own, prints the table of every setting and exits
@@ -28,7 +36,7 @@ non-zero when its choice is not ``floatmodel.SCHEDULE_T2``.
 
     python3 dv/model/accuracy.py [--blocks 2000] [--info-blocks 1000]
                                  [--soft-blocks 1000] [--comb-blocks 1000]
-                                 [--jobs 2] [--only t1|t2]
+                                 [--jobs 2] [--only t1|t2|et]
                                  [--sweep [--sweep-blocks 1000]]
 """
 
@@ -44,7 +52,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from pzmodel import channel, code, comb, decoder, floatmodel, grid  # noqa: E402
+from pzmodel import channel, code, comb, decoder, floatmodel, grid, terminal  # noqa: E402
 from pzmodel.config import (COMB_MEAN, COMB_SUM, HI_TUNED, RULE_COMPETITOR,  # noqa: E402
                             RULE_SIMPLIFIED, BlockConfig, code_index)
 
@@ -73,6 +81,10 @@ SWEEP_ALPHA_FIRST = (0.1, 0.15, 0.2)
 SWEEP_ALPHA_LAST  = (0.25, 0.3, 0.35)
 SWEEP_BETA_FIRST  = (0.55, 0.7, 0.85)
 SWEEP_BETA_LAST   = (2.0, 2.25, 2.5)
+
+# Early termination, terminal build
+ET_CFG       = terminal.TermConfig(row_code=1, col_code=1, iterations=8)
+ET_MIN       = 1
 
 COMB_CURVES = (
     ("one transmission", None),
@@ -203,6 +215,91 @@ def run_curves(pool, curves, blocks, points, t2=False):
         seen[1] += bits
     return {name: [(ebn0, *totals[(name, ebn0)]) for ebn0 in points]
             for name, *_ in curves}
+
+
+# -----------------------------------------------------------------------------
+# Early termination
+# -----------------------------------------------------------------------------
+
+def stop_decode(r_grids, cfg, et_min=ET_MIN):
+    """Decisions with termination off and on, and the iterations run off and on.
+
+    One run of the 2I passes gives both, because a stopped block's later
+    passes do not change the decisions it gives.
+    """
+    r = grid.format_input(r_grids, cfg)
+    blocks = len(r)
+    stopped = np.zeros(blocks, dtype=bool)
+    iterations = np.full(blocks, cfg.iterations)
+    early = None
+    w = None
+    ran = 0
+    for index in range(cfg.passes):
+        w, d = decoder.half_iteration(r, w, cfg, index + 1)
+        ran += 1
+        if early is None:
+            early = np.zeros_like(d)
+        iteration = (index + 1) // 2
+        if index % 2 == 0 or not et_min <= iteration < cfg.iterations:
+            continue
+        passing = code.product_check(grid.grid_to_code(d, cfg), cfg) & ~stopped
+        early[passing] = d[passing]
+        iterations[passing] = iteration
+        stopped |= passing
+    early[~stopped] = d[~stopped]
+    return d, early, np.full(blocks, ran // 2), iterations
+
+
+def count_early(job):
+    """Bit errors off and on, and iterations run on, over one chunk of target blocks."""
+    ebn0, chunk, blocks = job
+    rng = channel.generator(f"accuracy/64x64/{ebn0:.2f}dB/{chunk}")
+    info, _, y = channel.random_blocks(ET_CFG, blocks, ebn0, rng)
+    full, early, full_runs, iterations = stop_decode(channel.quantize(y), ET_CFG)
+    errors = []
+    for decisions in (full, early):
+        decoded = code.info_bits(grid.grid_to_code(decisions, ET_CFG), ET_CFG)
+        errors.append(int(np.count_nonzero(decoded != info)))
+    stopped = int(np.count_nonzero(iterations < ET_CFG.iterations))
+    differ = int(np.count_nonzero((full != early).reshape(blocks, -1).any(axis=1)))
+    return (errors, int(info.size), [int(full_runs.sum()), int(iterations.sum())],
+            [stopped, differ], blocks)
+
+
+def run_early(pool, blocks):
+    jobs = [(ebn0, chunk, min(CHUNK, blocks - start))
+            for ebn0 in POINTS_DB for chunk, start in enumerate(range(0, blocks, CHUNK))]
+    totals = {ebn0: [0] * 8 for ebn0 in POINTS_DB}
+    for (ebn0, *_), (errors, bits, runs, blocks_seen, count) in zip(
+            jobs, pool.map(count_early, jobs, chunksize=1)):
+        for position, value in enumerate(errors + [bits] + runs + blocks_seen + [count]):
+            totals[ebn0][position] += value
+    return totals
+
+
+def show_early(totals, blocks, seconds):
+    cfg = ET_CFG
+    print(f"Information: early termination, terminal build, ({cfg.n2},{cfg.k2})^2, "
+          f"I = {cfg.iterations}, {cfg.patterns} patterns, competitor rule, "
+          f"{blocks} blocks per point (the fixed-point target blocks)")
+    print(f"  stopping rule: after column pass 2i - 1 with ET_MIN <= i < I, stop when every "
+          f"row and column of its decisions is a codeword, output those decisions; "
+          f"ET_MIN = {ET_MIN}")
+    print(f"{'Eb/N0 (dB)':>12s}  {'BER off':>9s}  {'BER on':>9s}  {'errors off':>10s}  "
+          f"{'errors on':>9s}  {'iter. off':>9s}  {'iter. on':>9s}  {'stopped':>8s}  "
+          f"{'differ':>7s}")
+    for ebn0, (off, on, bits, runs_off, runs_on, stopped, differ, count) in totals.items():
+        print(f"{ebn0:12.2f}  {off / bits:9.2e}  {on / bits:9.2e}  {off:10d}  {on:9d}  "
+              f"{runs_off / count:9.3f}  {runs_on / count:9.3f}  {stopped:8d}  {differ:7d}")
+    print("  stopped counts the blocks that stopped before iteration I, and differ those "
+          "whose decisions with termination on differ from those with it off")
+    print(f"  early termination figures took {seconds:.0f} s")
+
+
+def measure_early(pool, args):
+    started = time.time()
+    totals = run_early(pool, args.blocks)
+    show_early(totals, args.blocks, time.time() - started)
 
 
 # -----------------------------------------------------------------------------
@@ -393,7 +490,8 @@ def main():
     parser.add_argument("--comb-blocks", type=int, default=1000)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--no-info", action="store_true", help="skip the information curves")
-    parser.add_argument("--only", choices=("t1", "t2"), help="measure one code only")
+    parser.add_argument("--only", choices=("t1", "t2", "et"),
+                        help="measure one code only, or early termination only")
     parser.add_argument("--sweep", action="store_true",
                         help="rerun the sweep of the t = 2 floating-point schedule")
     parser.add_argument("--sweep-blocks", type=int, default=1000)
@@ -411,6 +509,11 @@ def main():
         return 1
 
     started = time.time()
+    if args.only == "et":
+        with Pool(args.jobs) as pool:
+            measure_early(pool, args)
+        print(f"\nran in {time.time() - started:.0f} s on {args.jobs} processes")
+        return 0
     if args.only == "t2":
         with Pool(args.jobs) as pool:
             status = measure_t2(pool, args)
@@ -465,6 +568,9 @@ def main():
                 print(f"  BER {ber:.0e}  {name:32s} {shown:>12s} {gap:>11s}   {paper}")
         print("  The reference paper reports its pattern gaps at BER 1e-5, which these runs "
               "do not reach.")
+        print()
+        with Pool(args.jobs) as pool:
+            measure_early(pool, args)
     if args.only is None:
         print()
         with Pool(args.jobs) as pool:
