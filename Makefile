@@ -24,7 +24,7 @@ MODULES   := $(shell sed -n -E 's/^\s*module\s+(\w+).*/\1/p' $(LINK_FILES))
 LINK_TOPS := $(strip $(if $(filter pz_link_top,$(MODULES)),pz_link_top,\
                $(foreach m,$(MODULES),$(if $(shell grep -l -E '^\s*$(m)(\s|\#|$$)' $(LINK_FILES)),,$(m)))))
 
-.PHONY: ci lint lint-link lint-term vectors vectors-long test test-long elab mutants mutants-draw coverage accuracy formal synth synth-term pnr gatelevel gate-fault clean
+.PHONY: ci lint lint-link lint-term vectors vectors-long test test-long elab mutants mutants-draw coverage accuracy toggles formal synth synth-term pnr gatelevel gate-fault clean
 
 # Cores this make may use, which taskset and CI runners can narrow
 NPROC := $(shell nproc)
@@ -201,9 +201,21 @@ coverage:
 	$(PYTHON) dv/coverage.py --build $(BUILD)/tests --out $(BUILD)/coverage
 
 # Model accuracy target, outside CI because it runs for minutes
+ACCURACY_JOBS ?= 2
+
 accuracy:
 	mkdir -p $(BUILD)/model
-	set -o pipefail; $(PYTHON) dv/model/accuracy.py --jobs 2 | tee $(BUILD)/model/accuracy.log
+	set -o pipefail; $(PYTHON) dv/model/accuracy.py --jobs $(ACCURACY_JOBS) | tee $(BUILD)/model/accuracy.log
+
+# Toggles of the engine's decoding units over the same blocks with early
+# termination off and on, at the terminal top of N_MAX = 64, outside CI
+TOGGLES := $(BUILD)/toggles
+
+toggles:
+	mkdir -p $(TOGGLES)
+	$(PYTHON) dv/tests/gen_term_toggles.py --out $(TOGGLES)/vectors
+	set -o pipefail; $(PYTHON) dv/toggle_count.py --build $(TOGGLES) --vectors $(TOGGLES)/vectors \
+	  et_off et_on | tee $(TOGGLES)/toggles.log
 
 # -----------------------------------------------------------------------------
 # Formal proofs
