@@ -286,7 +286,8 @@ Cycle                   Stage
 ======================  ===========================================================
 age 1                   input register
 age 2                   alpha*W rounded, shortened lanes of the beat
-age 3                   R', y and mag, written to the line buffer
+age 3                   R', y and mag, written to the line buffer, or the input D
+                        as y on a bypass line (section 18.4)
 age 6                   line scan: framing, S1 and S3 of every code, parity,
                         ``pz_lrp_sel`` input
 e + 10                  LRP set and line record meet, alignment starts
@@ -295,8 +296,9 @@ s0 + B_MAX + 18         mags of the line read from the buffer into ``pz_tp_dec``
 s0 + B_MAX + 20         candidates enter ``pz_rel``
 s0 + B_MAX + 21 to 26   Cd, differing candidates, competitor metrics, F per entry
 age L_ENG - 2           decision meets the beat, F and Cd of every lane, and
-                        whether F is a measured gap
-age L_ENG - 1           W, D and the soft value
+                        whether F is a measured gap, or a bypass beat leaves the
+                        line buffer
+age L_ENG - 1           W, D and the soft value, or the bypass register
 age L_ENG               output register
 ======================  ===========================================================
 
@@ -623,7 +625,7 @@ lat_engine       4     ``pz_hi_engine``, N_MAX = 32,    smtbmc, yices    prove  
 lat_pack         6     ``pz_out_reader`` and            abc bmc3         bmc    130    two blocks, data zero
                        ``pz_out_pack``, N_MAX = 32
 lat_release_ram  7     ``pz_fifo``, tasks buffer and    smtbmc,          prove  2      pushes, pops and data free, no
-                       queue, 34 and 120 bits, 12       bitwuzla                       push when full, no pop when
+                       queue, 34 and 124 bits, 12       bitwuzla                       push when full, no pop when
                        entries in RAM                                                  empty
 lat_release_ram  7, 8  ``pz_out_release``, task         smtbmc,          bmc    18     frames of 1 or 2 beats due 2
                        release, 12 beats and 12         bitwuzla                       cycles apart, queued 8 to 23
@@ -661,7 +663,7 @@ Run                      Result  Induction closes, or bound  CPU time
 =======================  ======  ==========================  ========
 lat_seq                  pass    3 steps                     14 s
 lat_store                pass    2 steps                     60 s
-lat_engine               pass    30 steps                    59 s
+lat_engine               pass    30 steps                    21 s
 lat_pack                 pass    130 cycles                  136 s
 lat_release_ram_buffer   pass    2 steps                     25 s
 lat_release_ram_queue    pass    2 steps                     79 s
@@ -674,9 +676,13 @@ lat_comb                 pass    8 steps                     7 s
 =======================  ======  ==========================  ========
 
 The engine is proved at N_MAX = 32 (L_ENG = 29), where every line is one
-beat. Its R, W, t, shortening, pattern count, rule and half-iteration
-parameters are free. The expected framing is a delay line of L_ENG stages,
-and the induction closes at 30 steps, one past L_ENG. In the lat_release
+beat. Its R, W, D, t, shortening, void and bypass bits, pattern count, rule
+and half-iteration parameters are free. The expected beats are a delay line
+of L_ENG stages, and the induction closes at 30 steps, one past L_ENG.
+Every beat must leave with its own R, and a bypass beat with its own D and
+the W and soft value of its fixed lanes (section 18.4). W, D and the soft
+value that ``pz_rel`` forms for a decoded beat are cut to free values, which
+the properties read only on bypass beats. In the lat_release
 run, frames hold up to 22 beats, the longest at 32-by-32 codes, their due
 cycles are at least 32 cycles apart and the blocks are queued 8 to 2,048
 cycles ahead. The sink's full
@@ -705,7 +711,7 @@ proved with the property, and none is assumed.
   before the output holder's deadline moved. The harness was not closed at
   eight stages.
 * lat_release_ram. The buffer and queue tasks take ``pz_fifo`` alone at
-  the widths of the beat buffer (34 bits) and of the block queue (120
+  the widths of the beat buffer (34 bits) and of the block queue (124
   bits, with its head register), 12 entries deep, so that pairs pass
   through the RAM wrapper and the 64x256 macro model. Pushes, pops and data
   are free, except that nothing is pushed into a full queue or popped from
@@ -739,7 +745,8 @@ proved with the property, and none is assumed.
   distinct cycles, are at most the last three started and started at least
   T cycles apart, and that a slot opens only when its slots are free or no
   block is in flight. Aborts are left out, and the tag, due cycle and
-  combining fields are zero, since the schedule does not read them.
+  combining fields are zero, since the schedule does not read them. The
+  check result input of early termination is tied low (section 18.8).
 * lat_pack. Two blocks of any shortening arrive in the first or second
   cycle and 32 or 33 cycles later, each in either slot phase, which covers
   both frames end to end (the second frame's last beat is due by cycle
@@ -761,6 +768,8 @@ earlier one, and the release task on a due compare one cycle early (cycle
 one cycle late, the slots of passes 2 and later moved by one, and pass 0
 carrying the next block's sequence number. At L_ENG = 29, the engine run
 fails (at cycle 30) when its harness expects every beat one cycle early, and
+also (at cycle 30) when the bypass beats leave the line buffer one stage
+early, so that they reach the output at L_ENG - 1, and
 the induction of lat_seq fails when its harness expects the output holder to
 fire one cycle early.
 
@@ -1345,8 +1354,8 @@ The macros of the output stage are listed below.
 Store               Array, link and terminal     Link                          Terminal
 ==================  ===========================  ============================  ==============
 release buffer      pairs of 258 and 34 bits     6 of 256x256, 3 of 256x32     20 of 2048x39
-block queue         pairs of 120 bits            1 of 64x256                   3 of 256x256
-header queue        pairs of 96 bits             1 of 64x256                   1 of 64x256
+block queue         pairs of 124 bits            1 of 64x256                   3 of 256x256
+header queue        pairs of 100 bits            1 of 64x256                   1 of 64x256
 reader queue        pairs of 68 and 70 bits      flops                         1 of 64x256
 output FIFO         pairs of 256 and 32 bits     2 of 64x256                   flops
 output transpose    16 banks of 256 and 32 bits  16 of 64x256                  16 of 256x32
@@ -1401,7 +1410,8 @@ until the next COMMIT.
 
 A COMMIT is checked in the cycle of its APB write. It is refused when a code
 exceeds the build's N_MAX, a shortening exceeds k - 1, the pattern field is 3,
-the iteration count is outside 1 to 8 (terminal build), or constant-delay mode
+the iteration count is outside 1 to 8 (terminal build), early termination is
+enabled with ET_MIN outside 1 to 8 (terminal build), or constant-delay mode
 is selected with a total outside [natural, natural + P_MAX]. A refused commit
 sets the sticky configuration-error bit, raises its interrupt and leaves the
 pending and active copies unchanged. A valid commit replaces any commit still
@@ -2120,6 +2130,9 @@ comb_rel_mask   out  NB           bits written as 1 with their byte strobe, with
                                   ``comb_rel_valid``
 ev_comb_missed  in   1            combining missed or refused (section 16.4)
 ev_not_kept     in   1            block to keep failed with no buffer taken
+ev_et_term      in   1            terminal: a block terminated early, counted in ET_BLOCKS
+ev_et_bypass    in   1            terminal: a bypass pass's first beat entered the engine,
+                                  counted in ET_BYPASSES
 lat_act_cfg     out  pz_cfg_t     active copy, to the latency controller
 lat_chk_cfg     out  pz_cfg_t     shadow copy, to the latency controller
 lat_natural     in   20 bits      natural latency of the active configuration
@@ -2256,6 +2269,8 @@ in_rsp         in   -        E8 output beat (``eng_rsp_t``)
 desc_valid     in   1        first E8 beat of a block, with ``desc`` and ``due``
 desc           in   -        block descriptor (``blk_desc_t``)
 due            in   24       cycle in which the first ``m_axis`` beat is due
+desc_iters     in   4        iterations the block ran, with ``desc_valid``, given on
+                             the frame's first beat
 comb_taken     in   1        ``pz_comb`` took a buffer for the block, with
                              ``desc_valid``
 comb_index     in   3        buffer taken, with ``comb_taken``
@@ -2349,8 +2364,17 @@ tp_rd_start         out  transpose read start at S_p - TP_RD_LAT, with
                          ``tp_rd_w0``, ``tp_rd_bw_m1`` and ``tp_rd_rb_m1``
 desc_valid          out  descriptor (``blk_desc_t``) and ``desc_due`` of the
                          block whose last pass gives its first output beat
+desc_iters          out  iterations the block ran, with ``desc_valid``
 out_released        out  every block handed to the output stage is past its
                          release end, due + F - 1
+et_first            out  first output beat of a checked pass (section 18.2),
+                         in the cycle of ``tp_wr_sob``
+et_route            out  the engine output beat belongs to a checked pass
+et_info             out  ``et_info_t`` of the checked pass, with ``et_first``
+et_valid            in   check result of a pass, with ``et_pass`` and
+                         ``et_result`` (``et_info_t``)
+ev_et_term          out  a block terminated, in the cycle after its result
+ev_et_bypass        out  first engine input beat of a bypass pass
 ==================  ===  =====================================================
 
 The register block applies a pending commit at a start-of-block only in a
@@ -3214,9 +3238,12 @@ not a bypass pass. It tests every column syndrome as the column streams out
 and every row syndrome accumulated over the columns, for the block's codes
 of either t, and gives one result per pass, carrying ``et_info_t``
 (the block's sequencer entry and i). The output stage's instance never sees
-these passes. The sequencer sets the entry's terminated flag and its
-iteration count in the cycle after a passing result, when termination is
-enabled and i >= ET_MIN.
+these passes. The sequencer marks them from the holder that gives a pass's
+first output beat, so ``et_first`` and ``et_route`` leave the registers of
+``tp_wr_sob`` and ``out_to_stage`` in the same cycles. It sets the entry's
+terminated flag and its iteration count in the cycle after a passing
+result, when termination is enabled and i >= ET_MIN. A result for an entry
+that holds no block or has already terminated is ignored.
 
 The next pass of the block takes its bypass bit from the entry when its
 framing reaches the engine side, one cycle before its first beat enters the
@@ -3230,9 +3257,12 @@ to its result. The slack is therefore
 which is smallest at T = 32 (K = 3) and T = 64 (K = 2), where it is 23
 cycles at N_MAX = 256 (L_ENG = 36) and 29 cycles at N_MAX = 64
 (L_ENG = 30). It grows with T above 64. L_ENG is B_MAX + 28 for codes of
-either t (section 17.7), so one bound covers both. The sequencer asserts
-that no result arrives for an entry whose next pass has reached the engine
-side.
+either t (section 17.7), so one bound covers both. The sequencer awaits a
+result for an entry from the first output beat of its checked pass until
+the next pass of the block takes its bypass bit, and asserts that every
+result falls in that window, names the iteration awaited and names a
+valid, unterminated entry with 1 <= i < I. A result that never arrives is
+not flagged there, and the block then runs on.
 
 18.3 Transpose word
 -------------------
@@ -3261,16 +3291,64 @@ short path around the reliability unit's last stages and join the engine's
 output register. The engine asserts that a bypass line presents no valid
 line to the three units.
 
+A bypass beat carries its input D through the input registers and then in
+the y field of the line buffer, in place of the hard decision. R takes its
+usual path. The line buffer's mags and the unit inputs are held as the
+following table gives, by the age of the beat (section 5.2).
+
+==============  ===========================================  ==========================================
+Age             Bypass beat                                  Held
+==============  ===========================================  ==========================================
+1 and 2         D registered beside R                        none
+3               D written as y, the mags of the beat ahead   mags of the line buffer
+                repeated
+6               framing only                                 the selector's sol, eol, beat and
+                                                             shortened lanes (a copy loaded at age 5),
+                                                             the line record's first stage, the
+                                                             syndrome accumulators
+L_ENG - 2       leaves the last line buffer stage            the beat of ``pz_rel`` (a copy loaded at
+                                                             age L_ENG - 3)
+L_ENG - 1       bypass register in ``pz_rel``: R, D, sol,    ``pz_rel`` O2 stage, which reloads the
+                eol, beat, seq and the fixed lanes           held beat
+L_ENG           output register, W and the soft value        none
+                formed from the fixed lanes
+==============  ===========================================  ==========================================
+
+Each copy loads in the cycle before the age it serves and keeps its value
+when the beat it would take is a bypass beat, so no hold multiplexer sits in
+front of a unit. The alignment stage, the side pipes and the pattern
+decoder take no valid line, and their data settle on the last decoded
+line's values within their depth. The line scan's syndrome logic still
+switches on D, although its accumulators hold.
+
+A bypass line is framed like any other. When its eol beat closes it at the
+line scan, a mark is set on its sol beat, which is beats_m1 stages further
+on, and the mark moves with the beat to age L_ENG - 2, where it lets the
+line out. A bypass line cut short by a new sol, or beats that follow no
+sol, therefore leave no beat. An abort drops bypass beats of its sequence
+in every stage, the bypass register included. The engine asserts that
+every bypass beat leaves with its R, its D and the W and soft value of its
+fixed lanes, that the three units see a line only at the sol beat of a
+decoded line, and that their held inputs do not change while a bypass beat
+passes.
+
 18.5 Sequencer and output
 -------------------------
 
 Each sequencer entry holds a terminated flag and the iterations the block
 ran, I until it terminates and i after. The flag and the count clear when
-the entry is taken at a start-of-block. The sequencer marks the engine
-framing of every pass of a terminated block with ``eng_ctx.bypass``, and
-gives the count with the descriptor. Every other output of the sequencer
-is the same, cycle by cycle, with termination enabled or tied off, which
-the proof of section 18.8 holds.
+the entry is taken at a start-of-block. They are held beside the entries,
+and no register of the schedule reads them. The sequencer marks the engine
+framing of every later pass of a terminated block with ``eng_ctx.bypass``,
+on every beat of the pass. The bit is taken from the entry in the cycle
+before the pass's first engine input beat, when its framing loads on the
+engine side, and not when the s_axis side schedules the pass L_COMB cycles
+earlier. ``ev_et_bypass`` is high in the cycle of that first beat, and
+``ev_et_term`` in the cycle after the terminating result, once per block.
+The count leaves on ``desc_iters`` with the descriptor. Every other output
+of the sequencer is the same, cycle by cycle, with termination enabled or
+tied off, and a terminated block keeps its slots, which the proof of
+section 18.8 holds.
 
 The status word keeps its layout, and ``m_axis_tuser`` widens by the
 iterations field to 101 bits, bits 100 to 97 holding the iterations run on
@@ -3328,3 +3406,41 @@ ev_et_bypass        out  a bypass pass's first beat enters the engine
 ``pz_out_stage`` takes ``desc_iters`` (ITER_W bits) with the descriptor and
 carries it to the first beat of the frame. ``pz_regs`` takes ``ev_et_term``
 and ``ev_et_bypass``.
+
+18.8 Proofs
+-----------
+
+The lat_et run takes two copies of ``pz_term_seq`` at N_MAX = 32 and
+ITER_MAX = 8. Both take the same block starts at open slots, block ends,
+aborts, commit waits, output idle flags and configurations, with I from 1
+to 8, t and the shortenings free, and the tag, due cycle and combining
+fields free. Copy A has ``et_valid`` tied low. Copy B takes check results
+of any entry, iteration and outcome in any cycle, and its own
+``et_enable`` and ET_MIN with every configuration. Every output of section
+15.9 but ``eng_ctx.bypass`` and the ports of section 18.7 must be equal in
+the two copies in every cycle. The invariant beside the property is that
+every register of the schedule agrees in the two copies, the configuration
+registers apart from their termination fields. Registers without reset
+are assumed to power up alike in both copies, so that only the termination
+inputs tell them apart. The induction closes at 2 steps (1 fails), so the
+result holds for any number of blocks. A cover task reaches a terminated
+block in copy B at step 6. The unit testbench runs the same comparison as
+a concurrent assertion against a second instance with ``et_valid`` tied
+low, in Verilator and in the simulator.
+
+The runs are given below, made by ``make formal`` one at a time on one
+core of a shared machine, with the elapsed time that it reports.
+
+==============  =====  =====  ===============  ====  ======
+Run             Mode   Depth  Engine           Time  Result
+==============  =====  =====  ===============  ====  ======
+lat_et_prove    prove  2      smtbmc bitwuzla  12 s  pass
+lat_et_reach    cover  8      smtbmc bitwuzla  8 s   pass
+==============  =====  =====  ===============  ====  ======
+
+On two faults planted in a copy of the sequencer, a terminated block that
+releases its slots and a bypass pass that raises ``out_to_stage``, the
+prove task was seen to end without a proof, its induction step failing.
+A bounded run from reset fails on the first fault at step 7. The second
+needs a bypass pass, which comes about 130 cycles after reset, and was not
+run to a bounded failure.
