@@ -250,12 +250,23 @@ def stop_decode(r_grids, cfg, et_min=ET_MIN):
     return d, early, np.full(blocks, ran // 2), iterations
 
 
+def check_early(r_grids, early, iterations):
+    """Raises where the terminal model's own termination differs from the rule
+    applied here, on the first chunk of each point."""
+    run = terminal.run_passes(r_grids, ET_CFG.with_(et_enable=True, et_min=ET_MIN))
+    if not np.array_equal(run.iterations, iterations) or not np.array_equal(run.d, early):
+        raise RuntimeError("the terminal model terminates differently from the stopping "
+                           "rule of the accuracy run")
+
+
 def count_early(job):
     """Bit errors off and on, and iterations run on, over one chunk of target blocks."""
     ebn0, chunk, blocks = job
     rng = channel.generator(f"accuracy/64x64/{ebn0:.2f}dB/{chunk}")
     info, _, y = channel.random_blocks(ET_CFG, blocks, ebn0, rng)
     full, early, full_runs, iterations = stop_decode(channel.quantize(y), ET_CFG)
+    if chunk == 0:
+        check_early(channel.quantize(y), early, iterations)
     errors = []
     for decisions in (full, early):
         decoded = code.info_bits(grid.grid_to_code(decisions, ET_CFG), ET_CFG)
@@ -284,7 +295,8 @@ def show_early(totals, blocks, seconds):
           f"{blocks} blocks per point (the fixed-point target blocks)")
     print(f"  stopping rule: after column pass 2i - 1 with ET_MIN <= i < I, stop when every "
           f"row and column of its decisions is a codeword, output those decisions; "
-          f"ET_MIN = {ET_MIN}")
+          f"ET_MIN = {ET_MIN}; the first {CHUNK} blocks of each point matched the terminal "
+          f"model's own termination")
     print(f"{'Eb/N0 (dB)':>12s}  {'BER off':>9s}  {'BER on':>9s}  {'errors off':>10s}  "
           f"{'errors on':>9s}  {'iter. off':>9s}  {'iter. on':>9s}  {'stopped':>8s}  "
           f"{'differ':>7s}")

@@ -7,8 +7,9 @@
 Every case of the case file sends the same blocks from the same seed, and
 the cases differ only in the early termination fields of DECODE (bit 20 and
 bits 27 to 24), which the commit writes. Each case is written as
-``gen_term.py`` writes its own, and the iterations that the model's stopping
-rule gives each block are printed beside it.
+``gen_term.py`` writes its own, with the model deciding termination. The
+iterations that each block runs in the model are printed, and the script
+fails where they differ from those of the stopping rule of ``accuracy.py``.
 """
 
 import argparse
@@ -21,20 +22,9 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import gen_term  # noqa: E402
-from gen_term import COMMIT, CTRL, DECODE  # noqa: E402
 
 import accuracy  # noqa: E402
-from pzmodel import terminal  # noqa: E402
 from pzmodel.terminal import TermConfig  # noqa: E402
-
-ET_ENABLE_BIT = 20
-ET_MIN_SHIFT  = 24
-ET_MIN_MASK   = 0xF
-
-
-def decode_value(value, spec):
-    value &= ~(1 << ET_ENABLE_BIT | ET_MIN_MASK << ET_MIN_SHIFT)
-    return value | spec["et_enable"] << ET_ENABLE_BIT | spec["et_min"] << ET_MIN_SHIFT
 
 
 def case_et_toggles(bench, spec, rng):
@@ -42,10 +32,9 @@ def case_et_toggles(bench, spec, rng):
     gen_term.opening(bench)
     row, col = spec["codes"]
     cfg = TermConfig(row_code=row, col_code=col, iterations=spec["iterations"],
+                     et_enable=bool(spec["et_enable"]), et_min=spec["et_min"],
                      n_max=bench.n_max)
-    pairs = [(addr, decode_value(value, spec) if addr == DECODE else value)
-             for addr, value in terminal.config_writes(cfg)]
-    bench.run_to(bench.writes_from(bench.cycle, pairs + [(CTRL, COMMIT)]))
+    bench.run_to(bench.commit(cfg))
     bench.open_window(cfg, measure=spec["blocks"] > cfg.interleave)
     for _ in range(spec["blocks"]):
         bench.offer(cfg, spec["ebn0_db"])
@@ -55,12 +44,18 @@ def case_et_toggles(bench, spec, rng):
     return bench.cycle
 
 
-def stop_iterations(bench, spec):
-    """Iterations of each complete block under the model's stopping rule."""
+def block_iterations(bench, result, spec):
+    """Iterations of each complete block in the model, checked against the
+    stopping rule of ``accuracy.py`` when termination is on."""
     complete = bench.term.complete
-    grids = np.array([bench.grids[block.tag] for block in complete])
-    _, _, _, iterations = accuracy.stop_decode(grids, complete[0].cfg, spec["et_min"])
-    return [int(value) for value in iterations]
+    model = [int(result.decoded[block.start].iterations) for block in complete]
+    if spec["et_enable"]:
+        grids = np.array([bench.grids[block.tag] for block in complete])
+        _, _, _, rule = accuracy.stop_decode(grids, complete[0].cfg, spec["et_min"])
+        if [int(value) for value in rule] != model:
+            raise SystemExit(f"the model runs {model} iterations, the stopping rule of "
+                             f"accuracy.py gives {list(rule)}")
+    return model
 
 
 def main():
@@ -76,7 +71,7 @@ def main():
     for name, spec in specs.items():
         bench, result = gen_term.build(name, spec, args.n_max)
         gen_term.write(bench, result, Path(args.out), name)
-        iterations = stop_iterations(bench, spec)
+        iterations = block_iterations(bench, result, spec)
         print(f"{args.out}/{name}: {bench.cycle} cycles, {len(result.decoded)} complete blocks, "
               f"{len(result.transfers)} output beats, et_enable {spec['et_enable']}, "
               f"ET_MIN {spec['et_min']}, Eb/N0 {spec['ebn0_db']} dB")
@@ -84,7 +79,7 @@ def main():
             print(f"  ({cfg.n2},{cfg.k2}) x ({cfg.n1},{cfg.k1}) I={cfg.iterations} "
                   f"T={cfg.block_time} K={cfg.interleave} blocks={blocks} "
                   f"patterns={cfg.patterns} rule={cfg.rule}")
-        print(f"  iterations with termination on, by the stopping rule of accuracy.py: {iterations}, "
+        print(f"  iterations run in the model: {iterations}, "
               f"mean {sum(iterations) / len(iterations):.3f}")
 
 
