@@ -556,8 +556,8 @@ term64_et_change        terminated (32,26)^2 blocks, ET_BLOCKS and ET_BYPASSES
 term64_et_overrun       three terminated (64,57)^2 blocks at I = 3, the third cut at
                         its middle beat by a sink stall
 term64_et_reset         two (32,26)^2 blocks at I = 8 that terminate after iteration
-                        1, reset halfway through the first one's bypass passes, then
-                        a terminated block at I = 3
+                        1, reset halfway through the first one's bypass passes while
+                        both are in bypass, then a terminated block at I = 3
 term64_et_comb          (32,26)^2 at I = 4, a failed block kept, its retransmission
                         combined and terminated, which frees the buffer, and a
                         terminated block with keep set, which is not kept
