@@ -105,6 +105,12 @@ module pz_et_cover
     end
   end
 
+  // The reset point counts only after the first release of reset, so that the
+  // values before the first edge never reach it.
+  logic armed = 1'b0;
+
+  always @(posedge clk) if (rst_n === 1'b1) armed <= 1'b1;
+
   logic irq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -195,7 +201,7 @@ module pz_et_cover
   cover property (@(posedge clk) disable iff (!rst_n) cut_terminated);
 
   c_et_reset_in_bypass :
-  cover property (@(posedge clk) !rst_n && in_bypass);
+  cover property (@(posedge clk) armed && !rst_n && in_bypass);
 
   c_et_combined :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -1234,9 +1234,15 @@ def target_snr(entry, target):
     return table.get(str(target).rstrip("d"), table["any"])
 
 
-def et_group(bench, entry, rng, measure=None, request=0):
+def et_group(bench, entry, rng, measure=None, request=0, latency=True):
     """Commit one configuration and send blocks that converge where the entry says,
-    back to back from an always-valid source."""
+    back to back from an always-valid source.
+
+    The input rate is measured by default when the blocks fill the K slots of
+    a round and start the next one, (blocks - 1) a multiple of K, since the
+    rate over the starts is 32/(2I) only then. ``latency`` checks the delay of
+    every frame of the group.
+    """
     cfg = et_config(entry, rng, bench.n_max)
     grids = [converging(bench, cfg, target, target_snr(entry, target))[:2]
              for target in entry["blocks"]]
@@ -1244,8 +1250,8 @@ def et_group(bench, entry, rng, measure=None, request=0):
     end = bench.apb_read(STATUS, status_of, 0x1, end)
     bench.run_to(end)
     if measure is None:
-        measure = len(grids) > cfg.interleave
-    bench.open_window(cfg, measure)
+        measure = len(grids) > cfg.interleave and (len(grids) - 1) % cfg.interleave == 0
+    bench.open_window(cfg, measure, latency)
     started = [bench.offer(cfg, r=r, arrays=arrays, request=request) for r, arrays in grids]
     bench.drain_queue()
     bench.close_window()
@@ -1279,7 +1285,7 @@ def case_et(bench, spec, rng):
 def case_et_overrun(bench, spec, rng):
     """A terminated block cut by a sink stall, with later blocks in their slots."""
     opening(bench)
-    cfg, group = et_group(bench, spec["group"], rng, measure=False)
+    cfg, group = et_group(bench, spec["group"], rng, measure=False, latency=False)
     beat = cfg.frame_beats // 2
     target = group[spec["cut"]]
     find_cut(bench, target, beat)
@@ -1290,7 +1296,7 @@ def case_et_overrun(bench, spec, rng):
 def case_et_reset(bench, spec, rng):
     """Reset while a block is in bypass, then a terminated block after it."""
     opening(bench)
-    cfg, group = et_group(bench, spec["group"], rng, measure=False)
+    cfg, group = et_group(bench, spec["group"], rng, measure=False, latency=False)
     target = group[spec["reset_in"]]
     result = terminal.decode_block(bench.grids[target.tag], target.cfg)
     span = target.times.bypass_span(result.iterations)

@@ -501,6 +501,14 @@ module tb_term_top
     wait_left     = 0;
     frame_open    = 1'b0;
     field_errors  = 0;
+    cover_beat    = 1'b0;
+    cover_first   = 1'b0;
+    cover_last    = 1'b0;
+    cover_user    = '0;
+    cover_info    = '0;
+    cover_bypass  = 1'b0;
+    cover_refused = '0;
+    cover_irq     = 1'b0;
     repeat (3) @(posedge clk);
 
     cycle   = -1;
