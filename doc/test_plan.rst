@@ -525,7 +525,10 @@ The link top testbench checks the field at 4 on every first beat.
 
 The cases are listed below. Each runs in Verilator and in the simulator.
 All but one run at N_MAX = 64, and every first beat leaves at its block's
-natural latency.
+natural latency, except those that the overrun case delays and the blocks
+that its reset removes. The back-to-back cases send a number of blocks that
+fills whole rounds of K slots after the first, so that their starts also
+measure the input rate against 32/(2I).
 
 ======================  ============================================================
 Test                    Stimulus
@@ -543,8 +546,8 @@ term64_et_off           (32,26)^2 at I = 3, termination off with ET_MIN = 0, blo
 term64_et_b2b_i2        (32,26)^2 at I = 2 (T = 32, K = 3), seven blocks back to
                         back, terminated and full in turn, input rate measured
 term64_et_b2b_i3        (64,57)^2 at I = 3 (T = 128, K = 2), five blocks, as above
-term64_et_b2b_i8        (32,26)^2 at I = 8, six blocks terminating after iteration
-                        1, 2 or 3 between full ones, as above
+term64_et_b2b_i8        (32,26)^2 at I = 8, seven blocks, those terminating after
+                        iteration 1, 2 or 3 between full ones, as above
 term_et_b2b_t2048       (256,247)^2 at I = 2 (T = 2,048, K = 2) on the top at
                         N_MAX = 256, a full block between two terminated ones
 term64_et_t2            (32,21) rows over (64,51) columns at I = 3, blocks that
