@@ -525,8 +525,8 @@ The link top testbench checks the field at 4 on every first beat.
 
 The cases are listed below. Each runs in Verilator and in the simulator.
 All but one run at N_MAX = 64, and every first beat leaves at its block's
-natural latency, except those that the overrun case delays and the blocks
-that its reset removes. The back-to-back cases send a number of blocks that
+natural latency, except the frames that a stall delays in term64_et_overrun
+and the blocks that the reset of term64_et_reset removes. The back-to-back cases send a number of blocks that
 fills whole rounds of K slots after the first, so that their starts also
 measure the input rate against 32/(2I).
 
