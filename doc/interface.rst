@@ -226,8 +226,8 @@ only, and those marked terminal in the terminal build only.
 =======  ============  ======  ============  =========================================================
 Offset   Name          Access  Reset         Contents
 =======  ============  ======  ============  =========================================================
-0x000    ID            RO      0x00010003,   [31:16] build (1 link, 2 terminal), [15:0] version 3
-                               0x00020003
+0x000    ID            RO      0x00010004,   [31:16] build (1 link, 2 terminal), [15:0] version 4
+                               0x00020004
 0x004    CTRL          W1      0x00000000    [0] COMMIT, [1] ENC_COMMIT (link)
 0x008    STATUS        RO      0x00000000    [0] commit pending, [1] encoder commit pending (link),
                                              [2] constant-delay active, [3] encoder error (link),

@@ -2101,7 +2101,7 @@ the current cycle runs with (the pending copy when it may apply now,
 otherwise the active one), and loads it into the active copy when
 ``blk_start`` pulses. It takes the event pulses of the other units for its
 counters and interrupts. Its parameters are N_MAX, BUILD, NB (LINK_NB,
-and the terminal top passes TERM_NB) and VERSION (2). Its ports beyond APB
+and the terminal top passes TERM_NB) and VERSION (4). Its ports beyond APB
 are listed below.
 
 ==============  ===  ===========  ==========================================================

@@ -8,7 +8,7 @@ module pz_regs
     parameter int N_MAX = LINK_N_MAX,
     parameter int BUILD = 1,
     parameter int NB = LINK_NB,
-    parameter logic [15:0] VERSION = 16'h0003,
+    parameter logic [15:0] VERSION = 16'h0004,
     localparam int ADDR_W = 12,
     localparam int DATA_W = 32,
     localparam int STRB_W = DATA_W / 8

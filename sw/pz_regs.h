@@ -215,8 +215,8 @@
  * ===========================================================================
  */
 
-#define PZ_ID_LINK_RESET        0x00010003u
-#define PZ_ID_TERMINAL_RESET    0x00020003u
+#define PZ_ID_LINK_RESET        0x00010004u
+#define PZ_ID_TERMINAL_RESET    0x00020004u
 #define PZ_CTRL_RESET           0x00000000u
 #define PZ_STATUS_RESET         0x00000000u
 #define PZ_IRQ_STATUS_RESET     0x00000000u

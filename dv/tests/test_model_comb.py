@@ -110,7 +110,7 @@ def test_timing_and_reset_values():
     assert terminal.TERM_L_COMB == 14
     assert terminal.RESET_TOTAL == 4622
     assert TermConfig().natural == 3180
-    assert (ID_LINK, ID_TERM) == (0x00010003, 0x00020003)
+    assert (ID_LINK, ID_TERM) == (0x00010004, 0x00020004)
     # P_MAX range of the terminal commit check follows the new natural latency
     cfg = TermConfig(const_delay=True, total=3180 + terminal.TERM_P_MAX)
     assert cfg.total_in_range and not cfg.with_(total=3179).total_in_range

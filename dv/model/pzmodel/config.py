@@ -54,8 +54,8 @@ LINK_NB    = 8
 COMB_EXTRA = 6
 
 # ID register, build in [31:16] and version 3 in [15:0]
-ID_LINK = 0x00010003
-ID_TERM = 0x00020003
+ID_LINK = 0x00010004
+ID_TERM = 0x00020004
 
 # L_OUT of each size, the largest packing lead of its codes plus ten. The
 # output stage is one unit in both builds, so the terminal build takes the

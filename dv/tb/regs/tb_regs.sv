@@ -32,7 +32,7 @@ module tb_regs #(
   localparam int P_MAX = LINK ? 1024 : 65536;
   localparam int ITER_LIMIT = 8;
   localparam int NB = LINK ? 8 : 4;
-  localparam logic [31:0] VERSION = 32'h0003;
+  localparam logic [31:0] VERSION = 32'h0004;
 
   // LATENCY and TOTAL out of reset, as the register map lists them
   localparam int RESET_LATENCY = LINK ? (N_LIMIT == 32 ? 602 : N_LIMIT == 64 ? 1434 : 4622)
