@@ -274,3 +274,59 @@ built design (specification, section 16).
        sections 6.3 and 17.8).
      - iter_seq (back-to-back 32-cycle blocks at N_MAX = 128, a_out_held
        and a_wait_bound); link_t2; lat_store
+
+4 Early termination
+===================
+
+The plan for early termination in the terminal build was reviewed before
+design work in the same way. Each finding names the tests and proofs that
+cover its fix in the built design (specification, section 18).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR23
+     - The only latency proof named for termination cannot reach it, and
+       the engine's new bypass path has no proof. The pass-schedule run is
+       bounded at 100 cycles with I = 1, where nothing can terminate. At
+       I = 2 on (32,26)^2 (T = 32, K = 3) the first bypass pass enters at
+       cycle 196 and the descriptor leaves at 317. A bypass path one
+       register short leaves beats at L_ENG - 1 and passes every planned
+       proof.
+     - serious
+     - The engine latency proof takes a free bypass bit and input D per
+       line and proves exact L_ENG, R unchanged and D, W and the soft
+       value of bypass beats. Two copies of the terminal sequencer, one
+       with check results tied off and one with them, the enable and
+       ET_MIN free, give equal schedule outputs in every cycle with I free
+       from 1 to 8, by k-induction (specification, section 18.8). The pass
+       checker runs in top-level tests with termination at I = 2 and 8.
+     - lat_engine (fails at step 30 on a bypass path one register
+       short, planted in a copy); lat_et (k-induction, depth 2, and a
+       cover run that reaches a termination); term64_et_b2b_i2,
+       term64_et_b2b_i8 and term_et_b2b_t2048 with the pass checker
+       bound; term_seq (a second sequencer without check results,
+       compared in every cycle)
+   * - DR24
+     - Holding the selector's stage registers with enables off makes its
+       proof's coverage argument false. With T = 32, K = 3 and B = 1, the
+       merged list of one block's last decoded line sits through 32 bypass
+       lines of another, and a fault leaking it into the next decoded line
+       needs load, hold and check, three cycles, which the depth-2 stage
+       run cannot contain.
+     - serious
+     - No stage register of the selector, pattern decoder or reliability
+       unit gets an enable. The engine holds each unit's inputs (the scan
+       point, the line record, the side pipes) and clears only their valid
+       bits, so the stage registers load every cycle and reload the same
+       values (specification, section 18.4).
+     - hi_engine, hi_engine_32 and hi_engine_256 (bypass lines mixed with
+       decoded lines, with a_bypass_no_select_line,
+       a_bypass_no_decoder_line, a_bypass_no_rel_line and the held-input
+       assertions); the selector proof, unchanged; make toggles
