@@ -196,19 +196,78 @@ a known data corruption or a hang.
        delay misses every removal check by the clock tree's latency, and
        must be checked at the integrating top.
    * - Terminal sequencer size
-     - ``pz_term_seq`` holds about 590 lines of logic in one file, close to
-       the team's split limit.
+     - ``pz_term_seq`` holds about 700 lines of logic in one file, about 590
+       before early termination added its entry flags, bypass marking and
+       check routing. Its entry state and engine-side framing were not
+       split into files of their own.
    * - Synthesis margins
      - Both builds meet 2,083 ps in synthesis, but by little: the link
-       build by +22.7 ps on the netlist and +19 ps on the layout estimate,
-       the terminal build by +83.7 ps and +9 ps (make synth, make
-       synth-term). Synthesis spends spare slack on area, and an unrelated
-       change moved the worst path by tens of picoseconds in both builds
-       (the terminal build from +135.0 ps on its sequencer to +83.7 ps on
-       the block counter). The next weakest paths are the block and abort
-       counters of the register block behind input port events, the
-       locators of the pattern decoder and the output FIFO behind
-       ``m_axis_tready``.
+       build by +77.9 ps on the netlist and +1 ps on the layout estimate,
+       the terminal build by +59.8 ps and +34 ps (make synth, make
+       synth-term). The link build's layout estimate fell from +19 ps to
+       +1 ps on the transposes' read address counter, which early
+       termination did not change. Synthesis spends spare slack on area,
+       and unrelated changes have moved the worst path by tens of
+       picoseconds in both builds. The next weakest paths are the link
+       sequencer's open entry, the output FIFO behind ``m_axis_tready``,
+       the combining unit's buffer states behind ``s_axis_tuser`` and, in
+       the terminal build's layout estimate, the engine's copy of the line
+       buffer for the reliability unit (nets of up to 118 loads).
+   * - Early termination proof scope
+     - The two-sequencer proof (lat_et) runs at N_MAX = 32, so at T = 32
+       and K = 3 only, and assumes that the registers without reset power
+       up equal in both copies. Larger T is checked by the term_seq
+       testbench and the top-level tests. Its induction closes at depth 2
+       on the list of schedule registers named in its script, so a new
+       schedule register must be added there (a missing one makes the
+       induction fail, not pass). For a bypass pass that would raise
+       ``out_to_stage``, planted in a copy, the proof fails only in the
+       induction step, and no trace from reset was found in the time
+       tried. The engine proof (lat_engine) also runs at N_MAX = 32, where
+       every line is one beat, so the framing of multi-beat bypass lines
+       (lines cut short, and the mark that drops them) is checked only by
+       the engine testbenches at N_MAX = 128 and 256.
+   * - Early termination checks not shown failing
+     - The sequencer's assertion that a check result arrives before the
+       block's next pass reaches the engine (a_et_in_time) was not shown
+       failing on a late result, because the term_seq testbench answers
+       exactly three cycles after a pass's last beat. The sequencer does
+       not flag a missing result, and the block then runs on to I
+       iterations. The engine asserts held inputs at the selector, the
+       line record's first stage and the reliability unit's beat. The
+       aligner, side pipes and pattern decoder get no valid line in
+       bypass, but their data settles on the last decoded line's values
+       only after that line drains.
+   * - Early termination top-level cases
+     - The cover points of the termination cases combine what the
+       testbench sees at the ports with facts that the model writes into
+       the case files, so that a block is in bypass when reset falls
+       (c_et_reset_in_bypass) rests on the model. In term64_et_short and
+       term64_et_comb no block's decisions at termination differ from a
+       full decode, so there only the iterations field and the counters
+       show that termination happened. ET_BLOCKS and ET_BYPASSES are read
+       at the end of each case and cleared mid-case only in
+       term64_et_change, and their saturation is not reached. The register
+       block is laid out in its link form (make pnr), which has no
+       termination fields or counters. Its terminal form was synthesized
+       on its own only.
+   * - Early termination figures
+     - The toggle count of make toggles covers every signal of the
+       engine's selector, pattern decoder and reliability unit, and
+       leaves out the rest of the engine (the line scan's syndrome logic
+       still switches on D), the transpose memory, sequencer and output
+       stage, the clock tree and glitches. It is not a power figure, and
+       the script does not itself check that termination took place,
+       which rests on the testbench's reads of ET_BLOCKS and ET_BYPASSES.
+       make accuracy checks its stopping rule against the terminal model
+       on the first 250 of the 2,000 blocks of each point only, its error
+       rates at 3.25 and 3.5 dB are zero with termination on and off, and
+       I = 8 is run with the reset half-iteration parameters only.
+   * - Mutant row 98
+     - The row flips an elaboration check of the terminal sequencer, and
+       every build of the mutant stops with the check's error, so the row
+       can be neither run nor killed. It is marked gone, and row 102 was
+       drawn in its place from the same unit's changed lines.
    * - Floating-point reference of the t = 2 codes
      - The reference normalizes W and leads the fixed-point model at every
        point of the (64,51)^2 curve of make accuracy, but its schedule
@@ -251,10 +310,10 @@ before layout repair.
 Figure                                      make synth (link)  make synth-term
 ==========================================  =================  =================
 Clock target                                2,083 ps           2,083 ps
-Worst setup slack, netlist                  +22.7 ps           +83.7 ps
+Worst setup slack, netlist                  +77.9 ps           +59.8 ps
 Total negative slack                        0                  0
-Worst setup slack, layout estimate          +19 ps             +9 ps
-Cells                                       1,377,361          333,866
+Worst setup slack, layout estimate          +1 ps              +34 ps
+Cells                                       1,378,642          359,389
 Macros                                      838                137
 Hold                                        not timed          not timed
 ==========================================  =================  =================
