@@ -30,11 +30,11 @@ a known data corruption or a hang.
      - Every unit meets hold at both corners, but only lat_ctrl keeps the
        margin that the hold repair aims at (20 ps, 40 ps on out_release).
        At the fast corner the combining unit ends at 1.16 ps in the last
-       run (10.78 ps in release 1.1), and the others between 10.68 ps
-       (tmem) and 20.17 ps (out_release), with rel (11.95 ps), out_tp
-       (12.83 ps) and out_fifo (13.85 ps) next. The repair reaches its
-       margin on global route parasitics, and detailed routing takes part
-       of it back (section 3).
+       run (10.78 ps in release 1.1), and the others between 10.01 ps
+       (tmem) and 19.54 ps (in_fmt), with out_tp (12.83 ps), out_fifo
+       (13.85 ps), out_release (14.22 ps, 20.17 ps in release 1.2) and rel
+       (14.66 ps) next. The repair reaches its margin on global route
+       parasitics, and detailed routing takes part of it back (section 3).
    * - Exact latency proof
      - The property is proved in parts (Penzance-TPC specification,
        section 6.4), at N_MAX = 32 and L_ENG = 29, where every engine
@@ -337,9 +337,11 @@ both corners and is proved equal to its RTL. The units of the output stage
 run with soft output, and the combining unit runs at (64,57) with its
 store on 32 macros of 256x32.
 
-The lowest setup slack is 96.10 ps at WC in the transpose memory, on the
-recovery of ``rst_n`` at a bank port register. Recovery is timed from the
-clock tree on, and the input delay of ``rst_n`` takes 625 ps of the period.
+The lowest setup slack is 98.54 ps at WC in the latency controller. In
+release 1.2 it was 96.10 ps in the transpose memory, on the recovery of
+``rst_n`` at a bank port register, where the unit now has 427.22 ps.
+Recovery is timed from the clock tree on, and the input delay of ``rst_n``
+takes 625 ps of the period.
 
 In the first run of the hold repair it stopped at the flow's default buffer
 limit and left the fast corner short on five units (tmem -11.02 ps,
@@ -348,6 +350,6 @@ out_fifo -4.60 ps, out_tp -3.78 ps, term_seq -0.72 ps, out_release
 the clock tree and after global route, and every unit meets. On the
 release buffer detailed routing then took 18 ps of the 20 ps margin, on
 wires into the macro data pins, and left 2.22 ps at BC. Its repair now aims
-at 40 ps, and it ends at 20.17 ps in the last run. The engine and the
+at 40 ps, and it ends at 14.22 ps in the last run (20.17 ps in release 1.2). The engine and the
 output stage are laid out unit by unit, because each passes 40,000 cells at
 (64,57).
