@@ -820,8 +820,9 @@ A transpose memory (``pz_tmem``) is written along one axis of the block and
 read along the other, 32 positions per cycle each way. It is one circular
 buffer of 32 single-port SRAM banks behind the RAM wrapper
 (``pz_ram_sp``). A memory word holds two symbols of write lines 2p and 2p+1
-at the same position x. A symbol is R and W (11 bits) in both builds, so a
-word is 22 bits.
+at the same position x. A symbol is R and W (11 bits) in the link build,
+so a word is 22 bits. The terminal build adds the decision D (12 bits, a
+word of 24 bits, section 18.3).
 
 * **Time division.** Banks are written on even cycles and read on odd
   cycles, so a write and a read never meet on a bank. Each access moves
