@@ -20,7 +20,7 @@ a known data corruption or a hang.
        machine (README, section 4), against an aim of 60 minutes. The
        test list of release 1.2 took about half the CPU time here that it
        took on the machine of the release 1.2 run (3,709 to 3,789 s), so
-       on a machine as slow as that one the run would take about 53
+       on a machine as slow as that one the run would take about 54
        minutes, and the next features have less room than the figure
        suggests. The link-top builds take about 530 of the 1,849 CPU s of
        the test step, because Verilator writes the code of each of the
@@ -32,9 +32,10 @@ a known data corruption or a hang.
        At the fast corner the combining unit ends at 1.16 ps in the last
        run (10.78 ps in release 1.1), and the others between 10.01 ps
        (tmem) and 19.54 ps (in_fmt), with out_tp (12.83 ps), out_fifo
-       (13.85 ps), out_release (14.22 ps, 20.17 ps in release 1.2) and rel
-       (14.66 ps) next. The repair reaches its margin on global route
-       parasitics, and detailed routing takes part of it back (section 3).
+       (13.85 ps), out_release (14.22 ps, 20.17 ps in release 1.2), rel
+       (14.66 ps) and regs_term (15.57 ps) next. The repair reaches its
+       margin on global route parasitics, and detailed routing takes part
+       of it back (section 3).
    * - Exact latency proof
      - The property is proved in parts (Penzance-TPC specification,
        section 6.4), at N_MAX = 32 and L_ENG = 29, where every engine
@@ -227,12 +228,13 @@ a known data corruption or a hang.
        every line is one beat, so the framing of multi-beat bypass lines
        (lines cut short, and the mark that drops them) is checked only by
        the engine testbenches at N_MAX = 128 and 256.
-   * - Early termination checks not shown failing
-     - The sequencer's assertion that a check result arrives before the
-       block's next pass reaches the engine (a_et_in_time) was not shown
-       failing on a late result, because the term_seq testbench answers
-       exactly three cycles after a pass's last beat. The sequencer does
-       not flag a missing result, and the block then runs on to I
+   * - Early termination checks
+     - The term_seq testbench answers every check exactly three cycles
+       after a pass's last beat, so the sequencer's assertion that a result
+       arrives before the block's next pass reaches the engine
+       (a_et_in_time) fires only on a copy of the testbench that answers
+       40 cycles late, where it was seen to fail. The sequencer does not
+       flag a missing result, and the block then runs on to I
        iterations. The engine asserts held inputs at the selector, the
        line record's first stage and the reliability unit's beat. The
        aligner, side pipes and pattern decoder get no valid line in
@@ -247,10 +249,7 @@ a known data corruption or a hang.
        full decode, so there only the iterations field and the counters
        show that termination happened. ET_BLOCKS and ET_BYPASSES are read
        at the end of each case and cleared mid-case only in
-       term64_et_change, and their saturation is not reached. The register
-       block is laid out in its link form (make pnr), which has no
-       termination fields or counters. Its terminal form was synthesized
-       on its own only.
+       term64_et_change, and their saturation is not reached.
    * - Early termination figures
      - The toggle count of make toggles covers every signal of the
        engine's selector, pattern decoder and reliability unit, and

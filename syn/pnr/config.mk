@@ -8,18 +8,21 @@
 
 # Top module, parameter overrides and core utilization (percent) of each unit.
 # The engine and the output stage pass 40,000 cells at this size, so their
-# units are laid out one by one. The transpose memory runs with the terminal
+# units are laid out one by one. The register block runs in both builds'
+# forms, because only the terminal form holds the early termination fields
+# and counters. The transpose memory runs with the terminal
 # build's symbol of 12 bits (R, W and the decision D) and sets the RAM
 # wrapper's threshold to 2,048 bits, so that its banks of 3,456 bits are
 # placed as macros. The output transpose takes the 1,024 bits that the output
 # stage hands it, so that its banks of 32 words of 256 bits sit on 64x256
 # macros.
-PNR_UNITS := in_fmt lat_ctrl regs iter_seq term_seq tmem lrp_sel rel tp_dec \
-             enc out_check out_tp out_reader out_pack out_release out_fifo comb
+PNR_UNITS := in_fmt lat_ctrl regs regs_term iter_seq term_seq tmem lrp_sel rel \
+             tp_dec enc out_check out_tp out_reader out_pack out_release out_fifo comb
 
 TOP_in_fmt         := pz_in_fmt
 TOP_lat_ctrl       := pz_lat_ctrl
 TOP_regs           := pz_regs
+TOP_regs_term      := pz_regs
 TOP_iter_seq       := pz_iter_seq
 TOP_term_seq       := pz_term_seq
 TOP_tmem           := pz_tmem
@@ -38,6 +41,7 @@ TOP_comb           := pz_comb
 PARAMS_in_fmt      := N_MAX=64
 PARAMS_lat_ctrl    := N_MAX=64
 PARAMS_regs        := N_MAX=64
+PARAMS_regs_term   := N_MAX=64 BUILD=2 NB=4
 PARAMS_iter_seq    := N_MAX=64
 PARAMS_term_seq    := N_MAX=64
 PARAMS_tmem        := N_MAX=64 DEPTH=144 MACRO_BITS=2048 SYM_W=12
