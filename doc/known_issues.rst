@@ -16,13 +16,13 @@ a known data corruption or a hang.
    * - Item
      - Reason
    * - CI time on two cores
-     - ``.ci/run`` passed in 1,598 s (26.6 minutes) on two cores of this
+     - ``.ci/run`` passed in 1,611 s (26.9 minutes) on two cores of this
        machine (README, section 4), against an aim of 60 minutes. The
        test list of release 1.2 took about half the CPU time here that it
        took on the machine of the release 1.2 run (3,709 to 3,789 s), so
        on a machine as slow as that one the run would take about 54
        minutes, and the next features have less room than the figure
-       suggests. The link-top builds take about 530 of the 1,849 CPU s of
+       suggests. The link-top builds take about 530 of the 1,868 CPU s of
        the test step, because Verilator writes the code of each of the
        eight engines separately, and its hierarchical mode stopped with an
        internal error on the engine.
