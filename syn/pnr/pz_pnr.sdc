@@ -18,14 +18,15 @@ set_clock_uncertainty 50 [get_clocks clk]
 # Ports
 # -----------------------------------------------------------------------------
 
-# A unit port meets another unit's register or logic, so each side is given
-# 30 % of the period at most and a small hold window at least.
+# A unit port meets another unit's register or logic. Each side may take
+# 30 % of the period, and every input assumes that its driver holds it for
+# 100 ps after the edge, so every output must hold that long.
 set data_inputs [delete_from_list [all_inputs] [get_ports [list $clock_port rst_n]]]
 
 set_input_delay  -clock clk -max 625 $data_inputs
 set_input_delay  -clock clk -min 100 $data_inputs
 set_output_delay -clock clk -max 625 [all_outputs]
-set_output_delay -clock clk -min 50  [all_outputs]
+set_output_delay -clock clk -min -100 [all_outputs]
 
 set_load 2.0 [all_outputs]
 
