@@ -18,8 +18,9 @@ set_clock_uncertainty 50 [get_clocks clk]
 # Ports
 # -----------------------------------------------------------------------------
 
-# Each port side may take 30 % of the period. Every input assumes that its
-# driver holds it for 100 ps after the edge, and every output holds as long.
+# The logic outside each port is given 30 % of the period. Every input
+# assumes that its driver holds it for 100 ps after the edge, and every
+# output holds as long.
 set data_inputs [delete_from_list [all_inputs] [get_ports [list $clock_port rst_n]]]
 
 set_input_delay  -clock clk -max 625 $data_inputs

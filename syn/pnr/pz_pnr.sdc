@@ -18,9 +18,9 @@ set_clock_uncertainty 50 [get_clocks clk]
 # Ports
 # -----------------------------------------------------------------------------
 
-# A unit port meets another unit's register or logic. Each side may take
-# 30 % of the period, and every input assumes that its driver holds it for
-# 100 ps after the edge, so every output must hold that long.
+# A unit port meets another unit's register or logic, which is given 30 % of
+# the period. Every input assumes that its driver holds it for 100 ps after
+# the edge, so every output must hold that long.
 set data_inputs [delete_from_list [all_inputs] [get_ports [list $clock_port rst_n]]]
 
 set_input_delay  -clock clk -max 625 $data_inputs
