@@ -250,7 +250,9 @@ Offset   Name          Access  Reset         Contents
 0x084    ABORTS        RC      0x00000000    aborted blocks
 0x088    OVERRUNS      RC      0x00000000    cut or dropped frames
 0x08C    DISCARDS      RC      0x00000000    beats outside a block
-0x090    FAILS         RC      0x00000000    frames released with pass = 0
+0x090    FAILS         RC      0x00000000    frames with pass = 0 whose first beat enters the
+                                             output FIFO, counted in the frame's due cycle (a
+                                             frame dropped whole counts in OVERRUNS only)
 0x094    ENC_BLOCKS    RC      0x00000000    encoded blocks whose last grid beat was accepted (link)
 0x098    ENC_DISCARDS  RC      0x00000000    information beats outside an encoder block (link)
 0x0A0    ABORT_TAG_LO  RO      0x00000000    last aborted tag [31:0]
@@ -371,8 +373,11 @@ cycle.
 
 ``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE. Both are registers, so
 ``irq`` changes in the cycle after the event or write that changes them.
-Bit 5 is set only by decoder commits. Bits 6 to 8 and their enables read
-zero in the terminal build.
+Bits 0, 1, 3, 4, 6, 8, 9 and 10 are set by the events that ABORTS,
+OVERRUNS, DISCARDS, FAILS, ENC_BLOCKS, ENC_DISCARDS, COMB_MISSES and
+NOT_KEPT count, in the cycle in which they count. Bit 5 is set only by
+decoder commits. Bits 6 to 8 and their enables read zero in the terminal
+build.
 
 4.6 COMMIT wait states (terminal build)
 ---------------------------------------

@@ -1262,18 +1262,20 @@ the value of its own N_MAX.
 8.6 Overrun
 -----------
 
-Beat i of a frame is released into the FIFO in cycle due + i - 1 and can
-leave on ``m_axis`` from cycle due + i. A released beat finds the FIFO full
-when the FIFO holds 64 beats, counting the one presented on ``m_axis``, and
-no beat leaves in that cycle. The sink can therefore hold ``tready`` low for
-63 consecutive cycles inside a frame without loss, and the 64th such cycle
-cuts the frame.
+Beat i of a frame is released from the release buffer in cycle
+due + i - 1. It enters the FIFO in that cycle unless the FIFO is full, and
+can then leave on ``m_axis`` from cycle due + i. A released beat finds the
+FIFO full when the FIFO holds 64 beats, counting the one presented on
+``m_axis``, and no beat leaves in that cycle. The sink can therefore hold
+``tready`` low for 63 consecutive cycles inside a frame without loss, and
+the 64th such cycle cuts the frame.
 
-When a released beat finds the FIFO full, the block is cut. Its remaining
-beats are discarded and the overrun counter increments. If beats of the
-block are already in the FIFO, the last of them is marked with ``tlast`` and
-the truncated flag. If the cut falls on the block's first beat, the block is
-dropped whole and no earlier beat is touched. Later blocks keep their slots.
+When a released beat finds the FIFO full, the block is cut. The beat and
+the block's remaining beats are discarded, and the overrun counter
+increments in the next cycle. If beats of the block are already in the
+FIFO, the last of them is marked with ``tlast`` and the truncated flag. If
+the cut falls on the block's first beat, the block is dropped whole and no
+earlier beat is touched. Later blocks keep their slots.
 
 A cut frame keeps the soft fields of the beats that it sends, and a dropped
 frame loses them with its bits. The marked beat is always the FIFO's newest
@@ -1283,10 +1285,11 @@ therefore held in the FIFO's framing flops, and only its bits and soft fields
 sit in RAM.
 
 The release buffer reports the start of every frame whose status has kept
-set, in the cycle in which the frame's first beat is released into the FIFO
-or dropped. The report carries the buffer index and a dropped flag, which is
-set when the cut falls on the first beat. ``pz_comb`` then frees the buffer,
-because the host never learns its index (section 16.2).
+set, in the cycle in which the frame's first beat is released, whether it
+enters the FIFO or the frame is dropped. The report carries the buffer index
+and a dropped flag, which is set when the cut falls on the first beat.
+``pz_comb`` then frees the buffer, because the host never learns its index
+(section 16.2).
 
 8.7 Sizes
 ---------
@@ -2124,7 +2127,7 @@ ev_blk_done     in   1            decoder block input completed
 ev_blk_abort    in   1            decoder block aborted, with ev_abort_tag
 ev_discard      in   1            beat outside a block
 ev_overrun      in   1            frame cut or dropped
-ev_fail         in   1            frame released with pass = 0
+ev_fail         in   1            frame with pass = 0 whose first beat entered the FIFO
 comb_held       in   NB           HELD buffers of ``pz_comb``, read as COMB_HELD
 comb_rel_valid  out  1            COMB_RELEASE write, in its APB access cycle
 comb_rel_mask   out  NB           bits written as 1 with their byte strobe, with
@@ -2285,8 +2288,9 @@ rep_valid      out  1        first beat of a frame with kept set released or dro
 rep_dropped    out  1        the frame is dropped whole, with ``rep_valid``
 rep_index      out  3        kept buffer of the frame, with ``rep_valid``
 idle           out  1        the stage holds no block (section 8.8)
-overrun        out  1        pulse, a block was cut or dropped
-fail           out  1        pulse, a block failed its final check
+overrun        out  1        pulse in the cycle after a block was cut or dropped
+fail           out  1        pulse in the due cycle of a frame with pass = 0 whose
+                             first beat entered the FIFO
 =============  ===  =======  ======================================================
 
 ``idle``, ``overrun`` and ``fail`` are driven from registers. The ``chk_*``
