@@ -295,7 +295,8 @@ pass.
 With DECODE[20] set, the terminal build stops decoding a block after
 iteration i once its decisions form a codeword, i is below I and i is at
 least ET_MIN (Penzance-TPC specification, section 18). ET_BLOCKS counts
-each block so terminated, in the cycle of the check that terminates it.
+each block so terminated, in the cycle after the check result that
+terminates it.
 ET_BYPASSES counts each later pass of such a block, when its first beat
 enters the engine. The link build reads DECODE[20] and DECODE[27:24] as
 zero and ignores writes to them.
@@ -445,15 +446,19 @@ start that applies a commit                                 commit
 
 The block holds NB buffers, each of which can keep the soft input R of one
 failed block. A buffer is FREE, FILLING or HELD, and every buffer is FREE
-after reset. A block with keep set takes the FREE buffer of lowest index at
-its last half-iteration. If the block passes its final check the buffer
-returns to FREE. If it fails, its frame's status word has kept set and
+after reset. A block with keep set takes the FREE buffer of lowest index in
+the cycle of its first last-half-iteration engine output beat (s_8 + L_ENG
+in the link build, S_(2I-1) + L_ENG in the terminal build, Penzance-TPC
+specification, section 16.5). If the block passes its final check, the
+buffer is FREE from the cycle after the check result (specification,
+section 8.1). If it fails, its frame's status word has kept set and
 kept_index naming the buffer, and the buffer is HELD from the frame's due
 cycle, the first cycle in which the frame's first beat can be valid on
 ``m_axis``. A frame that is dropped whole by an overrun frees its buffer
-instead, from the same cycle. A block with keep set that
-fails while no buffer is FREE is not kept. Its frame has kept = 0, NOT_KEPT
-increments and IRQ_STATUS[10] is set.
+instead, from the same cycle. A block with keep set that finds no buffer
+FREE at its take cycle, and then fails, is not kept. Its frame has
+kept = 0, and NOT_KEPT increments and IRQ_STATUS[10] is set in the cycle
+after its check result.
 
 COMB_HELD shows the HELD buffers. A FILLING buffer reads as 0, so a buffer
 reads 1 only after its index has been reported in a status word.
@@ -481,9 +486,10 @@ combine = 1, index >= NB                        3 refused   nothing read or writ
 ==============================================  ==========  =========================================
 
 A missed or refused block increments COMB_MISSES and sets IRQ_STATUS[9]
-once its T-th beat is accepted. An aborted block is never counted. A combined
-block is never written back into its buffer. If it fails again and has keep
-set, it is kept in a newly taken buffer, which can be the one it freed.
+in the cycle after its T-th beat is accepted. An aborted block is never
+counted. A combined block is never written back into its buffer. If it
+fails again and has keep set, it is kept in a newly taken buffer, which can
+be the one it freed.
 
 5.3 Release
 -----------

@@ -1061,10 +1061,12 @@ adding the lane weights a^(31-i) and a^(3(31-i)) of its set lanes to the
 column syndromes shifted by a^32 and a^96. Both syndromes of a line are
 accumulated whatever its t, and the t of the row and column codes selects
 whether S3 takes part in the check. The check adds no cycle for t = 2 codes,
-because S3 is formed beside S in the same pipeline stages.
+because S3 is formed beside S in the same pipeline stages. The result of a
+block's check comes 3 cycles after its last E8 output beat (terminal build:
+the last engine output beat of its last pass).
 
 The check also carries each block's combining fields, taken in the cycle of
-its first E8 beat: the keep flag and the combining outcome of the
+its first E8 output beat: the keep flag and the combining outcome of the
 descriptor, and the buffer that ``pz_comb`` took for the block, if any
 (``comb_taken`` and ``comb_index``). A block is kept when a buffer was taken
 and the block failed. Its status word then has kept set and kept_index equal
@@ -2427,21 +2429,23 @@ FREE.
 State      Meaning
 =========  ==============================================================
 FREE       may be taken by a block that asks to be kept
-FILLING    taken by a block at its first last-half-iteration beat, until
-           the block passes its final check or its frame's first beat
-           leaves the release buffer
+FILLING    taken by a block at its first last-half-iteration engine output
+           beat, until the block passes its final check or its frame's
+           first beat leaves the release buffer
 HELD       holds a failed block's R and its row code, column code, s2 and
            s1, and the frame that reported it has left
 =========  ==============================================================
 
 A block with keep set takes the FREE buffer of lowest index in the cycle of
-its first last-half-iteration beat and writes its R into it as it streams.
-If no buffer is FREE, the block is not kept. At the final check a taken
-buffer returns to FREE if the block passed, and otherwise stays FILLING
-with the block's codes and shortenings as its header. When the failed
-block's frame starts in the release buffer, the buffer becomes HELD if the
-first beat is pushed into the output FIFO, and FREE if the frame is dropped
-whole (section 8.6), because the host never learns its index. A buffer
+its first last-half-iteration engine output beat (s_8 + L_ENG in the link
+build, S_(2I-1) + L_ENG in the terminal build) and writes its R into it as
+it streams. If no buffer is FREE, the block is not kept. If the block
+passes its final check, its taken buffer is FREE from the cycle after the
+check result (section 8.1). Otherwise the buffer stays FILLING with the
+block's codes and shortenings as its header. When the failed block's frame
+starts in the release buffer, the buffer becomes HELD if the first beat is
+pushed into the output FIFO, and FREE if the frame is dropped whole
+(section 8.6), because the host never learns its index. A buffer
 becomes HELD only once its index has been reported, so a host cannot
 release or combine a buffer that a later block owns.
 
@@ -2495,9 +2499,10 @@ whether the block was kept (``m_axis_tuser[23:18]``, interface section
 =============================  ============================  ==============  ==========
 Event                          Taken                         Counter         IRQ_STATUS
 =============================  ============================  ==============  ==========
-missed or refused              block's T-th beat accepted    COMB_MISSES     [9]
-keep = 1, block failed, no     final check of the block      NOT_KEPT        [10]
-buffer was taken
+missed or refused              cycle after the block's T-th  COMB_MISSES     [9]
+                               beat is accepted
+keep = 1, block failed, no     cycle after the block's       NOT_KEPT        [10]
+buffer was taken               check result (section 8.1)
 =============================  ============================  ==============  ==========
 
 An aborted block is never counted as a miss and never reaches the final
@@ -3255,7 +3260,7 @@ framing reaches the engine side, one cycle before its first beat enters the
 engine at S_(2i) = S_(2i-1) + K*T. The pass's last output beat leaves at
 S_(2i-1) + L_ENG + T - 1 and the result reaches the entry CHK_LAT + 1
 cycles later, CHK_LAT = 3 being the check's depth from a block's last beat
-to its result. The slack is therefore
+to its result (section 8.1). The slack is therefore
 
   K*T - L_ENG - T - CHK_LAT - 2,
 
@@ -3368,10 +3373,10 @@ iteration count.
 the drain of section 13.6. Both reset to enable 0 and ET_MIN = 1. A COMMIT
 with ``et_enable`` set and ET_MIN of 0 or above 8 is refused. The link
 build reads both fields as zero and ignores writes. Two counters of the
-terminal build count blocks terminated early (ET_BLOCKS, at the passing
-result that terminates a block) and bypass passes (ET_BYPASSES, at the
-first engine input beat of each bypass pass). Both reset to zero and clear
-on any write, like the other counters.
+terminal build count blocks terminated early (ET_BLOCKS, in the cycle after
+the passing result that terminates a block) and bypass passes (ET_BYPASSES,
+at the first engine input beat of each bypass pass). Both reset to zero and
+clear on any write, like the other counters.
 
 18.7 Unit interfaces
 --------------------
