@@ -409,8 +409,11 @@ COMMIT and start-of-block in one cycle, older commit        the block runs with 
 pending and free to apply                                   stays pending
 COMMIT while a commit is pending                            a valid one replaces the pending one, an invalid one
                                                             is refused and the pending one stays
-COMMIT that lowers the total (link)                         pending until the input has been idle for d cycles
-                                                            (specification, section 9.3)
+COMMIT that lowers the total in force (link), by d cycles   pending until the input has been idle for d cycles
+below that of the configuration active after the COMMIT's   (specification, section 9.3)
+cycle
+COMMIT that lowers nothing (link), such as a TOTAL change   applies at the first start-of-block after the
+with constant delay off before and after                    COMMIT's cycle
 COMMIT and drain (terminal)                                 the pending commit is offered only while ``drained``
                                                             is high, and no block starts while ``cfg_wait`` is
                                                             high and ``drained`` low (specification, section 9.5)

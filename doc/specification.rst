@@ -1434,15 +1434,18 @@ status word carries.
 9.3 Lowering the total
 ----------------------
 
-A commit that lowers the programmed total by d cycles, or leaves
-constant-delay mode (d = old total - L_LINK), would make a block due before
-an earlier block's output has ended. Such a commit stays pending, shown in
-the status register, until the input has been idle (no accepted beat inside a
-block) for at least d cycles, and then applies at the next start-of-block.
-Block B's first beat is then due no earlier than the cycle after the last
-beat of the block before it, because that block gives at most T beats.
-Raising the total or entering constant-delay mode applies at the next
-start-of-block. The idle count is zero after reset and saturates.
+A commit that lowers the total in force (TOTAL with constant delay on,
+L_LINK with it off) by d cycles below that of the configuration active
+after the COMMIT's cycle would make a block due before an earlier block's
+output has ended. Such a commit stays pending, shown in the status
+register, until the input has been idle (no accepted beat inside a block)
+for at least d cycles, and then applies at the next start-of-block. Block
+B's first beat is then due no earlier than the cycle after the last beat of
+the block before it, because that block gives at most T beats. A commit
+that lowers nothing applies at the next start-of-block. Examples are a
+commit that raises the total, one that enters constant-delay mode, and a
+TOTAL change with constant delay off before and after. The idle count is
+zero after reset and saturates.
 
 9.4 Encoder setting
 -------------------
