@@ -21,7 +21,7 @@ m_axis_tvalid               out  1      hard output valid
 m_axis_tready               in   1      hard output ready
 m_axis_tdata                out  32     32 information bits, first bit in bit 0
 m_axis_tlast                out  1      last beat of a frame
-m_axis_tuser                out  101    bits 31 to 0 status, 95 to 32 tag, 100 to 97 iterations (first beat only, zero elsewhere), 96 truncated (last beat of a cut frame)
+m_axis_tuser                out  101    bits 31 to 0 status, 95 to 32 tag and 100 to 97 iterations, all on the first beat only and zero elsewhere, and bit 96 truncated (last beat of a cut frame)
 m_axis_tsoft                out  224    soft value of each information bit, field i in bits 7i+6 to 7i for ``m_axis_tdata`` bit i
 psel                        in   1      APB4 select
 penable                     in   1      APB4 enable
