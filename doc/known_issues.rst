@@ -29,13 +29,10 @@ a known data corruption or a hang.
    * - Hold margin in layout (make pnr)
      - Every unit meets hold at both corners, but only lat_ctrl keeps the
        margin that the hold repair aims at (20 ps, 40 ps on out_release).
-       At the fast corner the combining unit ends at 1.16 ps in the last
-       run (10.78 ps in release 1.1), and the others between 10.01 ps
-       (tmem) and 19.54 ps (in_fmt), with out_tp (12.83 ps), out_fifo
-       (13.85 ps), out_release (14.22 ps, 20.17 ps in release 1.2), rel
-       (14.66 ps) and regs_term (15.57 ps) next. The repair reaches its
-       margin on global route parasitics, and detailed routing takes part
-       of it back (section 3).
+       The combining unit has the least hold slack at the fast corner
+       (README, section 3.3), against 10.78 ps in release 1.1. The
+       repair reaches its margin on global route parasitics, and detailed
+       routing takes part of it back (section 3).
    * - Exact latency proof
      - The property is proved in parts (Penzance-TPC specification,
        section 6.4), at N_MAX = 32 and L_ENG = 29, where every engine
@@ -202,14 +199,12 @@ a known data corruption or a hang.
        check routing. Its entry state and engine-side framing were not
        split into files of their own.
    * - Synthesis margins
-     - Both builds meet 2,083 ps in synthesis, but by little: the link
-       build by +77.9 ps on the netlist and +1 ps on the layout estimate,
-       the terminal build by +59.8 ps and +34 ps (make synth, make
-       synth-term). The link build's layout estimate fell from +19 ps to
-       +1 ps on the transposes' read address counter, which early
-       termination did not change. Synthesis spends spare slack on area,
-       and unrelated changes have moved the worst path by tens of
-       picoseconds in both builds. The next weakest paths are the link
+     - Both builds meet 2,083 ps in synthesis, but by little, on the
+       netlist and on the layout estimate (README, section 3.1). The link
+       build's layout estimate fell from that of release 1.2 on the
+       transposes' read address counter, which early termination did not
+       change. Synthesis spends spare slack on area, and unrelated changes
+       have moved the worst path by tens of picoseconds in both builds. The next weakest paths are the link
        sequencer's open entry, the output FIFO behind ``m_axis_tready``,
        the combining unit's buffer states behind ``s_axis_tuser`` and, in
        the terminal build's layout estimate, the engine's copy of the line
@@ -302,26 +297,14 @@ a known data corruption or a hang.
 
 Both builds are synthesized at the ASAP7 slow corner against the 480 MHz
 clock (2,083 ps), with the constraints and the synthesis memory limit
-unchanged. The figures below are those of the netlist as synthesized,
-before layout repair.
-
-==========================================  =================  =================
-Figure                                      make synth (link)  make synth-term
-==========================================  =================  =================
-Clock target                                2,083 ps           2,083 ps
-Worst setup slack, netlist                  +77.9 ps           +59.8 ps
-Total negative slack                        0                  0
-Worst setup slack, layout estimate          +1 ps              +34 ps
-Cells                                       1,378,642          359,389
-Macros                                      838                137
-Hold                                        not timed          not timed
-==========================================  =================  =================
-
-Both builds meet the clock on both figures (section 1, synthesis
-margins). Synthesis spends spare slack on area, so the worst path moves
-between runs. Paths that surfaced in earlier runs and were fixed in the RTL
-are the encoder's beat sequencer and word ring, the pattern decoder's partial syndrome and located position, the
-release buffer's RAM queue, the output FIFO's RAM queue behind the sink
+unchanged. The figures of the last runs are given in the README, section
+3.1. Synthesis does not time hold. Both builds meet the clock on the
+netlist and on the layout estimate, by small margins (section 1,
+synthesis margins). Synthesis spends spare slack on area, so the worst
+path moves between runs. Paths that surfaced in earlier runs and were
+fixed in the RTL are the encoder's beat sequencer and word ring, the
+pattern decoder's partial syndrome and located position, the release
+buffer's RAM queue, the output FIFO's RAM queue behind the sink
 ready, the input formatter's block end, the terminal latency controller's
 due cycle, the terminal transpose memory's write enable, the engine's
 alpha*W stage and the register block's abort tag.
@@ -336,11 +319,11 @@ both corners and is proved equal to its RTL. The units of the output stage
 run with soft output, and the combining unit runs at (64,57) with its
 store on 32 macros of 256x32.
 
-The lowest setup slack is 98.54 ps at WC in the latency controller. In
-release 1.2 it was 96.10 ps in the transpose memory, on the recovery of
-``rst_n`` at a bank port register, where the unit now has 427.22 ps.
-Recovery is timed from the clock tree on, and the input delay of ``rst_n``
-takes 625 ps of the period.
+The figures of the last run are given in the README, section 3.3. The
+lowest setup slack is that of the latency controller at WC. In release 1.2
+the lowest was 96.10 ps in the transpose memory, on the recovery of
+``rst_n`` at a bank port register. Recovery is timed from the clock tree
+on, and the input delay of ``rst_n`` takes 625 ps of the period.
 
 In the first run of the hold repair it stopped at the flow's default buffer
 limit and left the fast corner short on five units (tmem -11.02 ps,
@@ -349,6 +332,6 @@ out_fifo -4.60 ps, out_tp -3.78 ps, term_seq -0.72 ps, out_release
 the clock tree and after global route, and every unit meets. On the
 release buffer detailed routing then took 18 ps of the 20 ps margin, on
 wires into the macro data pins, and left 2.22 ps at BC. Its repair now aims
-at 40 ps, and it ends at 14.22 ps in the last run (20.17 ps in release 1.2). The engine and the
-output stage are laid out unit by unit, because each passes 40,000 cells at
+at 40 ps (it ended at 20.17 ps in release 1.2). The engine and the output
+stage are laid out unit by unit, because each passes 40,000 cells at
 (64,57).
