@@ -291,6 +291,23 @@ a known data corruption or a hang.
        ``make formal``. It depends on no logic of the design, only on the
        field polynomial. The same rejection also follows from the m8 task
        and the minimum distance of the code.
+   * - Three-dimensional product codes
+     - Not built. The requirements list them as later work, and this
+       release does not take them on. Every unit works on a grid of rows
+       and columns. The transpose memories, the combining store and the
+       output transpose map two axes, the sequencers run two passes an
+       iteration, and CODE holds a row code and a column code only. The
+       smallest cube, 32 by 32 by 32, is 1,024 beats, twice the link
+       build's T_MAX.
+   * - Per-block adaptive alpha
+     - Not built. The requirements list it as later work, and this release
+       does not take it on. Alpha is programmed per half-iteration (HI0 to
+       HI15) and is the same for every block of a configuration, and no
+       unit measures the extrinsic values of a block. In the link build the
+       last beat of a 512-beat block leaves an engine 9 cycles
+       (L_TP - T_MAX + 1) before the block's first beat enters the next
+       engine, so a per-block alpha must be formed within those cycles or
+       the stage schedule must grow.
 
 2 Timing
 ========
