@@ -58,6 +58,50 @@ encoder streams (``s_axis_info_*`` and ``m_axis_code_*``) and without
 ``m_axis_tsoft``. Its ``s_axis_tready`` follows the slot rule of section 2.1
 instead of being held high.
 
+1.1 Port timing
+---------------
+
+Both builds are timed against the 2,083 ps period of ``clk`` with a clock
+uncertainty of 50 ps. Each port is given a maximum and a minimum delay
+outside the block, in picoseconds from the rising edge of ``clk``, so that
+the logic on the integrator's side of a port may take 625 ps of the period
+and every signal that crosses a port is held for 100 ps after the edge.
+Data inputs are every input but ``clk`` and ``rst_n``. The budget of each
+port group is given below.
+
+===========  =====  =====  ======  ======  ==================================================
+Ports        Input  Input  Output  Output  For the integrator
+             max    min    max     min
+===========  =====  =====  ======  ======  ==================================================
+data inputs  625    100                    each input must settle within 625 ps of the edge
+                                           and be held until 100 ps after it
+outputs                    625     -100    the path from an output to its capturing register
+                                           may take 625 ps, setup included, and the output is
+                                           held until 100 ps after the edge
+``rst_n``    625    100                    asynchronous clear, timed as given below
+===========  =====  =====  ======  ======  ==================================================
+
+In layout every output also drives a load of 2.0 fF, so an output with a
+larger load is slower than layout timed it.
+
+A low ``rst_n`` clears the block at once. Its release must be synchronized
+to ``clk`` by the integrator and reach the block within 625 ps of the edge.
+Synthesis leaves ``rst_n`` untimed, because its fan-out is buffered only at
+placement. Layout times its recovery from the clock tree on, against the
+input delay of 625 ps. Removal is left untimed at a unit's edge, where an
+input delay against an ideal clock misses every removal check by the clock
+tree's latency. Removal must therefore be timed at the integrating top,
+where the reset synchronizer shares that latency.
+
+Layout takes the block unit by unit and applies the same budget at the edge
+of every unit. The minimum delays compose, because every unit output is
+held for the 100 ps after the edge that every unit input assumes. The
+maximum delays do not compose by themselves. A unit may take up to 1,408 ps
+(2,083 - 625 - 50) on its own side of a port, so a path through two units
+that each take more than 625 ps of it would exceed the period. Paths
+between units are timed only in the synthesis of each whole build (README,
+section 3.1).
+
 2 Streams
 =========
 
