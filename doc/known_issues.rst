@@ -188,6 +188,14 @@ a known data corruption or a hang.
        the terminal build's ``s_axis_tready`` depends on ``s_axis_tvalid``
        and ``s_axis_tuser[0]`` for the same reason. The integrator must not
        make the sources' valid depend on ready.
+   * - Setup budget between units
+     - Layout gives every unit port the block's budget (interface, section
+       1.1), under which a unit may take up to 1,408 ps of the period on
+       its own side of a port. The minimum delays compose across units,
+       but the maximum delays do not, so two units that each take more
+       than 625 ps of one path between them could miss the period
+       together. Such paths are timed in synthesis of each whole build,
+       and no layout of a whole build is run.
    * - Reset removal
      - Recovery of ``rst_n`` is timed in layout from the clock tree on.
        Removal is left untimed at unit edges, where an ideal-clock input
