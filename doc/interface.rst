@@ -21,7 +21,7 @@ m_axis_tvalid               out  1      hard output valid
 m_axis_tready               in   1      hard output ready
 m_axis_tdata                out  32     32 information bits, first bit in bit 0
 m_axis_tlast                out  1      last beat of a frame
-m_axis_tuser                out  101    bits 31 to 0 status, 95 to 32 tag, 100 to 97 iterations (first beat only, zero elsewhere), 96 truncated (last beat of a cut frame)
+m_axis_tuser                out  101    bits 31 to 0 status, 95 to 32 tag and 100 to 97 iterations, all on the first beat only and zero elsewhere, and bit 96 truncated (last beat of a cut frame)
 m_axis_tsoft                out  224    soft value of each information bit, field i in bits 7i+6 to 7i for ``m_axis_tdata`` bit i
 psel                        in   1      APB4 select
 penable                     in   1      APB4 enable
@@ -57,6 +57,50 @@ The terminal build's top, ``pz_term_top``, has the same ports without the
 encoder streams (``s_axis_info_*`` and ``m_axis_code_*``) and without
 ``m_axis_tsoft``. Its ``s_axis_tready`` follows the slot rule of section 2.1
 instead of being held high.
+
+1.1 Port timing
+---------------
+
+Both builds are timed against the 2,083 ps period of ``clk`` with a clock
+uncertainty of 50 ps. Each port is given a maximum and a minimum delay
+outside the block, in picoseconds from the rising edge of ``clk``, so that
+the logic on the integrator's side of a port may take 625 ps of the period
+and every signal that crosses a port is held for 100 ps after the edge.
+Data inputs are every input but ``clk`` and ``rst_n``. The budget of each
+port group is given below.
+
+===========  =====  =====  ======  ======  ==================================================
+Ports        Input  Input  Output  Output  For the integrator
+             max    min    max     min
+===========  =====  =====  ======  ======  ==================================================
+data inputs  625    100                    each input must settle within 625 ps of the edge
+                                           and be held until 100 ps after it
+outputs                    625     -100    the path from an output to its capturing register
+                                           may take 625 ps, setup included, and the output is
+                                           held until 100 ps after the edge
+``rst_n``    625    100                    asynchronous clear, timed as given below
+===========  =====  =====  ======  ======  ==================================================
+
+In layout every output also drives a load of 2.0 fF, so an output with a
+larger load is slower than layout timed it.
+
+A low ``rst_n`` clears the block at once. Its release must be synchronized
+to ``clk`` by the integrator and reach the block within 625 ps of the edge.
+Synthesis leaves ``rst_n`` untimed, because its fan-out is buffered only at
+placement. Layout times its recovery from the clock tree on, against the
+input delay of 625 ps. Removal is left untimed at a unit's edge, where an
+input delay against an ideal clock misses every removal check by the clock
+tree's latency. Removal must therefore be timed at the integrating top,
+where the reset synchronizer shares that latency.
+
+Layout takes the block unit by unit and applies the same budget at the edge
+of every unit. The minimum delays compose, because every unit output is
+held for the 100 ps after the edge that every unit input assumes. The
+maximum delays do not compose by themselves. A unit may take up to 1,408 ps
+(2,083 - 625 - 50) on its own side of a port, so a path through two units
+that each take more than 625 ps of it would exceed the period. Paths
+between units are timed only in the synthesis of each whole build (README,
+section 3.1).
 
 2 Streams
 =========
@@ -250,7 +294,9 @@ Offset   Name          Access  Reset         Contents
 0x084    ABORTS        RC      0x00000000    aborted blocks
 0x088    OVERRUNS      RC      0x00000000    cut or dropped frames
 0x08C    DISCARDS      RC      0x00000000    beats outside a block
-0x090    FAILS         RC      0x00000000    frames released with pass = 0
+0x090    FAILS         RC      0x00000000    frames with pass = 0 whose first beat enters the
+                                             output FIFO, counted in the frame's due cycle (a
+                                             frame dropped whole counts in OVERRUNS only)
 0x094    ENC_BLOCKS    RC      0x00000000    encoded blocks whose last grid beat was accepted (link)
 0x098    ENC_DISCARDS  RC      0x00000000    information beats outside an encoder block (link)
 0x0A0    ABORT_TAG_LO  RO      0x00000000    last aborted tag [31:0]
@@ -293,7 +339,8 @@ pass.
 With DECODE[20] set, the terminal build stops decoding a block after
 iteration i once its decisions form a codeword, i is below I and i is at
 least ET_MIN (Penzance-TPC specification, section 18). ET_BLOCKS counts
-each block so terminated, in the cycle of the check that terminates it.
+each block so terminated, in the cycle after the check result that
+terminates it.
 ET_BYPASSES counts each later pass of such a block, when its first beat
 enters the engine. The link build reads DECODE[20] and DECODE[27:24] as
 zero and ignores writes to them.
@@ -371,8 +418,11 @@ cycle.
 
 ``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE. Both are registers, so
 ``irq`` changes in the cycle after the event or write that changes them.
-Bit 5 is set only by decoder commits. Bits 6 to 8 and their enables read
-zero in the terminal build.
+Bits 0, 1, 3, 4, 6, 8, 9 and 10 are set by the events that ABORTS,
+OVERRUNS, DISCARDS, FAILS, ENC_BLOCKS, ENC_DISCARDS, COMB_MISSES and
+NOT_KEPT count, in the cycle in which they count. Bit 5 is set only by
+decoder commits. Bits 6 to 8 and their enables read zero in the terminal
+build.
 
 4.6 COMMIT wait states (terminal build)
 ---------------------------------------
@@ -403,8 +453,11 @@ COMMIT and start-of-block in one cycle, older commit        the block runs with 
 pending and free to apply                                   stays pending
 COMMIT while a commit is pending                            a valid one replaces the pending one, an invalid one
                                                             is refused and the pending one stays
-COMMIT that lowers the total (link)                         pending until the input has been idle for d cycles
-                                                            (specification, section 9.3)
+COMMIT that lowers the total in force (link), by d cycles   pending until the input has been idle for d cycles
+below that of the configuration active after the COMMIT's   (specification, section 9.3)
+cycle
+COMMIT that lowers nothing (link), such as a TOTAL change   applies at the first start-of-block after the
+with constant delay off before and after                    COMMIT's cycle
 COMMIT and drain (terminal)                                 the pending commit is offered only while ``drained``
                                                             is high, and no block starts while ``cfg_wait`` is
                                                             high and ``drained`` low (specification, section 9.5)
@@ -440,15 +493,19 @@ start that applies a commit                                 commit
 
 The block holds NB buffers, each of which can keep the soft input R of one
 failed block. A buffer is FREE, FILLING or HELD, and every buffer is FREE
-after reset. A block with keep set takes the FREE buffer of lowest index at
-its last half-iteration. If the block passes its final check the buffer
-returns to FREE. If it fails, its frame's status word has kept set and
+after reset. A block with keep set takes the FREE buffer of lowest index in
+the cycle of its first last-half-iteration engine output beat (s_8 + L_ENG
+in the link build, S_(2I-1) + L_ENG in the terminal build, Penzance-TPC
+specification, section 16.5). If the block passes its final check, the
+buffer is FREE from the cycle after the check result (specification,
+section 8.1). If it fails, its frame's status word has kept set and
 kept_index naming the buffer, and the buffer is HELD from the frame's due
 cycle, the first cycle in which the frame's first beat can be valid on
 ``m_axis``. A frame that is dropped whole by an overrun frees its buffer
-instead, from the same cycle. A block with keep set that
-fails while no buffer is FREE is not kept. Its frame has kept = 0, NOT_KEPT
-increments and IRQ_STATUS[10] is set.
+instead, from the same cycle. A block with keep set that finds no buffer
+FREE at its take cycle, and then fails, is not kept. Its frame has
+kept = 0, and NOT_KEPT increments and IRQ_STATUS[10] is set in the cycle
+after its check result.
 
 COMB_HELD shows the HELD buffers. A FILLING buffer reads as 0, so a buffer
 reads 1 only after its index has been reported in a status word.
@@ -476,9 +533,10 @@ combine = 1, index >= NB                        3 refused   nothing read or writ
 ==============================================  ==========  =========================================
 
 A missed or refused block increments COMB_MISSES and sets IRQ_STATUS[9]
-once its T-th beat is accepted. An aborted block is never counted. A combined
-block is never written back into its buffer. If it fails again and has keep
-set, it is kept in a newly taken buffer, which can be the one it freed.
+in the cycle after its T-th beat is accepted. An aborted block is never
+counted. A combined block is never written back into its buffer. If it
+fails again and has keep set, it is kept in a newly taken buffer, which can
+be the one it freed.
 
 5.3 Release
 -----------

@@ -1061,10 +1061,12 @@ adding the lane weights a^(31-i) and a^(3(31-i)) of its set lanes to the
 column syndromes shifted by a^32 and a^96. Both syndromes of a line are
 accumulated whatever its t, and the t of the row and column codes selects
 whether S3 takes part in the check. The check adds no cycle for t = 2 codes,
-because S3 is formed beside S in the same pipeline stages.
+because S3 is formed beside S in the same pipeline stages. The result of a
+block's check comes 3 cycles after its last E8 output beat (terminal build:
+the last engine output beat of its last pass).
 
 The check also carries each block's combining fields, taken in the cycle of
-its first E8 beat: the keep flag and the combining outcome of the
+its first E8 output beat: the keep flag and the combining outcome of the
 descriptor, and the buffer that ``pz_comb`` took for the block, if any
 (``comb_taken`` and ``comb_index``). A block is kept when a buffer was taken
 and the block failed. Its status word then has kept set and kept_index equal
@@ -1262,18 +1264,20 @@ the value of its own N_MAX.
 8.6 Overrun
 -----------
 
-Beat i of a frame is released into the FIFO in cycle due + i - 1 and can
-leave on ``m_axis`` from cycle due + i. A released beat finds the FIFO full
-when the FIFO holds 64 beats, counting the one presented on ``m_axis``, and
-no beat leaves in that cycle. The sink can therefore hold ``tready`` low for
-63 consecutive cycles inside a frame without loss, and the 64th such cycle
-cuts the frame.
+Beat i of a frame is released from the release buffer in cycle
+due + i - 1. It enters the FIFO in that cycle unless the FIFO is full, and
+can then leave on ``m_axis`` from cycle due + i. A released beat finds the
+FIFO full when the FIFO holds 64 beats, counting the one presented on
+``m_axis``, and no beat leaves in that cycle. The sink can therefore hold
+``tready`` low for 63 consecutive cycles inside a frame without loss, and
+the 64th such cycle cuts the frame.
 
-When a released beat finds the FIFO full, the block is cut. Its remaining
-beats are discarded and the overrun counter increments. If beats of the
-block are already in the FIFO, the last of them is marked with ``tlast`` and
-the truncated flag. If the cut falls on the block's first beat, the block is
-dropped whole and no earlier beat is touched. Later blocks keep their slots.
+When a released beat finds the FIFO full, the block is cut. The beat and
+the block's remaining beats are discarded, and the overrun counter
+increments in the next cycle. If beats of the block are already in the
+FIFO, the last of them is marked with ``tlast`` and the truncated flag. If
+the cut falls on the block's first beat, the block is dropped whole and no
+earlier beat is touched. Later blocks keep their slots.
 
 A cut frame keeps the soft fields of the beats that it sends, and a dropped
 frame loses them with its bits. The marked beat is always the FIFO's newest
@@ -1283,10 +1287,11 @@ therefore held in the FIFO's framing flops, and only its bits and soft fields
 sit in RAM.
 
 The release buffer reports the start of every frame whose status has kept
-set, in the cycle in which the frame's first beat is released into the FIFO
-or dropped. The report carries the buffer index and a dropped flag, which is
-set when the cut falls on the first beat. ``pz_comb`` then frees the buffer,
-because the host never learns its index (section 16.2).
+set, in the cycle in which the frame's first beat is released, whether it
+enters the FIFO or the frame is dropped. The report carries the buffer index
+and a dropped flag, which is set when the cut falls on the first beat.
+``pz_comb`` then frees the buffer, because the host never learns its index
+(section 16.2).
 
 8.7 Sizes
 ---------
@@ -1429,15 +1434,18 @@ status word carries.
 9.3 Lowering the total
 ----------------------
 
-A commit that lowers the programmed total by d cycles, or leaves
-constant-delay mode (d = old total - L_LINK), would make a block due before
-an earlier block's output has ended. Such a commit stays pending, shown in
-the status register, until the input has been idle (no accepted beat inside a
-block) for at least d cycles, and then applies at the next start-of-block.
-Block B's first beat is then due no earlier than the cycle after the last
-beat of the block before it, because that block gives at most T beats.
-Raising the total or entering constant-delay mode applies at the next
-start-of-block. The idle count is zero after reset and saturates.
+A commit that lowers the total in force (TOTAL with constant delay on,
+L_LINK with it off) by d cycles below that of the configuration active
+after the COMMIT's cycle would make a block due before an earlier block's
+output has ended. Such a commit stays pending, shown in the status
+register, until the input has been idle (no accepted beat inside a block)
+for at least d cycles, and then applies at the next start-of-block. Block
+B's first beat is then due no earlier than the cycle after the last beat of
+the block before it, because that block gives at most T beats. A commit
+that lowers nothing applies at the next start-of-block. Examples are a
+commit that raises the total, one that enters constant-delay mode, and a
+TOTAL change with constant delay off before and after. The idle count is
+zero after reset and saturates.
 
 9.4 Encoder setting
 -------------------
@@ -2124,7 +2132,7 @@ ev_blk_done     in   1            decoder block input completed
 ev_blk_abort    in   1            decoder block aborted, with ev_abort_tag
 ev_discard      in   1            beat outside a block
 ev_overrun      in   1            frame cut or dropped
-ev_fail         in   1            frame released with pass = 0
+ev_fail         in   1            frame with pass = 0 whose first beat entered the FIFO
 comb_held       in   NB           HELD buffers of ``pz_comb``, read as COMB_HELD
 comb_rel_valid  out  1            COMB_RELEASE write, in its APB access cycle
 comb_rel_mask   out  NB           bits written as 1 with their byte strobe, with
@@ -2285,8 +2293,9 @@ rep_valid      out  1        first beat of a frame with kept set released or dro
 rep_dropped    out  1        the frame is dropped whole, with ``rep_valid``
 rep_index      out  3        kept buffer of the frame, with ``rep_valid``
 idle           out  1        the stage holds no block (section 8.8)
-overrun        out  1        pulse, a block was cut or dropped
-fail           out  1        pulse, a block failed its final check
+overrun        out  1        pulse in the cycle after a block was cut or dropped
+fail           out  1        pulse in the due cycle of a frame with pass = 0 whose
+                             first beat entered the FIFO
 =============  ===  =======  ======================================================
 
 ``idle``, ``overrun`` and ``fail`` are driven from registers. The ``chk_*``
@@ -2423,21 +2432,23 @@ FREE.
 State      Meaning
 =========  ==============================================================
 FREE       may be taken by a block that asks to be kept
-FILLING    taken by a block at its first last-half-iteration beat, until
-           the block passes its final check or its frame's first beat
-           leaves the release buffer
+FILLING    taken by a block at its first last-half-iteration engine output
+           beat, until the block passes its final check or its frame's
+           first beat leaves the release buffer
 HELD       holds a failed block's R and its row code, column code, s2 and
            s1, and the frame that reported it has left
 =========  ==============================================================
 
 A block with keep set takes the FREE buffer of lowest index in the cycle of
-its first last-half-iteration beat and writes its R into it as it streams.
-If no buffer is FREE, the block is not kept. At the final check a taken
-buffer returns to FREE if the block passed, and otherwise stays FILLING
-with the block's codes and shortenings as its header. When the failed
-block's frame starts in the release buffer, the buffer becomes HELD if the
-first beat is pushed into the output FIFO, and FREE if the frame is dropped
-whole (section 8.6), because the host never learns its index. A buffer
+its first last-half-iteration engine output beat (s_8 + L_ENG in the link
+build, S_(2I-1) + L_ENG in the terminal build) and writes its R into it as
+it streams. If no buffer is FREE, the block is not kept. If the block
+passes its final check, its taken buffer is FREE from the cycle after the
+check result (section 8.1). Otherwise the buffer stays FILLING with the
+block's codes and shortenings as its header. When the failed block's frame
+starts in the release buffer, the buffer becomes HELD if the first beat is
+pushed into the output FIFO, and FREE if the frame is dropped whole
+(section 8.6), because the host never learns its index. A buffer
 becomes HELD only once its index has been reported, so a host cannot
 release or combine a buffer that a later block owns.
 
@@ -2491,9 +2502,10 @@ whether the block was kept (``m_axis_tuser[23:18]``, interface section
 =============================  ============================  ==============  ==========
 Event                          Taken                         Counter         IRQ_STATUS
 =============================  ============================  ==============  ==========
-missed or refused              block's T-th beat accepted    COMB_MISSES     [9]
-keep = 1, block failed, no     final check of the block      NOT_KEPT        [10]
-buffer was taken
+missed or refused              cycle after the block's T-th  COMB_MISSES     [9]
+                               beat is accepted
+keep = 1, block failed, no     cycle after the block's       NOT_KEPT        [10]
+buffer was taken               check result (section 8.1)
 =============================  ============================  ==============  ==========
 
 An aborted block is never counted as a miss and never reaches the final
@@ -3251,7 +3263,7 @@ framing reaches the engine side, one cycle before its first beat enters the
 engine at S_(2i) = S_(2i-1) + K*T. The pass's last output beat leaves at
 S_(2i-1) + L_ENG + T - 1 and the result reaches the entry CHK_LAT + 1
 cycles later, CHK_LAT = 3 being the check's depth from a block's last beat
-to its result. The slack is therefore
+to its result (section 8.1). The slack is therefore
 
   K*T - L_ENG - T - CHK_LAT - 2,
 
@@ -3364,10 +3376,10 @@ iteration count.
 the drain of section 13.6. Both reset to enable 0 and ET_MIN = 1. A COMMIT
 with ``et_enable`` set and ET_MIN of 0 or above 8 is refused. The link
 build reads both fields as zero and ignores writes. Two counters of the
-terminal build count blocks terminated early (ET_BLOCKS, at the passing
-result that terminates a block) and bypass passes (ET_BYPASSES, at the
-first engine input beat of each bypass pass). Both reset to zero and clear
-on any write, like the other counters.
+terminal build count blocks terminated early (ET_BLOCKS, in the cycle after
+the passing result that terminates a block) and bypass passes (ET_BYPASSES,
+at the first engine input beat of each bypass pass). Both reset to zero and
+clear on any write, like the other counters.
 
 18.7 Unit interfaces
 --------------------
