@@ -683,6 +683,11 @@ module pz_term_seq
   // A pass's first output beat comes L_ENG cycles after its first input beat,
   // and passes can start L_ENG cycles apart, so two holders take turns. Each
   // fires a cycle early so that the outputs leave from registers.
+  //
+  // The engine still delivers the beat in its output register in the cycle
+  // of an abort. A pass-0 holder is therefore dropped by an abort of its block
+  // up to its firing cycle, one before the first output beat, and an abort
+  // that comes later leaves the write start to that beat.
   typedef struct packed {
     logic              valid;
     logic [HOLD_W-1:0] count;
@@ -694,15 +699,18 @@ module pz_term_seq
   logic        hold_turn_q;
   logic  [1:0] hold_fire;
   logic  [1:0] hold_kill;
+  logic        go_kill;
   pass_t       fire_pass;
   logic        fire_bypass;
+
+  assign go_kill = eng_abort && eng_pass.pass == '0 && eng_pass.seq == eng_abort_seq;
 
   always_comb begin
     fire_pass   = '0;
     fire_bypass = 1'b0;
     for (int index = 0; index < 2; index++) begin
-      hold_kill[index] = eng_abort_q && hold_q[index].pass.pass == '0
-          && hold_q[index].pass.seq == eng_abort_seq_q;
+      hold_kill[index] = eng_abort && hold_q[index].pass.pass == '0
+          && hold_q[index].pass.seq == eng_abort_seq;
       hold_fire[index] = hold_q[index].valid && hold_q[index].count == '0 && !hold_kill[index];
       if (hold_fire[index]) begin
         fire_pass   = hold_q[index].pass;
@@ -721,7 +729,7 @@ module pz_term_seq
     end else begin
       for (int index = 0; index < 2; index++) begin
         if (eng_go && hold_turn_q == 1'(index)) begin
-          hold_q[index].valid <= 1'b1;
+          hold_q[index].valid <= !go_kill;
           hold_q[index].count <= HOLD_W'(L_ENG - 1);
           hold_q[index].pass  <= eng_pass;
         end else if (hold_fire[index] || hold_kill[index]) begin
@@ -747,7 +755,6 @@ module pz_term_seq
   // transpose write start and output routing
   logic             wr_sob_q;
   logic [SEQ_W-1:0] wr_seq_q;
-  logic             abort_seq_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -767,11 +774,7 @@ module pz_term_seq
     end
   end
 
-  // A pass-0 block that aborts in the cycle of its first output beat, or in
-  // the cycle before, has no beat left for the transpose to write.
-  assign abort_seq_hit = (eng_abort && eng_abort_seq == wr_seq_q)
-      || (eng_abort_q && eng_abort_seq_q == wr_seq_q);
-  assign tp_wr_sob = wr_sob_q && !abort_seq_hit;
+  assign tp_wr_sob = wr_sob_q;
   assign tp_wr_seq = wr_seq_q;
 
   // column passes before the last, decoded, to the pass check
@@ -1018,5 +1021,55 @@ module pz_term_seq
 
   a_bypass_pass :
   assert property (@(posedge clk) disable iff (!rst_n) eng_go && eng_bypass |-> eng_pass.pass > 1);
+
+  // Each pass's first engine beat is aged L_ENG cycles. An abort of its
+  // pass-0 block drops it when the abort reaches the engine from the cycle
+  // before the beat enters up to the cycle before it leaves, but not in the
+  // cycle it leaves from the output register.
+  typedef struct packed {
+    logic             valid;
+    logic [SEQ_W-1:0] seq;
+    logic             input_pass;
+    logic             to_transpose;
+  } first_beat_t;
+
+  first_beat_t             first_beat;
+  first_beat_t [  L_ENG:1] first_beat_q;
+  logic        [L_ENG-1:0] first_beat_kill;
+
+  always_comb begin
+    first_beat.valid = eng_valid && line_q == '0 && beat_q == '0
+        && !(eng_abort_q && frame_q.pass.pass == '0 && frame_q.pass.seq == eng_abort_seq_q);
+    first_beat.seq = frame_q.pass.seq;
+    first_beat.input_pass = frame_q.pass.pass == '0;
+    first_beat.to_transpose = !frame_q.pass.last;
+    first_beat_kill[0] = eng_abort && first_beat.input_pass && first_beat.seq == eng_abort_seq;
+    for (int age = 1; age < L_ENG; age++) begin
+      first_beat_kill[age] = eng_abort && first_beat_q[age].input_pass
+          && first_beat_q[age].seq == eng_abort_seq;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_beat_q <= '0;
+    end else begin
+      first_beat_q[1] <= first_beat;
+      first_beat_q[1].valid <= first_beat.valid && !first_beat_kill[0];
+      for (int age = 2; age <= L_ENG; age++) begin
+        first_beat_q[age] <= first_beat_q[age-1];
+        first_beat_q[age].valid <= first_beat_q[age-1].valid && !first_beat_kill[age-1];
+      end
+    end
+  end
+
+  // a write start exactly at every delivered first beat of a pass before the last
+  a_write_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_wr_sob == (first_beat_q[L_ENG].valid && first_beat_q[L_ENG].to_transpose));
+
+  a_write_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_wr_sob |-> tp_wr_seq == first_beat_q[L_ENG].seq);
 
 endmodule

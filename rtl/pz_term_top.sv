@@ -603,6 +603,24 @@ module pz_term_top
       tp_wr_sob |-> eng_out_valid && !out_to_stage && eng_rsp.sol && eng_rsp.beat == '0
       && eng_rsp.seq == tp_wr_seq);
 
+  // every transpose write beat belongs to the block of the last write start
+  logic             wr_open_q;
+  logic [SEQ_W-1:0] wr_open_seq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_open_q     <= 1'b0;
+      wr_open_seq_q <= '0;
+    end else if (tp_wr_sob) begin
+      wr_open_q     <= 1'b1;
+      wr_open_seq_q <= tp_wr_seq;
+    end
+  end
+
+  a_write_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_out_valid && !out_to_stage |-> tp_wr_sob || wr_open_q && eng_rsp.seq == wr_open_seq_q);
+
   // the output stage drains when the last frame handed over is past its
   // release end and m_axis is empty
   a_out_idle :

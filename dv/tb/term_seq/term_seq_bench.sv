@@ -258,6 +258,8 @@ module term_seq_bench
   // Expected events
   // ===========================================================================
 
+  typedef logic [SEQ_W-1:0] seq_t;
+
   int block_time;
   int interleave;
   int passes;
@@ -265,6 +267,7 @@ module term_seq_bench
   int want_rd[$];
   int want_wr[$];
   int want_desc[$];
+  seq_t want_wr_seq[int];
 
   // engine line context of every input beat, by cycle
   typedef struct {
@@ -288,8 +291,6 @@ module term_seq_bench
     et_info_t info;
     logic     pass;
   } result_t;
-
-  typedef logic [SEQ_W-1:0] seq_t;
 
   int          converge   [seq_t];
   int          want_iters [seq_t];
@@ -341,8 +342,12 @@ module term_seq_bench
       bit bypass = stop != 0 && pass >= 2 * stop;
       bit checked = pass % 2 == 1 && pass < passes - 1 && !bypass;
       if (pass > 0) want_rd.push_back(s_p - RD_LAT);
-      if (pass < passes - 1) want_wr.push_back(s_p + L_ENG);
-      else want_desc.push_back(s_p + L_ENG);
+      if (pass < passes - 1) begin
+        want_wr.push_back(s_p + L_ENG);
+        want_wr_seq[s_p+L_ENG] = seq;
+      end else begin
+        want_desc.push_back(s_p + L_ENG);
+      end
       if (checked) want_first[s_p+L_ENG] = '{seq: seq, iteration: ITER_W'((pass + 1) / 2)};
       if (bypass) want_bypass[s_p] = 1'b1;
       if (stop != 0 && pass == 2 * stop - 1) want_term[s_p+L_ENG+block_time+CHK_LAT] = 1'b1;
@@ -431,8 +436,12 @@ module term_seq_bench
     if (rst_n) begin
       if (tp_rd_start)
         check(queue_pop(want_rd, int'(now)), $sformatf("unexpected read start at %0d", now));
-      if (tp_wr_sob)
+      if (tp_wr_sob) begin
         check(queue_pop(want_wr, int'(now)), $sformatf("unexpected write start at %0d", now));
+        check(want_wr_seq.exists(int'(now)) && tp_wr_seq == want_wr_seq[int'(now)], $sformatf(
+              "write start at %0d names seq %0d", now, tp_wr_seq));
+        want_wr_seq.delete(int'(now));
+      end
       if (desc_valid)
         check(queue_pop(want_desc, int'(now)), $sformatf("unexpected descriptor at %0d", now));
       if (desc_valid)
@@ -485,7 +494,8 @@ module term_seq_bench
   // ===========================================================================
 
   task automatic run(code_t code, int iterations, int blocks, logic row_t_m1 = 1'b0,
-                     logic col_t_m1 = 1'b0, logic et_enable = 1'b0, int et_min = 1);
+                     logic col_t_m1 = 1'b0, logic et_enable = 1'b0, int et_min = 1,
+                     bit at_once = 1'b0);
     int sent = 0;
     int was_terminated = terminated;
     int was_bypassed = bypassed;
@@ -499,7 +509,7 @@ module term_seq_bench
     interleave = block_time == 32 ? 3 : 2;
     passes = 2 * iterations;
     starts.delete();
-    @(negedge clk);
+    if (!at_once) @(negedge clk);
     while (sent < blocks) begin
       if (!slot_open) begin
         @(negedge clk);
@@ -522,7 +532,8 @@ module term_seq_bench
     end
     repeat (passes * interleave * block_time + 200) @(negedge clk);
     check(
-        want_rd.size() == 0 && want_wr.size() == 0 && want_desc.size() == 0 && want_ctx.size() == 0,
+        want_rd.size() == 0 && want_wr.size() == 0 && want_wr_seq.size() == 0
+          && want_desc.size() == 0 && want_ctx.size() == 0,
         "events left over");
     check(
         want_first.size() == 0 && want_route.size() == 0 && out_beat.size() == 0
@@ -582,6 +593,70 @@ module term_seq_bench
     check(drained, "not drained after the abort");
   endtask
 
+  // A block aborted after the given number of accepted beats, in a free slot.
+  // The engine sees the abort L_COMB cycles after the input and still
+  // delivers the beat in its output register in that cycle (section 5.4), so
+  // the first output beat goes to the transpose, with a write start, when the
+  // abort comes no earlier than that beat.
+  task automatic abort_after(int beats, logic [SEQ_W-1:0] seq);
+    int t0;
+    int first_out;
+    int engine_abort;
+    int row_beats = 1 << blk_cfg.row.code;
+    int voids = int'(blk_cfg.col.short_len) % 32;
+    while (!slot_open) @(negedge clk);
+    t0 = int'(now);
+    first_out = t0 + FMT_LAT + L_COMB + L_ENG;
+    engine_abort = t0 + beats + L_COMB;
+    blk_start = 1'b1;
+    blk_seq = seq;
+    for (int q = 0; q < beats; q++) begin
+      want_ctx[t0+FMT_LAT+L_COMB+q] = '{
+          seq: seq,
+          code: blk_cfg.row,
+          beats_m1: BEAT_W'(row_beats - 1),
+          void_line: q / row_beats < voids,
+          bypass: 1'b0
+      };
+    end
+    if (engine_abort >= first_out) begin
+      want_wr.push_back(first_out);
+      want_wr_seq[first_out] = seq;
+      for (int cycle = first_out; cycle <= engine_abort; cycle++) out_beat[cycle] = 1'b0;
+    end
+    @(negedge clk);
+    blk_start = 1'b0;
+    blk_due_valid = 1'b1;
+    @(negedge clk);
+    blk_due_valid = 1'b0;
+    repeat (beats - 2) @(negedge clk);
+    blk_abort = 1'b1;
+    @(negedge clk);
+    blk_abort = 1'b0;
+  endtask
+
+  // Aborts on either side of FMT_LAT + L_ENG beats, then two aborted blocks
+  // and two whole ones, the last three back to back. The second aborted block
+  // leaves only its first output beat to the transpose.
+  task automatic run_abort_edge(code_t code);
+    int block_beats = 32 << (2 * int'(code));
+    int edge_beats = FMT_LAT + L_ENG;
+    blk_cfg = CFG_RESET;
+    blk_cfg.row = pick(code, 1'b0);
+    blk_cfg.col = pick(code, 1'b1);
+    blk_cfg.iterations = ITER_W'(1);
+    @(negedge clk);
+    for (int beats = edge_beats - 1; beats <= edge_beats + 1 && beats < block_beats; beats++) begin
+      abort_after(beats, SEQ_W'(200 + beats - edge_beats));
+      check(slot_open, $sformatf("no free slot after an abort at beat %0d", beats));
+      repeat (L_COMB + L_ENG + 8) @(negedge clk);
+    end
+    abort_after(edge_beats + 6 < block_beats ? edge_beats + 6 : block_beats - 1, SEQ_W'(210));
+    repeat (7) @(negedge clk);
+    abort_after(edge_beats, SEQ_W'(211));
+    run(code, 1, 2, 1'b0, 1'b1, 1'b0, 1, 1'b1);
+  endtask
+
   initial begin
     done       = 1'b0;
     checks     = 0;
@@ -603,6 +678,7 @@ module term_seq_bench
     end
     run_abort();
     run(CODE_32, 1, 4);
+    run_abort_edge(N_MAX >= 64 ? CODE_64 : CODE_32);
 
     // early termination on and off, ET_MIN below and above the convergence
     run(CODE_32, 2, 7, 1'b1, 1'b1, 1'b1, 1);
