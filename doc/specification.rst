@@ -1743,10 +1743,17 @@ from the link build, which accepts the marked beat at once.
 An aborted block releases every slot it held from the cycle after the abort,
 and it no longer counts for the idle rule. ``s_axis_tready`` stays low until
 the start of the next free pass-0 slot, which is the next cycle when the
-decoder is then idle. The engine drops the block's beats. The transpose
-memory needs no action, because the block's staged words only fill its own
-write slots (section 7.3). The block has no descriptor and gives no output
-frame.
+decoder is then idle. The block has no descriptor and gives no output frame.
+
+With t_a the cycle of the abort, the abort reaches the engine at
+t_a + L_COMB. The engine drops the beats of the block that it still holds
+then and delivers those that leave up to that cycle (section 5.4), which are
+the pass-0 output beats from S_0 + L_ENG to t_a + L_COMB. A block aborted
+after at least L_FMT + L_ENG accepted beats (t_a >= t0 + L_FMT + L_ENG)
+therefore has output beats, and its transpose write start-of-block is raised
+at S_0 + L_ENG as for any pass. The transpose memory writes those beats as
+section 7.3 describes, and no read is ever started for them. A block aborted
+after fewer beats has no engine output and raises no write start.
 
 13.6 Configuration change
 -------------------------
@@ -2333,8 +2340,7 @@ transpose read start pass through a delay of L_COMB cycles to the engine
 side, where the framing, the output holders, the transpose write and the
 descriptor hand-over run. Its ports are listed below. Every output is driven
 from registers, except ``slot_open`` and ``drained``, which also follow
-``commit_wait`` and ``out_idle`` in the same cycle, and ``tp_wr_sob``, which
-is dropped in the cycle in which ``eng_abort`` names its own block.
+``commit_wait`` and ``out_idle`` in the same cycle.
 
 ==================  ===  =====================================================
 Port                Dir  Meaning
@@ -2359,8 +2365,10 @@ eng_from_fmt        out  the engine input is the combining store's beat
                          (pass 0), otherwise the transpose read beat
 out_to_stage        out  the engine output beat belongs to a last pass and
                          goes to the output stage, otherwise to the transpose
-tp_wr_sob           out  transpose write start-of-block at S_p + L_ENG, with
-                         ``tp_wr_bw_m1``, ``tp_wr_rb_m1`` and ``tp_wr_seq``
+tp_wr_sob           out  transpose write start-of-block at S_p + L_ENG of a
+                         pass before the last, with ``tp_wr_bw_m1``,
+                         ``tp_wr_rb_m1`` and ``tp_wr_seq``, and for an
+                         aborted block as section 13.5 gives
 tp_rd_start         out  transpose read start at S_p - TP_RD_LAT, with
                          ``tp_rd_w0``, ``tp_rd_bw_m1`` and ``tp_rd_rb_m1``
 desc_valid          out  descriptor (``blk_desc_t``) and ``desc_due`` of the
