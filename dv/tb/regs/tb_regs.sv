@@ -1100,6 +1100,65 @@ module tb_regs #(
       read(ACTIVE_TOTAL, low);
     endtask
 
+    // ACTIVE_TOTAL around a start that applies a commit
+    task set_switch_cfg(input int row_code, input int iterations, input bit const_delay,
+                        input int above);
+      set_code(row_code, 0, 0, 0);
+      set_iterations(iterations);
+      set_delay(const_delay, natural(shadow_cfg()) + above);
+    endtask
+
+    // A read whose setup cycle falls within 5 cycles of the start may give
+    // the total before the commit. From the sixth cycle on it must give the
+    // one after it. Turning constant delay off sets a TOTAL field unlike
+    // either total, so that a read of a stale field shows.
+    task active_total_switch();
+      int old_total;
+      int new_total;
+      int seen;
+      logic [31:0] rdata;
+      bit error;
+      for (int scenario = 0; scenario < 3; scenario++) begin
+        for (int offset = 1; offset <= 12; offset += offset < 8 ? 1 : 4) begin
+          case (scenario)
+            0: set_switch_cfg(0, 1, 1, 1000);
+            1: set_switch_cfg(4, 2, 0, 500);
+            default: set_switch_cfg(0, 1, 1, 1000);
+          endcase
+          term_apply();
+          old_total = effective(active);
+
+          case (scenario)
+            0: set_switch_cfg(4, 2, 0, 500);
+            1: set_switch_cfg(0, 1, 1, 1000);
+            default: set_switch_cfg(4, 2, 1, 3000);
+          endcase
+          commit();
+          new_total = effective(pending);
+
+          // start in cycle S, then a read set up in cycle S + offset
+          drained   = 1'b1;
+          @(negedge clk);
+          drive_side('{blk_start: 1, in_block_beat: 1, default: 0});
+          #1;
+          check_cfg_blk(1, "start before an ACTIVE_TOTAL read");
+          apply_pending(pending);
+          repeat (offset - 1) begin
+            @(negedge clk);
+            drive_side(NO_SIDE);
+          end
+          apb(0, ACTIVE_TOTAL, 0, 0, rdata, error);
+          drained = 1'b0;
+          seen = int'(rdata);
+          check(!error && (seen == new_total || (offset <= 5 && seen == old_total)), $sformatf(
+                "ACTIVE_TOTAL %0d at S+%0d, totals %0d, %0d", seen, offset, old_total, new_total));
+          idle(DUE_DELAY);
+        end
+      end
+      read(LATENCY, natural(active));
+      read(ACTIVE_TOTAL, effective(active));
+    endtask
+
     task run_terminal();
       int low;
       side_t side;
@@ -1248,6 +1307,7 @@ module tb_regs #(
         endcase
         total_range();
       end
+      active_total_switch();
 
       // natural latency and due cycle over random configurations
       repeat (40) begin
@@ -1617,6 +1677,7 @@ module tb_regs #(
         endcase
         total_range();
       end
+      active_total_switch();
 
       // natural latency and due cycle over random configurations
       repeat (40) begin
