@@ -634,7 +634,43 @@ module pz_regs
     status_word[15:8] = cfg_index_q;
   end
 
-  assign active_total = active_q.const_delay ? active_q.total : lat_natural;
+  // The terminal latency controller gives LATENCY for the active copy five
+  // cycles after the copy moves, so the constant-delay flag and total that
+  // select against it are delayed to match. Without the delay, a start that
+  // leaves constant delay would read the old LATENCY for five cycles.
+  localparam int TOTAL_LAG = BUILD == BUILD_LINK ? 0 : 5;
+
+  logic               const_in_force;
+  logic [TOTAL_W-1:0] total_in_force;
+
+  if (TOTAL_LAG == 0) begin : g_total_now
+    assign const_in_force = active_q.const_delay;
+    assign total_in_force = active_q.total;
+  end else begin : g_total_lag
+    logic               const_q[TOTAL_LAG];
+    logic [TOTAL_W-1:0] total_q[TOTAL_LAG];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int stage = 0; stage < TOTAL_LAG; stage++) begin
+          const_q[stage] <= RESET_CFG.const_delay;
+          total_q[stage] <= RESET_CFG.total;
+        end
+      end else begin
+        const_q[0] <= active_q.const_delay;
+        total_q[0] <= active_q.total;
+        for (int stage = 1; stage < TOTAL_LAG; stage++) begin
+          const_q[stage] <= const_q[stage-1];
+          total_q[stage] <= total_q[stage-1];
+        end
+      end
+    end
+
+    assign const_in_force = const_q[TOTAL_LAG-1];
+    assign total_in_force = total_q[TOTAL_LAG-1];
+  end
+
+  assign active_total = const_in_force ? total_in_force : lat_natural;
 
   always_comb begin
     read_hit  = 1'b1;
@@ -784,6 +820,14 @@ module pz_regs
   a_enc_start_takes_setting :
   assert property (@(posedge clk) disable iff (!rst_n) enc_blk_start |=> encoder_active == $past(
       encoder_offered
+  ));
+
+  // LATENCY moves only TOTAL_LAG cycles after the active copy does
+  a_total_lag_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) lat_natural != $past(
+      lat_natural
+  ) |-> $past(
+      apply, TOTAL_LAG + 1
   ));
 
   a_release_with_write :
