@@ -220,6 +220,52 @@ def read_exclusions(path):
     return exclusions
 
 
+RULE = re.compile(r"^\s*//\s*={10,}\s*$")
+TITLE = re.compile(r"^\s*//\s*(\w.*?)\s*$")
+UNIT_END = re.compile(r"^\s*end(module|package|interface)\b")
+BLOCK_WORD = re.compile(r"\b(begin|end|generate|endgenerate)\b")
+
+
+def ruled_title(text, index):
+    """Returns the title whose upper rule is line index (from 0), or None."""
+    if index + 2 >= len(text) or not (RULE.match(text[index]) and RULE.match(text[index + 2])):
+        return None
+    match = TITLE.match(text[index + 1])
+    return match.group(1) if match else None
+
+
+def section_lines(text, title):
+    """Returns the lines of every section ruled with "=" and titled TITLE.
+
+    A section stops at the next such title, and before the line that closes
+    the block or generate branch holding its title. A section at the end of
+    one generate branch therefore leaves out the branches after it.
+    """
+    lines = set()
+    inside = False
+    depth = 0
+    for index, line in enumerate(text):
+        found = ruled_title(text, index)
+        if found is not None:
+            inside = found == title
+            depth = 0
+        if not inside:
+            continue
+        code = re.sub(r'"(\\.|[^"\\])*"', '""', line.split("//", 1)[0])
+        code = re.sub(r"/\*.*?\*/", "", code)
+        if UNIT_END.match(code):
+            inside = False
+            continue
+        for word in BLOCK_WORD.findall(code):
+            depth += 1 if word in ("begin", "generate") else -1
+            if depth < 0:
+                inside = False
+                break
+        if inside:
+            lines.add(index + 1)
+    return lines
+
+
 def selected_lines(source, selector):
     """Returns the set of source lines a selector picks, or None for all."""
     if selector == "*":
@@ -231,11 +277,9 @@ def selected_lines(source, selector):
         pattern = re.compile(value)
         return {number for number, line in enumerate(text, 1) if pattern.search(line)}
     if kind == "section":
-        start = re.compile(rf"^\s*//\s*{re.escape(value)}\s*$")
-        close = re.compile(r"^\s*end(module|package|interface)\b")
-    else:
-        start = re.compile(rf"^\s*function\b.*\b{re.escape(value)}\s*\(")
-        close = re.compile(r"^\s*endfunction\b")
+        return section_lines(text, value)
+    start = re.compile(rf"^\s*function\b.*\b{re.escape(value)}\s*\(")
+    close = re.compile(r"^\s*endfunction\b")
     inside = False
     for number, line in enumerate(text, 1):
         inside = inside or bool(start.search(line))
