@@ -134,6 +134,11 @@ module pz_seq_stage
   // The engine latency can reach the block time, so the next block may start
   // before this one's first output beat. Each block therefore waits in its
   // own holder, taken in turn, with the shape of its transpose write.
+  //
+  // A kill before the first output beat clears the holder, as the engine
+  // drops every beat of the block. A kill in the cycle of that beat does not
+  // stop the write start, because the engine still delivers the beat from its
+  // output register.
   typedef struct packed {
     logic              valid;
     logic [SOB_W-1:0]  count;
@@ -150,7 +155,7 @@ module pz_seq_stage
   always_comb begin
     for (int index = 0; index < 2; index++) begin
       first_kill[index] = kill && first_q[index].seq == ctx.seq;
-      first_fire[index] = first_q[index].valid && first_q[index].count == '0 && !first_kill[index];
+      first_fire[index] = first_q[index].valid && first_q[index].count == '0;
     end
   end
 
@@ -200,6 +205,7 @@ module pz_seq_stage
   // ===========================================================================
 
   logic [LINE_W+BEAT_W-1:0] beat_count;
+  logic [    FIRST_OUT-1:0] lost_due;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,6 +214,18 @@ module pz_seq_stage
       beat_count <= '0;
     end else if (running) begin
       beat_count <= beat_count + 1'b1;
+    end
+  end
+
+  // blocks killed before their first output beat, by cycles to that beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_due <= '0;
+    end else begin
+      lost_due <= lost_due >> 1;
+      if (kill && int'(beat_count) < FIRST_OUT) begin
+        lost_due[FIRST_OUT-1-int'(beat_count)] <= 1'b1;
+      end
     end
   end
 
@@ -231,11 +249,11 @@ module pz_seq_stage
   a_first_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(first_fire[0] && first_fire[1]));
 
-  // first output beat exactly FIRST_OUT beats after the first beat in, for
-  // the block that started then, unless that block was killed
+  // The write start comes FIRST_OUT beats after the first beat in, for the
+  // block that started then, unless the block was killed in between. A kill
+  // in the write start cycle itself does not cancel it.
   a_sob_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      go ##1 !kill [* FIRST_OUT] |-> ##1 wr_sob || kill);
+  assert property (@(posedge clk) disable iff (!rst_n) go ##1 !kill [* FIRST_OUT] |-> ##1 wr_sob);
 
   // verilator lint_off TICKCOUNT
   a_sob_time :
@@ -243,7 +261,7 @@ module pz_seq_stage
       go, FIRST_OUT + 1
   ) && wr_seq == $past(
       go_seq, FIRST_OUT + 1
-  ));
+  ) && !lost_due[0]);
   // verilator lint_on TICKCOUNT
 
 endmodule

@@ -179,7 +179,7 @@ module tb_iter_seq;
 
   function automatic void plan();
     int order[$];
-    int abort_beats[] = '{1, 2, 3, 27, 28, 29, 30, 31, 32, 33, 63};
+    int abort_beats[] = '{1, 2, 3, 27, 28, 29, 30, 31, 32, 33, 34, 35, 63};
     int cut;
     cursor         = 100;
     marker_pending = 0;
@@ -279,8 +279,10 @@ module tb_iter_seq;
         for (int q = 0; q < beats; q++) begin
           if (first + q < block.lost_at) put_event(eng_at[k-1], first + q, b, "engine beat");
         end
+        // E1 still delivers the beat in its output register in the abort
+        // cycle, so an abort in the cycle of the first output beat keeps it
         if (k < STAGES && first + L_ENG < block.lost_at
-            && (block.complete || block.abort_at + L_COMB > first + L_ENG)) begin
+            && (block.complete || block.abort_at + L_COMB >= first + L_ENG)) begin
           put_event(sob_at[k-1], first + L_ENG, b, "transpose write");
         end
         if (k > 1 && first - RD_LEAD < block.lost_at) begin
