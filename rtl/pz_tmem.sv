@@ -26,12 +26,8 @@ module pz_tmem
     input logic [BEAT_W-1:0]            wr_rb_m1,
     input logic [ LANES-1:0][SYM_W-1:0] wr_data,
     input logic                         abort_valid,
-    // An aborted block's words fill only its own write slots and are never
-    // read, so the memory needs no block identity.
-    // verilator lint_off UNUSEDSIGNAL
     input logic [ SEQ_W-1:0]            wr_seq,
     input logic [ SEQ_W-1:0]            abort_seq,
-    // verilator lint_on UNUSEDSIGNAL
 
     // read side
     input  logic                         rd_start,
@@ -85,8 +81,10 @@ module pz_tmem
       .wr_sob     (wr_sob),
       .wr_bw_m1   (wr_bw_m1),
       .wr_rb_m1   (wr_rb_m1),
+      .wr_seq     (wr_seq),
       .wr_data    (wr_data),
       .abort_valid(abort_valid),
+      .abort_seq  (abort_seq),
       .slot_write (slot_write),
       .slot_words (slot_words)
   );

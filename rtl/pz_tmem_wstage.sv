@@ -19,8 +19,10 @@ module pz_tmem_wstage
     input logic                         wr_sob,
     input logic [BEAT_W-1:0]            wr_bw_m1,
     input logic [BEAT_W-1:0]            wr_rb_m1,
+    input logic [ SEQ_W-1:0]            wr_seq,
     input logic [ LANES-1:0][SYM_W-1:0] wr_data,
     input logic                         abort_valid,
+    input logic [ SEQ_W-1:0]            abort_seq,
 
     // pair-beat for the write slot of the next cycle, by bank
     output logic                         slot_write,
@@ -45,6 +47,7 @@ module pz_tmem_wstage
   // ===========================================================================
 
   logic                active;
+  logic [   SEQ_W-1:0] seq;
   logic [  BEAT_W-1:0] bw_m1;
   logic [  BEAT_W-1:0] rb_m1;
   logic [  BEAT_W-1:0] beat;
@@ -58,6 +61,8 @@ module pz_tmem_wstage
   logic [  BEAT_W-1:0] cur_rb_m1;
   logic                line_end;
   logic                block_end;
+  logic [   SEQ_W-1:0] cur_seq;
+  logic                cut;
   logic                push;
 
   assign accept    = wr_valid && (wr_sob || active);
@@ -69,9 +74,16 @@ module pz_tmem_wstage
   assign block_end = line_end && cur_line == {cur_rb_m1, 5'h1f};
   assign push      = accept && cur_line[0];
 
+  // The engine still delivers the beat of the abort cycle, so it is taken
+  // before the framing ends. Later beats follow no start-of-block and are
+  // dropped, to avoid pairing them with this block's lines.
+  assign cur_seq   = wr_sob ? wr_seq : seq;
+  assign cut       = abort_valid && abort_seq == cur_seq;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active <= 1'b0;
+      seq    <= '0;
       bw_m1  <= '0;
       rb_m1  <= '0;
       beat   <= '0;
@@ -80,15 +92,18 @@ module pz_tmem_wstage
     end else begin
       if (accept) begin
         if (wr_sob) begin
+          seq    <= wr_seq;
           bw_m1  <= wr_bw_m1;
           rb_m1  <= wr_rb_m1;
           // first write slot at or after w0 + B_MAX + 2, on an even cycle
           target <= TARGET_W'(now + TIME_W'(LEAD) + TIME_W'(now[0] ^ LEAD[0]));
         end
 
-        active <= !block_end;
+        active <= !block_end && !cut;
         beat   <= line_end ? '0 : cur_beat + 1'b1;
         line   <= line_end ? cur_line + 1'b1 : cur_line;
+      end else if (cut) begin
+        active <= 1'b0;
       end
 
       if (push) begin
@@ -201,9 +216,9 @@ module pz_tmem_wstage
   a_sob_valid :
   assert property (@(posedge clk) disable iff (!rst_n) wr_sob |-> wr_valid);
 
+  // a beat outside a block is dropped, and shows a fault of the writer
   a_beat_in_block :
-  // E1 may still deliver a beat of a block in the cycle that aborts it
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !abort_valid |-> wr_sob || active);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_sob || active);
 
   a_shape :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -14,6 +14,9 @@ module fv_tmem_write
     input logic              wr_sob,
     input logic [BEAT_W-1:0] wr_bw_m1,
     input logic [BEAT_W-1:0] wr_rb_m1,
+    input logic [ SEQ_W-1:0] wr_seq,
+    input logic              abort_valid,
+    input logic [ SEQ_W-1:0] abort_seq,
     input logic              track,
     input logic [LANE_W-1:0] track_lane
 );
@@ -51,8 +54,12 @@ module fv_tmem_write
 
   // A block's beats come back to back. A gap aborts the block, after which
   // only a start-of-block may follow, and a start-of-block may cut a block at
-  // any beat.
+  // any beat. An abort that names the open block ends it after the beat of
+  // its cycle. Once a block has ended by its last beat or by such an abort,
+  // stray beats without a start-of-block may come, and must be dropped.
   logic              open;
+  logic [ SEQ_W-1:0] open_seq;
+  logic              closed;
   logic [BEAT_W-1:0] bw_m1;
   logic [BEAT_W-1:0] rb_m1;
   logic [BEAT_W-1:0] beat;
@@ -66,8 +73,12 @@ module fv_tmem_write
   logic              line_end;
   logic              block_end;
   logic              accept;
+  logic              hit;
+  logic              stray;
 
   assign accept    = wr_valid && (wr_sob || open);
+  assign hit       = abort_valid && abort_seq == (wr_sob ? wr_seq : open_seq);
+  assign stray     = wr_valid && !wr_sob && !open;
   assign cur_beat  = wr_sob ? '0 : beat;
   assign cur_line  = wr_sob ? '0 : line;
   assign cur_bw_m1 = wr_sob ? wr_bw_m1 : bw_m1;
@@ -77,14 +88,24 @@ module fv_tmem_write
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open   <= 1'b0;
-      bw_m1  <= '0;
-      rb_m1  <= '0;
-      beat   <= '0;
-      line   <= '0;
-      w0_odd <= 1'b0;
+      open     <= 1'b0;
+      open_seq <= '0;
+      closed   <= 1'b1;
+      bw_m1    <= '0;
+      rb_m1    <= '0;
+      beat     <= '0;
+      line     <= '0;
+      w0_odd   <= 1'b0;
     end else begin
-      open <= accept && !block_end;
+      open <= accept && !block_end && !hit;
+      if (accept) begin
+        closed <= block_end || hit;
+      end else if (open) begin
+        closed <= hit;
+      end
+      if (accept && wr_sob) begin
+        open_seq <= wr_seq;
+      end
       if (accept) begin
         bw_m1 <= cur_bw_m1;
         rb_m1 <= cur_rb_m1;
@@ -123,9 +144,11 @@ module fv_tmem_write
   assign capture     = accept && track && !tracked && !taken;
   assign partner_age = times(AGE_W'(t_line + 1'b1), t_bw_m1) + AGE_W'(t_beat);
 
+  // stray beats carry ones, so any of them that is staged shows in a slot
   always_comb begin
     wr_data = '0;
     wr_data[track_lane] = capture;
+    if (stray) wr_data = '1;
   end
 
   // cycles from w0 to the slot of pair-beat k, which is even in absolute time
@@ -187,6 +210,7 @@ module fv_tmem_write
   logic [   PTR_W-1:0]         dut_tail;
   entry_t [ENTRIES-1:0]        dut_entry;
   logic                        dut_active;
+  logic [   SEQ_W-1:0]         dut_seq;
   logic [  BEAT_W-1:0]         dut_bw_m1;
   logic [  BEAT_W-1:0]         dut_rb_m1;
   logic [  BEAT_W-1:0]         dut_beat;
@@ -202,8 +226,10 @@ module fv_tmem_write
       .wr_sob     (wr_sob),
       .wr_bw_m1   (wr_bw_m1),
       .wr_rb_m1   (wr_rb_m1),
+      .wr_seq     (wr_seq),
       .wr_data    (wr_data),
-      .abort_valid(1'b0),
+      .abort_valid(abort_valid),
+      .abort_seq  (abort_seq),
       .slot_write (slot_write),
       .slot_words (slot_words),
       // staging state exposed by the proof script
@@ -212,6 +238,7 @@ module fv_tmem_write
       .tail       (dut_tail),
       .entry      (dut_entry),
       .active     (dut_active),
+      .seq        (dut_seq),
       .bw_m1      (dut_bw_m1),
       .rb_m1      (dut_rb_m1),
       .beat       (dut_beat),
@@ -261,15 +288,17 @@ module fv_tmem_write
     logic [PTR_W-1:0]    index;
     logic [TARGET_W-1:0] lead;
     logic [TARGET_W-1:0] last_lead;
-    state_framing = !open || (dut_active && dut_bw_m1 == bw_m1 && dut_rb_m1 == rb_m1
-                    && dut_beat == beat && dut_line == line && int'(bw_m1) < B_MAX
+    state_framing = open ? (dut_active && dut_seq == open_seq && dut_bw_m1 == bw_m1
+                    && dut_rb_m1 == rb_m1 && dut_beat == beat && dut_line == line
+                    && int'(bw_m1) < B_MAX
                     && w0_odd == (now[0] ^ (times(AGE_W'(line), bw_m1) + AGE_W'(beat)) & 1'b1)
                     && int'(rb_m1) < B_MAX && beat <= bw_m1 && line <= {rb_m1, 5'h1f}
                     && dut_target == TARGET_W'(slot_due(line, line[0] ? beat : '0,
                                                          bw_m1, w0_odd)
                                                + AGE_W'(now)
                                                - times(AGE_W'(line), bw_m1)
-                                               - AGE_W'(beat)));
+                                               - AGE_W'(beat)))
+                  : !closed || !dut_active;
     state_queue = int'(dut_count) <= ENTRIES && int'(dut_head) < ENTRIES && int'(dut_tail) < ENTRIES
                && int'(dut_tail) == (int'(dut_head) + int'(dut_count)) % ENTRIES;
     last_lead = '0;
@@ -359,7 +388,7 @@ module fv_tmem_write
   assume property (@(posedge clk) !wr_sob || wr_valid);
 
   p_no_stray_beat :
-  assume property (@(posedge clk) !wr_valid || wr_sob || open);
+  assume property (@(posedge clk) !stray || closed);
 
   p_shape :
   assume property (@(posedge clk) !wr_sob || (int'(wr_bw_m1) < B_MAX && int'(wr_rb_m1) < B_MAX));
@@ -395,6 +424,21 @@ module fv_tmem_write
                        && t_due == slot_due(t_line, t_beat, t_bw_m1, now[0] ^ t_age[0])
                        && int'(t_line) < LANES * B_MAX && t_beat <= t_bw_m1
                        && int'(t_bw_m1) < B_MAX && (paired || partner_age >= t_age)));
+
+  logic abort_closed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_closed <= 1'b0;
+    end else if (accept) begin
+      abort_closed <= hit && !block_end;
+    end else if (open) begin
+      abort_closed <= hit;
+    end
+  end
+
+  c_stray_after_abort :
+  cover property (@(posedge clk) rst_n && stray && abort_closed);
 
   c_last_pair :
   cover property (@(posedge clk) rst_n && at_due && t_line == {rb_m1, 5'h1f} && t_beat == bw_m1);

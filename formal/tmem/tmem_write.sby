@@ -2,8 +2,9 @@
 # tmem_write.sby : transpose write staging, bank map and slot times, unbounded
 # =============================================================================
 
-# Every write shape Bw, Br' up to B_MAX, blocks cut by a gap or a
-# start-of-block at any beat. Symbols are one bit.
+# Every write shape Bw, Br' up to B_MAX, blocks cut by a gap, a
+# start-of-block or an abort at any beat, and stray beats after a block
+# that ended by its last beat or an abort. Symbols are one bit.
 
 [tasks]
 n32
@@ -22,7 +23,7 @@ smtbmc bitwuzla
 n32: read_slang --ignore-assertions pz_pkg.sv pz_tmem_wstage.sv --top pz_tmem_wstage -G B_MAX=1 -G SYM_W=1
 n128: read_slang --ignore-assertions pz_pkg.sv pz_tmem_wstage.sv --top pz_tmem_wstage -G B_MAX=4 -G SYM_W=1
 n256: read_slang --ignore-assertions pz_pkg.sv pz_tmem_wstage.sv --top pz_tmem_wstage -G B_MAX=8 -G SYM_W=1
-expose pz_tmem_wstage/w:count pz_tmem_wstage/w:head pz_tmem_wstage/w:tail pz_tmem_wstage/w:entry pz_tmem_wstage/w:active pz_tmem_wstage/w:bw_m1 pz_tmem_wstage/w:rb_m1 pz_tmem_wstage/w:beat pz_tmem_wstage/w:line pz_tmem_wstage/w:target pz_tmem_wstage/w:even_line
+expose pz_tmem_wstage/w:count pz_tmem_wstage/w:head pz_tmem_wstage/w:tail pz_tmem_wstage/w:entry pz_tmem_wstage/w:active pz_tmem_wstage/w:seq pz_tmem_wstage/w:bw_m1 pz_tmem_wstage/w:rb_m1 pz_tmem_wstage/w:beat pz_tmem_wstage/w:line pz_tmem_wstage/w:target pz_tmem_wstage/w:even_line
 n32: read_slang -DFORMAL pz_pkg.sv fv_tmem_write.sv --top fv_tmem_write -G B_MAX=1
 n128: read_slang -DFORMAL pz_pkg.sv fv_tmem_write.sv --top fv_tmem_write -G B_MAX=4
 n256: read_slang -DFORMAL pz_pkg.sv fv_tmem_write.sv --top fv_tmem_write -G B_MAX=8

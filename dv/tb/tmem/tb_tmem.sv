@@ -85,7 +85,9 @@ module tb_tmem;
   // ===========================================================================
 
   // cut is the first beat not sent (0 for a whole block); abort_delay counts
-  // from the cycle of that beat, and gap is the idle time before the next block
+  // from the cycle of that beat, and gap is the idle time before the next block.
+  // The engine delivers no beat of a block after the cycle that aborts it, so
+  // abort_delay is -1 (abort with the last beat) or more.
   typedef struct {
     int bw;
     int br;
@@ -167,9 +169,33 @@ module tb_tmem;
       for (int cut = 1; cut < LANES * (shape / B_MAX + 1) * (shape % B_MAX + 1); cut++) begin
         cut_block = whole(shape / B_MAX + 1, shape % B_MAX + 1, 0);
         cut_block.cut = cut;
-        cut_block.abort_delay = (cut % 5) - 2;
+        cut_block.abort_delay = (cut % 4) - 1;
         cut_block.gap = cut % 4 == 3 ? 1 + cut % 3 : 0;
         plan.push_back(cut_block);
+        plan.push_back(whole(pick(1, B_MAX), pick(1, B_MAX), 0));
+      end
+    end
+  endtask
+
+  // A block cut after an odd number of write lines leaves its staging
+  // waiting for an odd line. The next block is aborted in the cycle of its
+  // only beat, and the two blocks after it are read back.
+  task automatic plan_odd_line_aborts();
+    plan_t cut_block;
+    plan_t single;
+    /*verilator unroll_disable*/
+    for (int shape = 0; shape < SHAPES; shape++) begin
+      for (int lines = 1; lines < LANES * (shape % B_MAX + 1); lines += 2) begin
+        cut_block = whole(shape / B_MAX + 1, shape % B_MAX + 1, 0);
+        cut_block.cut = lines * cut_block.bw;
+        cut_block.abort_delay = -1;
+        cut_block.gap = pick(0, 40);
+        single = whole(pick(1, B_MAX), pick(1, B_MAX), pick(0, 3));
+        single.cut = 1;
+        single.abort_delay = -1;
+        plan.push_back(cut_block);
+        plan.push_back(single);
+        plan.push_back(whole(pick(1, B_MAX), pick(1, B_MAX), 0));
         plan.push_back(whole(pick(1, B_MAX), pick(1, B_MAX), 0));
       end
     end
@@ -229,6 +255,21 @@ module tb_tmem;
     end
   endtask
 
+  // An abort that comes after the next block's start-of-block can share its
+  // cycle with that block's own abort. The later block's abort is kept, since
+  // the earlier block's framing ended at that start-of-block.
+  function automatic void insert_abort(abort_t item);
+    int index = abort_queue.size();
+    while (index > 0 && abort_queue[index-1].cycle > item.cycle) begin
+      index--;
+    end
+    if (index > 0 && abort_queue[index-1].cycle == item.cycle) begin
+      abort_queue[index-1] = item;
+    end else begin
+      abort_queue.insert(index, item);
+    end
+  endfunction
+
   task automatic drive_write();
     int line;
     int position;
@@ -250,10 +291,9 @@ module tb_tmem;
       wr_bw_m1         = BEAT_W'(block.bw - 1);
       wr_rb_m1         = BEAT_W'(block.br - 1);
       wr_seq           = SEQ_W'(seq_next);
-      // an abort never comes in the cycle of its own start-of-block
       if (block.cut != 0) begin
-        abort_queue.push_back('{cycle: cycle + longint'(max(1, block.cut + block.abort_delay)),
-                              seq: seq_next});
+        insert_abort('{cycle: cycle + longint'(block.cut) + longint'(block.abort_delay),
+                     seq: seq_next});
       end
       seq_next++;
     end
@@ -306,6 +346,9 @@ module tb_tmem;
   endtask
 
   task automatic drive_abort();
+    if (abort_queue.size() != 0 && abort_queue[0].cycle < cycle) begin
+      $fatal(1, "tb_tmem: an abort was missed");
+    end
     if (abort_queue.size() != 0 && abort_queue[0].cycle == cycle) begin
       abort_valid = 1'b1;
       abort_seq   = SEQ_W'(abort_queue[0].seq);
@@ -408,6 +451,7 @@ module tb_tmem;
     plan_shape_pairs();
     plan_gaps(150);
     plan_aborts();
+    plan_odd_line_aborts();
     plan_resets(6);
 
     repeat (3) @(negedge clk);
@@ -431,9 +475,9 @@ module tb_tmem;
         reset_release = -1;
       end
       check_read();
-      drive_abort();
       drive_read_start();
       drive_write();
+      drive_abort();
       if (cycle > 4_000_000) begin
         $fatal(1, "tb_tmem: run did not finish");
       end

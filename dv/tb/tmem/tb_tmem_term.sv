@@ -221,8 +221,15 @@ module tb_tmem_term
     start_queue.insert(index, item);
   endfunction
 
+  // The port takes one abort a cycle, so an abort that meets another moves
+  // to the next free cycle. A later abort is still legal, because no beat of
+  // its block follows it.
   function automatic void insert_abort(abort_t item);
-    int index = abort_queue.size();
+    int index;
+    foreach (abort_queue[n]) begin
+      if (abort_queue[n].cycle == item.cycle) item.cycle++;
+    end
+    index = abort_queue.size();
     while (index > 0 && abort_queue[index-1].cycle > item.cycle) begin
       index--;
     end
@@ -300,7 +307,15 @@ module tb_tmem_term
       if (cut > 0) begin
         insert_write('{cycle: s0 + longint'(L_ENG), key: id * PASS_KEYS, beats: cut});
       end
-      offset      = L_ENG + cut + 1 - int'($urandom_range(L_ENG + 3));
+      // The engine delivers the beat in its output register in the abort
+      // cycle and none after it, so an abort that leaves cut beats comes with
+      // the last of them, or later. One that leaves none comes before the
+      // first output beat.
+      if (cut > 0) begin
+        offset = L_ENG + cut - 1 + int'($urandom_range(2));
+      end else begin
+        offset = L_ENG - 1 - int'($urandom_range(L_ENG + 1));
+      end
       abort_cycle = s0 + longint'(offset);
       insert_abort('{cycle: abort_cycle > cycle ? abort_cycle : cycle, seq: id % (1 << SEQ_W)});
       return;
@@ -424,6 +439,9 @@ module tb_tmem_term
   endtask
 
   task automatic drive_abort();
+    if (abort_queue.size() != 0 && abort_queue[0].cycle < cycle) begin
+      $fatal(1, "tb_tmem_term: an abort was missed");
+    end
     if (abort_queue.size() != 0 && abort_queue[0].cycle == cycle) begin
       abort_valid = 1'b1;
       abort_seq   = SEQ_W'(abort_queue[0].seq);

@@ -60,7 +60,7 @@ module tmem_flow_bench
       .wr_sob     (wr_sob),
       .wr_bw_m1   ('0),
       .wr_rb_m1   ('0),
-      .wr_seq     ('0),
+      .wr_seq     (SEQ_W'(tick >= probe_start)),
       .wr_data    (wr_data),
       .abort_valid(abort_valid),
       .abort_seq  ('0),
@@ -79,8 +79,9 @@ module tmem_flow_bench
   // Write and read schedule
   // ===========================================================================
 
-  // An aborted block of lead_beats beats (none when zero) comes first. The
-  // probed block follows at once, and blocks of zeros follow it back to back.
+  // An aborted block of lead_beats beats (none when zero) comes first, as
+  // sequence 0. The probed block follows at once, and blocks of zeros follow
+  // it back to back, as sequence 1.
   // Only symbol (probe_line, probe_lane) of the probed block is one.
   logic [TICK_W-1:0] tick;
   logic [TICK_W-1:0] probe_start;
