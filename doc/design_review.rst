@@ -86,10 +86,11 @@ that none does yet.
        new block.
      - serious
      - The formatter signals the abort in the cycle of the gap. E1 discards
-       the aborted block's lines, and T1's write staging restarts at the next
-       start-of-block, because the aborted block's staged words only fill its
-       own write slots (specification, sections 5.4 and 7.3).
-     - link_abort; hi_engine (abort at every beat); tmem (abort at every beat of every shape); proof tmem_write (blocks cut by a gap or start-of-block at any beat, later blocks' words in their own slots)
+       the aborted block's lines, and T1's write staging ends the block's
+       framing after the beat of the abort cycle and restarts at the next
+       start-of-block. The aborted block's staged words only fill its own
+       write slots (specification, sections 5.4 and 7.3).
+     - link_abort; hi_engine (abort at every beat); tmem (abort at every beat of every shape); iter_seq (aborts around the first transpose write); proof tmem_write (blocks cut by a gap, a start-of-block or an abort at any beat, stray beats never written, later blocks' words in their own slots)
    * - DR9
      - A sink stall that fills the FIFO with block N, followed by block N+1's
        first beat, would mark complete block N as truncated.
@@ -135,10 +136,10 @@ below. Each was checked against the specification as it stands.
      - serious
      - Every engine beat carries its block's sequence number, and an abort
        drops only the aborted block's beats (specification, section 5.4).
-       The transpose takes no action on an abort, because every word of the
-       aborted block is written in its own slot before the next block's
-       first word (specification, section 7.3).
-     - tmem (abort two cycles either side of the cut, block ahead read back exactly); link_abort; proof lat_engine (an aborted block's beats dropped, every other beat at L_ENG); proof tmem_write
+       The transpose ends only the framing of the block that the abort
+       names, and every word of the aborted block is written in its own
+       slot before the next block's first word (specification, section 7.3).
+     - tmem (abort from the last beat to two cycles after it, block ahead read back exactly); link_abort; proof lat_engine (an aborted block's beats dropped, every other beat at L_ENG); proof tmem_write
    * - DR13
      - Lowering the total by d applies once no block has started for d
        cycles, measured from the previous start. The earlier block's output

@@ -374,9 +374,17 @@ correction comes from S1 alone, as in step 5 of section 4.
 The engine has an abort input with a sequence number. In the cycle it is
 asserted, every beat in the engine whose ``seq`` matches, and a beat of that
 sequence presented in the same cycle, is dropped. A dropped line gives no
-output beats. Lines of other blocks in the pipeline are not touched and leave
-at their normal time. A beat that is in the output register in the abort
-cycle has already left the engine and is delivered.
+further output beats. Lines of other blocks in the pipeline are not touched
+and leave at their normal time. A beat that is in the output register in the
+abort cycle has already left the engine and is delivered.
+
+An aborted block therefore leaves the engine as a run of output beats that
+ends with the beat of the abort cycle, and no beat of it follows that cycle.
+When the abort comes in the cycle of the block's first output beat, that
+beat is the only one. The sequencer raises the transpose write
+start-of-block with every first output beat that the engine delivers, and
+drops it only for a block aborted in an earlier cycle, which gives no
+output beat at all.
 
 A sol that arrives while a line is still open at the engine input ends that
 line, which is dropped like an aborted one. Beats that follow no sol are
@@ -915,11 +923,27 @@ only 2*DEPTH >= T_MAX + 2*B_MAX.
 7.3 Abort
 ---------
 
-The memory takes no action on an abort, and its write staging keeps no
-block identity. The beats of an aborted block that reach it are paired and
-written like any others, each at the write slot that its own arrival cycle
-gives. The next block's start-of-block restarts the line count at an even
-line, so its first line is never paired with the aborted block's data.
+The write staging keeps the sequence number of the block it frames
+(``wr_seq``, taken with ``wr_sob``). In the cycle of a start-of-block the
+framed block is the new one. An abort that names the framed block
+(``abort_valid`` with ``abort_seq``) ends the framing after the beat of the
+abort cycle, which is still taken because the engine delivers it (section
+5.4). From then on the staging takes a beat only with a start-of-block, as
+the engine does with sol. A beat that follows no start-of-block is dropped,
+and it is never paired or queued. An abort that names any other block
+changes nothing, so a pass of another block that is being written in the
+terminal build is not touched.
+
+Because the sequencer marks every first beat that the engine delivers
+(section 5.4), a dropped beat points to a fault in the writer. The
+staging's framing check (``a_beat_in_block``) reports it in simulation.
+
+The beats of an aborted block that reach the memory are paired and written
+like any others, each at the write slot that its own arrival cycle gives.
+The pair-beats that it has queued are written in those slots, and the even
+line that waits for a partner is left unused. The next block's
+start-of-block restarts the line count at an even line, so its first line
+is never paired with the aborted block's data.
 
 No stale word can land on a live one. The write stream is one sequence in
 time. A pair-beat is written at most B_MAX + 2 cycles after its odd-line beat
@@ -934,8 +958,8 @@ never starts a read for an aborted block, so its words are never read.
 The terminal build releases the later slots of an aborted block, and another
 block's pass may then run in them. That pass writes at its own cycles, which
 follow every write of the aborted block, so it owns its addresses alone.
-Discarding the staging entries of an aborted block would change nothing at
-the ports in either build, so the memory does not do it.
+The queued pair-beats of an aborted block are not discarded, because they
+fill only its own write slots.
 
 7.4 Proof
 ---------
@@ -949,8 +973,12 @@ DEPTH 34 with RD_LAT 5 at N_MAX = 32.
 
 The write proof (``tmem_write``) takes the write staging alone, for every
 shape Bw and Br' from 1 to B_MAX. Blocks arrive with their beats back to
-back, and a gap or a start-of-block may cut a block at any beat. Every
-symbol is zero except the tracked one. The tracked symbol, at line L, beat b
+back, and a gap or a start-of-block may cut a block at any beat. An abort
+may name any sequence number in any cycle, and one that names the framed
+block ends it after the beat of that cycle. Once a block has ended by its
+last beat or by such an abort, beats without a start-of-block may follow.
+These stray beats carry a one in every lane, and no slot may carry them.
+Every other symbol is zero except the tracked one. The tracked symbol, at line L, beat b
 and lane j of its block, belongs to pair p = floor(L/2) and position
 x = 32b + j. It must be written in the write slot of pair-beat k = p*Bw + b
 (section 7.1), in bank (x + 2p) mod 32 and in the half of line L, and no
@@ -997,9 +1025,9 @@ with the Bitwuzla solver.
 ==============  ======  ======  =====  ===============  ========  ========
 Task            N_MAX   Mode    Depth  Engine           Wall      CPU
 ==============  ======  ======  =====  ===============  ========  ========
-tmem_write      32      prove   2      smtbmc bitwuzla  24 s      8 s
-tmem_write      128     prove   2      smtbmc bitwuzla  129 s     35 s
-tmem_write      256     prove   2      smtbmc bitwuzla  479 s     191 s
+tmem_write      32      prove   2      smtbmc bitwuzla  13 s      4 s
+tmem_write      128     prove   2      smtbmc bitwuzla  43 s      28 s
+tmem_write      256     prove   2      smtbmc bitwuzla  181 s     172 s
 tmem_read addr  32      prove   3      smtbmc bitwuzla  80 s      22 s
 tmem_read addr  128     prove   3      smtbmc bitwuzla  286 s     126 s
 tmem_read addr  256     prove   3      smtbmc bitwuzla  365 s     237 s
@@ -1012,11 +1040,13 @@ the reorder buffer, and its depth of 8 reaches past the longest stay of a
 beat in the buffer (RD_LAT + B_MAX cycles).
 
 All times, here and in section 5.5, were measured on a machine of 8 cores
-shared with other work at a load average of about 50, with one .sby at a
-time and its tasks in parallel as sby starts them. The wall times are
-therefore several times those of an idle machine. The CPU column is the
-process time that sby reports for the solvers. The three .sby files took
-16 minutes of wall time and 771 s of CPU in all.
+shared with other work, with each task in a folder of its own as
+``make formal`` runs it. The tmem_read tasks and those of section 5.5 ran
+at a load average of about 50, one .sby at a time and its tasks in
+parallel as sby starts them, so their wall times are several times those
+of an idle machine. The tmem_write tasks ran on two cores beside
+simulation jobs. The CPU column is the process time that sby reports for
+the solvers.
 
 7.5 Checker
 -----------
@@ -1545,8 +1575,10 @@ kept frame dropped whole        its buffer is freed (section 16.2)
 ==============================  ================================================
 
 An abort is signalled by the input formatter in the cycle of the gap or of
-the marker. E1 and T1 discard only the aborted block's lines and staging
-entries. Later stages never see the block because it has no descriptor.
+the marker. E1 drops only the aborted block's lines, and T1 ends the
+block's write framing after the beat that E1 delivers in the abort cycle
+(sections 5.4 and 7.3). Later stages never see the block because it has no
+descriptor.
 
 12 Reset
 ========
@@ -2207,9 +2239,10 @@ wr_valid            in   write beat valid
 wr_sob              in   first beat of a block
 wr_bw_m1            in   beats per write line minus 1, taken at wr_sob
 wr_rb_m1            in   beats per read line minus 1, taken at wr_sob
+wr_seq              in   sequence number of the block, taken at wr_sob
 wr_data             in   32 symbols
-abort_valid         in   abort cycle, read only by the write framing check
-wr_seq, abort_seq   in   not used (section 7.3), may be tied to zero
+abort_valid         in   abort of the block that abort_seq names
+abort_seq           in   sequence number of the aborted block (section 7.3)
 rd_start            in   start reading a block
 rd_w0               in   cycle of that block's first write beat
 rd_bw_m1, rd_rb_m1  in   shape of that block
