@@ -56,7 +56,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from pzmodel import channel, code, decoder, encoder, engine, grid, timing  # noqa: E402
-from pzmodel.config import (HI_RESET, P_MAX, PATTERN_FIELD, R_MAX,  # noqa: E402
+from pzmodel.config import (HI_RESET, L_FMT, P_MAX, PATTERN_FIELD, R_MAX,  # noqa: E402
                             BlockConfig, code_k)
 from pzmodel.config import HALF_ITERATIONS, ID_LINK, LINK, LINK_NB, LinkBuild, code_t  # noqa: E402
 from pzmodel import comb as comb_model  # noqa: E402
@@ -861,6 +861,67 @@ def case_abort(trace, spec, rng):
     cycle = trace.block(cycle + 5, small, spec["ebn0_db"])
     trace.expect_irq(cycle + 10, True)
     return cycle
+
+
+def case_abort_first_out(trace, spec, rng):
+    """A block aborted around its first E1 output beat, after a block cut in
+    mid-output, each pair followed by two good blocks.
+
+    E1's output beat q of a block leaves at t0 + L_FMT + L_COMB + L_ENG + q
+    and the abort reaches E1 L_COMB cycles after the formatter signals it, so
+    a block cut after n beats has written n - (L_FMT + L_ENG) + 1 beats into
+    T1. A block cut after exactly L_FMT + L_ENG beats meets E1's abort with
+    its first output beat.
+    """
+    cfg = reset_config(trace).with_(row_code=spec["row_code"], col_code=spec["col_code"])
+    first_out = L_FMT + trace.build.l_eng
+    if first_out != spec["first_out"]:
+        raise SystemExit(f"the model's L_FMT + L_ENG at N_MAX = {trace.build.n_max} is "
+                         f"{first_out}, the case is built for {spec['first_out']}")
+    ebn0 = spec["ebn0_db"]
+    cycle = opening(trace)
+    cycle = trace.writes_from(cycle, [(CODE, code_word(cfg)), (CTRL, COMMIT)]) + 20
+    trace.abort_plan = []
+
+    def first_beats(lines):
+        return first_out - 1 + lines * cfg.br
+
+    def group(start, beats, second_start, offset, mode):
+        stop = trace.block(start, cfg, ebn0, sent=beats)
+        if second_start < stop + (mode == "gap"):
+            raise SystemExit(f"second block at {second_start} meets the first at {stop}")
+        stop = trace.block(second_start, cfg, ebn0, sent=first_out + offset)
+        trace.abort_plan.append((start, beats))
+        trace.abort_plan.append((second_start, first_out + offset))
+        cycle = trace.block(stop + (mode == "gap"), cfg, ebn0)
+        return trace.block(cycle, cfg, ebn0)
+
+    # the reported sequence
+    report = spec["report"]
+    if (report["first_beats"] - first_out + 1) % 2 == 0:
+        raise SystemExit("the reported first block must leave an odd number of lines")
+    cycle = group(cycle, report["first_beats"], cycle + report["second_start"], 0, "gap")
+
+    # sweep of the second block's cut; under "sob" the first block is cut by
+    # the second block's start-of-block as well
+    for lines in spec["first_lines"]:
+        for mode in ("gap", "sob"):
+            for offset in spec["offsets"]:
+                beats = first_beats(lines)
+                second = cycle + report["second_start"] if mode == "gap" else cycle + beats
+                cycle = group(cycle, beats, second, offset, mode)
+    trace.expect_irq(cycle + 10, True)
+    return cycle
+
+
+def check_abort_first_out(trace, result):
+    aborts = {entry.block.start: len(entry.block.beats) for session in result.sessions
+              for entry in session.entries if not entry.block.complete}
+    planned = dict(trace.abort_plan)
+    if aborts != planned:
+        raise SystemExit(f"model aborts {sorted(aborts.items())}, plan {sorted(planned.items())}")
+    if result.counters[ABORTS] != len(planned):
+        raise SystemExit(f"model counts {result.counters[ABORTS]} aborts, plan {len(planned)}")
 
 
 def case_sob_storm(trace, spec, rng):
@@ -2286,10 +2347,12 @@ CASES = {"b2b": case_b2b, "backpressure": case_backpressure, "abort": case_abort
          "sob_storm": case_sob_storm, "commit_race": case_commit_race, "reset": case_reset,
          "mixed": case_mixed, "const_delay": case_const_delay, "enc_loop": case_enc_loop,
          "enc_dr14": case_enc_dr14, "reset_traffic": case_reset_traffic,
-         "saturation": case_saturation, "enc_gaps": case_enc_gaps}
+         "saturation": case_saturation, "enc_gaps": case_enc_gaps,
+         "abort_first_out": case_abort_first_out}
 CHECKS = {"backpressure": check_backpressure, "mixed": check_mixed,
           "const_delay": check_const_delay, "enc_loop": check_enc_loop,
-          "enc_dr14": check_enc_dr14, "reset_traffic": check_reset_traffic}
+          "enc_dr14": check_enc_dr14, "reset_traffic": check_reset_traffic,
+          "abort_first_out": check_abort_first_out}
 CASES["soft"] = case_soft
 CHECKS["soft"] = check_soft
 CASES["t2"] = case_t2
