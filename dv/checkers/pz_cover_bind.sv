@@ -42,7 +42,9 @@ bind pz_tp_dec pz_decode_cover u_decode_cover (
     .out_cand   (out_cand)
 );
 
-bind pz_in_fmt pz_input_cover u_input_cover (
+bind pz_in_fmt pz_input_cover #(
+    .N_MAX(N_MAX)
+) u_input_cover (
     .clk          (clk),
     .rst_n        (rst_n),
     .s_axis_tready(s_axis_tready),

@@ -4,7 +4,9 @@
 
 module pz_input_cover
   import pz_pkg::*;
-(
+#(
+    parameter int N_MAX = LINK_N_MAX
+) (
     input logic    clk,
     input logic    rst_n,
     input logic    s_axis_tready,
@@ -29,6 +31,22 @@ module pz_input_cover
   logic abort_then_good;
   logic abort_then_good_t2;
 
+  // E1 gives a block's first beat FIRST_OUT cycles after its start, in the
+  // cycle in which an abort signalled at that offset reaches it, so a block cut
+  // after n beats has written n - FIRST_OUT + 1 beats into T1. The odd flag
+  // holds when the last block to write into T1 was cut after an odd number of
+  // whole lines.
+  localparam int L_FMT = 2;
+  localparam int L_ENG = N_MAX / LANES + 28;
+  localparam int FIRST_OUT = L_FMT + L_ENG;
+
+  int unsigned now;
+  int unsigned open_start;
+  int          open_row_beats;
+  int          written;
+  logic        odd_written;
+  logic        abort_first_out;
+
   initial begin
     open               = 1'b0;
     open_t2            = 1'b0;
@@ -37,6 +55,11 @@ module pz_input_cover
     follower           = 1'b0;
     abort_then_good    = 1'b0;
     abort_then_good_t2 = 1'b0;
+    now                = 0;
+    open_start         = 0;
+    open_row_beats     = 1;
+    odd_written        = 1'b0;
+    abort_first_out    = 1'b0;
   end
 
   // The t = 2 variant asks that the aborted block has a t = 2 code on
@@ -44,11 +67,25 @@ module pz_input_cover
   always @(posedge clk) begin
     abort_then_good    = 1'b0;
     abort_then_good_t2 = 1'b0;
+    abort_first_out    = 1'b0;
     if (!rst_n) begin
       open        = 1'b0;
       after_abort = 1'b0;
       follower    = 1'b0;
+      odd_written = 1'b0;
     end else begin
+      now = now + 1;
+
+      // lines of the closing block in T1
+      if (open && blk_abort) begin
+        written = int'(now - open_start) - FIRST_OUT + 1;
+        abort_first_out = written == 1 && odd_written;
+        if (written > 0) begin
+          odd_written = written % open_row_beats == 0 && (written / open_row_beats) % 2 == 1;
+        end
+      end
+      if (open && blk_done) odd_written = 1'b0;
+
       if (follower && blk_done) begin
         abort_then_good    = 1'b1;
         abort_then_good_t2 = aborted_t2;
@@ -67,8 +104,11 @@ module pz_input_cover
         after_abort = 1'b0;
       end
       if (blk_start) begin
-        open    = 1'b1;
-        open_t2 = cfg_blk.row.t_m1 || cfg_blk.col.t_m1;
+        open           = 1'b1;
+        open_t2        = cfg_blk.row.t_m1 || cfg_blk.col.t_m1;
+        open_start     = now;
+        open_row_beats = (code_n(cfg_blk.row.code) - int'(cfg_blk.row.short_len) + LANES - 1)
+            / LANES;
       end
     end
   end
@@ -94,5 +134,8 @@ module pz_input_cover
 
   c_reset_in_block :
   cover property (@(posedge clk) !rst_n && open);
+
+  c_abort_first_out :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_first_out);
 
 endmodule
