@@ -123,6 +123,9 @@ pz_input_cover.c_abort_then_good        link      link_abort            the bloc
 pz_input_cover.c_abort_then_good        terminal  term_abort            as above
 pz_input_cover.c_reset_in_block         link      link64_reset          reset is asserted while a block is open at the input
 pz_input_cover.c_reset_in_block         terminal  term_reset            as above
+pz_input_cover.c_abort_first_out        link      link_abort_first_out  a block is aborted in the cycle of its first E1 output
+                                                                        beat, and the last block to write into T1 before it was
+                                                                        aborted after an odd number of whole lines
 pz_config_cover.cg_block.x_codes        link      link_mixed            every row and column code pair, 3 by 3
 pz_config_cover.cg_block.x_codes        terminal  term_b2b_i1           code pairs (0,0), (1,1), (2,2), (3,0) and (3,3)
 pz_config_cover.cg_block.x_codes        terminal  term_b2b_i2           code pair (1,2)
@@ -614,6 +617,40 @@ no cycle out of reset. The testbench prints the checker's cycle count, so
 the cases at I = 2 and I = 8 with terminated blocks (term64_et_b2b_i2,
 term64_et_b2b_i8 and term_et_b2b_t2048) show it running over their bypass
 passes.
+
+2.6 Aborts at the engine output
+-------------------------------
+
+An abort reaches E1 L_COMB cycles after the formatter signals it, and E1
+gives a block's first output beat L_FMT + L_COMB + L_ENG cycles after the
+block's start (Penzance-TPC specification, sections 6.2 and 16.5). A block
+cut after n beats has therefore written n - L_FMT - L_ENG + 1 beats into T1,
+and a block cut after exactly L_FMT + L_ENG beats is aborted in the cycle in
+which its first beat leaves E1. At N_MAX = 128 that is 34 beats.
+
+The test link_abort_first_out runs on the link top at N_MAX = 128 with
+(32,26) rows over (64,57) columns (CODE = 0x00010000, T = 64, one beat per
+row) and every other register at its reset value. Its groups are listed
+below. Each group is followed by two whole blocks, and the first block of
+each group starts in the cycle after the last beat of the group before.
+
+================================  ==============================  =================================
+Group                             First block                     Second block
+================================  ==============================  =================================
+reported sequence                 cut by a gap after 62 beats     starts 99 cycles after the first,
+                                  (29 rows in T1)                 cut by a gap after 34 beats
+sweep by gap, 14 groups           cut by a gap after 62 or 63     starts 99 cycles after the first,
+                                  beats (29 or 30 rows in T1)     cut by a gap after 31 to 37 beats
+sweep by start-of-block,          cut by the second block's       cut after 31 to 37 beats by the
+14 groups                         start after 62 or 63 beats      start of the next block
+================================  ==============================  =================================
+
+Every frame is checked in its cycle with its status word and soft fields,
+and BLOCKS, ABORTS, ABORT_TAG and IRQ_STATUS are read against the model at
+the end. The generator stops unless the model aborts exactly the planned
+blocks after the planned beat counts, and unless the model's L_FMT + L_ENG
+at N_MAX = 128 is 34. ``pz_input_cover.c_abort_first_out`` shows the
+reported condition reached in the design.
 
 3 Line and branch coverage
 ==========================
