@@ -637,12 +637,12 @@ each group starts in the cycle after the last beat of the group before.
 ================================  ==============================  =================================
 Group                             First block                     Second block
 ================================  ==============================  =================================
-reported sequence                 cut by a gap after 62 beats     starts 99 cycles after the first,
+opening group                     cut by a gap after 62 beats     starts 99 cycles after the first,
                                   (29 rows in T1)                 cut by a gap after 34 beats
-sweep by gap, 14 groups           cut by a gap after 62 or 63     starts 99 cycles after the first,
-                                  beats (29 or 30 rows in T1)     cut by a gap after 31 to 37 beats
-sweep by start-of-block,          cut by the second block's       cut after 31 to 37 beats by the
-14 groups                         start after 62 or 63 beats      start of the next block
+sweep by gap, 10 groups           cut by a gap after 62 or 63     starts 99 cycles after the first,
+                                  beats (29 or 30 rows in T1)     cut by a gap after 32 to 36 beats
+sweep by start-of-block,          cut by the second block's       cut after 32 to 36 beats by the
+10 groups                         start after 62 or 63 beats      start of the next block
 ================================  ==============================  =================================
 
 Every frame is checked in its cycle with its status word and soft fields,
@@ -650,7 +650,7 @@ and BLOCKS, ABORTS, ABORT_TAG and IRQ_STATUS are read against the model at
 the end. The generator stops unless the model aborts exactly the planned
 blocks after the planned beat counts, and unless the model's L_FMT + L_ENG
 at N_MAX = 128 is 34. ``pz_input_cover.c_abort_first_out`` shows the
-reported condition reached in the design.
+condition of the opening group reached in the design.
 
 3 Line and branch coverage
 ==========================

@@ -896,11 +896,11 @@ def case_abort_first_out(trace, spec, rng):
         cycle = trace.block(stop + (mode == "gap"), cfg, ebn0)
         return trace.block(cycle, cfg, ebn0)
 
-    # the reported sequence
-    report = spec["report"]
-    if (report["first_beats"] - first_out + 1) % 2 == 0:
-        raise SystemExit("the reported first block must leave an odd number of lines")
-    cycle = group(cycle, report["first_beats"], cycle + report["second_start"], 0, "gap")
+    # opening group, second block cut at its first E1 output beat
+    lead = spec["opening"]
+    if (lead["first_beats"] - first_out + 1) % 2 == 0:
+        raise SystemExit("the opening group's first block must leave an odd number of lines")
+    cycle = group(cycle, lead["first_beats"], cycle + lead["second_start"], 0, "gap")
 
     # sweep of the second block's cut; under "sob" the first block is cut by
     # the second block's start-of-block as well
@@ -908,7 +908,7 @@ def case_abort_first_out(trace, spec, rng):
         for mode in ("gap", "sob"):
             for offset in spec["offsets"]:
                 beats = first_beats(lines)
-                second = cycle + report["second_start"] if mode == "gap" else cycle + beats
+                second = cycle + lead["second_start"] if mode == "gap" else cycle + beats
                 cycle = group(cycle, beats, second, offset, mode)
     trace.expect_irq(cycle + 10, True)
     return cycle
