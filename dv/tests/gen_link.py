@@ -902,8 +902,8 @@ def case_abort_first_out(trace, spec, rng):
         raise SystemExit("the opening group's first block must leave an odd number of lines")
     cycle = group(cycle, lead["first_beats"], cycle + lead["second_start"], 0, "gap")
 
-    # sweep of the second block's cut; under "sob" the first block is cut by
-    # the second block's start-of-block as well
+    # Sweep of the second block's cut. Under "sob" the second block's
+    # start-of-block also cuts the first.
     for lines in spec["first_lines"]:
         for mode in ("gap", "sob"):
             for offset in spec["offsets"]:
