@@ -40,6 +40,10 @@ module pz_input_cover
   localparam int L_ENG = N_MAX / LANES + 28;
   localparam int FIRST_OUT = L_FMT + L_ENG;
 
+  function automatic int row_beats(code_cfg_t row);
+    return (code_n(row.code) - int'(row.short_len) + LANES - 1) / LANES;
+  endfunction
+
   int unsigned now;
   int unsigned open_start;
   int          open_row_beats;
@@ -107,8 +111,7 @@ module pz_input_cover
         open           = 1'b1;
         open_t2        = cfg_blk.row.t_m1 || cfg_blk.col.t_m1;
         open_start     = now;
-        open_row_beats = (code_n(cfg_blk.row.code) - int'(cfg_blk.row.short_len) + LANES - 1)
-            / LANES;
+        open_row_beats = row_beats(cfg_blk.row);
       end
     end
   end
