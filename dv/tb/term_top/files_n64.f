@@ -21,5 +21,6 @@ dv/checkers/pz_comb_chk.sv
 dv/checkers/pz_comb_chk_bind.sv
 dv/checkers/pz_term_ran_chk.sv
 dv/checkers/pz_et_cover.sv
+dv/checkers/pz_term_cover.sv
 dv/tb/term_top/tb_term_top.sv
 dv/tb/term_top/tb_term_top_n64.sv

@@ -118,10 +118,12 @@ module tb_term_top
   // Case files
   // ===========================================================================
 
+  // APB_READ_EITHER accepts the value in the wdata field as well as rdata
   typedef enum int {
-    APB_NONE  = 0,
-    APB_WRITE = 1,
-    APB_READ  = 2
+    APB_NONE        = 0,
+    APB_WRITE       = 1,
+    APB_READ        = 2,
+    APB_READ_EITHER = 3
   } apb_op_t;
 
   typedef enum int {
@@ -278,6 +280,8 @@ module tb_term_top
   logic                  cover_bypass;
   logic [           1:0] cover_refused;
   logic                  cover_irq;
+  logic                  cover_abort;
+  logic                  cover_applied;
 
   task automatic fail(string text);
     errors++;
@@ -380,6 +384,11 @@ module tb_term_top
       fail($sformatf("APB read of %h gave %h, expected %h under mask %h", access.addr, prdata,
                      access.rdata, access.mask));
     end
+    if (access.op == APB_READ_EITHER && (prdata & access.mask) !== access.rdata
+        && (prdata & access.mask) !== access.wdata) begin
+      fail($sformatf("APB read of %h gave %h, expected %h or %h under mask %h", access.addr,
+                     prdata, access.rdata, access.wdata, access.mask));
+    end
     apb_checks++;
     checks++;
   endtask
@@ -391,6 +400,8 @@ module tb_term_top
     cover_bypass    = running && current.marks[0];
     cover_refused   = running && rst_n ? current.marks[2:1] : 2'b00;
     cover_irq       = irq === 1'b1;
+    cover_abort     = running && rst_n && current.marks[3];
+    cover_applied   = running && rst_n && current.marks[4];
     if (running && cycle >= 0) begin
       if (s_axis_tready !== current.s_ready) begin
         fail($sformatf("s_axis_tready %b, expected %b (tvalid %b, start %b)", s_axis_tready,
@@ -434,7 +445,7 @@ module tb_term_top
       penable <= 1'b0;
       pwrite  <= rec.op == APB_WRITE;
       paddr   <= rec.addr;
-      pwdata  <= rec.wdata;
+      pwdata  <= rec.op == APB_WRITE ? rec.wdata : '0;
       pstrb   <= 4'hF;
       pprot   <= 3'b000;
     end else begin
@@ -509,6 +520,8 @@ module tb_term_top
     cover_bypass  = 1'b0;
     cover_refused = '0;
     cover_irq     = 1'b0;
+    cover_abort   = 1'b0;
+    cover_applied = 1'b0;
     repeat (3) @(posedge clk);
 
     cycle   = -1;
@@ -547,6 +560,7 @@ module tb_term_top
     errors += g_ran.missing();
     $display("MEASURED pz_lat_pass_chk ran %0d cycles", g_ran.pass_cycles());
     if (u_et_cover.checked_cycles == 0) fail("pz_et_cover checked no cycle out of reset");
+    if (u_term_cover.checked_cycles == 0) fail("pz_term_cover checked no cycle out of reset");
 `endif
     if (transfers == 0 || apb_checks == 0) $fatal(1, "tb_term_top: the case checked nothing");
     if (errors != 0) $fatal(1, "tb_term_top: %0d errors", errors);
@@ -589,6 +603,24 @@ module tb_term_top
       .in_bypass     (cover_bypass),
       .refused_commit(cover_refused),
       .irq           (cover_irq)
+  );
+
+  pz_term_cover #(
+      .APB_ADDR_W(APB_ADDR_W)
+  ) u_term_cover (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_valid        (s_axis_tvalid),
+      .s_ready        (s_axis_tready),
+      .s_start        (s_axis_tuser[0]),
+      .psel           (psel),
+      .penable        (penable),
+      .paddr          (paddr),
+      .transfer       (cover_beat),
+      .first          (cover_first),
+      .info           (cover_info),
+      .first_out_abort(cover_abort),
+      .delay_left     (cover_applied)
   );
 `endif
 
