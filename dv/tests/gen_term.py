@@ -11,11 +11,15 @@
 
 The first eleven fields are those of the link top's case files, except that
 ``apb_op`` carries in its bits above bit 3 the wait states that the access
-must take. ``s_ready`` is the expected ``s_axis_tready`` of the cycle. ``window`` is 0 or the
+must take, and that ``apb_op`` 3 is a read that may return either ``rdata``
+or the value in ``wdata``. ``s_ready`` is the expected ``s_axis_tready`` of the cycle. ``window`` is 0 or the
 measuring window that a start-of-block accepted in the cycle belongs to.
 ``marks`` holds what the model knows of the cycle for the cover points: bit 0
 a block in a bypass pass, bits 1 and 2 the setup of a COMMIT refused for
-ET_MIN = 0 and for ET_MIN above 8.
+ET_MIN = 0 and for ET_MIN above 8, bit 3 the abort of a block at its first
+engine output beat after a block aborted with an odd count of pass-0 output
+beats, and bit 4 a start-of-block that applies a commit leaving constant
+delay.
 
 ``<case>.exp`` holds one line per expected m_axis transfer:
 
@@ -70,6 +74,7 @@ COMB_HELD, COMB_RELEASE, COMB_MISSES, NOT_KEPT = 0x0C0, 0x0C4, 0x0C8, 0x0CC
 ET_BLOCKS, ET_BYPASSES = terminal.ET_BLOCKS, terminal.ET_BYPASSES
 
 COMMIT = 1
+APB_READ_EITHER = 3
 IRQ_ABORT, IRQ_OVERRUN, IRQ_CFG_ERROR, IRQ_DISCARD, IRQ_FAIL, IRQ_APPLIED = (
     1, 2, 4, 8, 16, 32)
 IRQ_COMB_MISS, IRQ_NOT_KEPT = 512, 1024
@@ -81,6 +86,10 @@ OPEN_RESET = 5
 # A COMMIT completes no earlier than this many cycles after the last write
 # that changed a field of the natural latency or the total.
 COMMIT_SETTLE = 8
+
+# LATENCY and ACTIVE_TOTAL may show the value before a commit for this many
+# cycles after the start that applies it.
+TOTAL_SETTLE = 5
 RESET_TOTAL = terminal.RESET_TOTAL
 CHECKED = {CODE: 0xFF07FF07, DECODE: 0x10F00, TOTAL: 0xFFFFF}
 
@@ -280,6 +289,13 @@ class Bench:
         self.apb_end = cycle + 1
         return cycle + 2
 
+    def apb_read_either(self, addr, value, other, mask=0xFFFFFFFF, cycle=None):
+        """A read that may return ``value`` or ``other``."""
+        cycle = self.place(self.cycle if cycle is None else cycle)
+        self.apb[cycle] = [APB_READ_EITHER, addr, other & mask, value & mask, mask]
+        self.apb_end = cycle + 1
+        return cycle + 2
+
     def comb_read(self, addr, cycle=None):
         """A read of COMB_HELD, COMB_MISSES or NOT_KEPT whose value the model gives."""
         cycle = self.place(self.cycle if cycle is None else cycle)
@@ -350,7 +366,11 @@ def solve(bench):
     result.sessions = []
     result.bypass = []
     decoded = {}
+    result.first_out = set()
     for blocks, first, end in segments_of(bench):
+        first_out = first_out_aborts(blocks)
+        result.first_out.update(first_out)
+        followers = {start for start in first_out.values() if start is not None}
         grids = [bench.grids[block.tag] if block.complete else None for block in blocks]
         releases = [(cycle, value & ((1 << TERM_NB) - 1))
                     for cycle, (addr, value) in bench.writes.items()
@@ -374,7 +394,8 @@ def solve(bench):
             frame = output.frames[index]
             word = decoded[frame.block.start].beats[beat]
             user = word.user | int(truncated) << decoder.TRUNCATED_BIT
-            info = beat_info(frame.block, decoded[frame.block.start], frame.block.start in paired)
+            info = beat_info(frame.block, decoded[frame.block.start], frame.block.start in paired,
+                             frame.block.start in followers)
             result.transfers.append((cycle, word.data, int(last), user, info))
         if first is not None:
             result.comb_values.update(comb_reads(bench, session, first, end))
@@ -427,13 +448,14 @@ def et_counts(bench, blocks, decoded):
     return counts
 
 
-def beat_info(block, decoded, paired):
-    """Model facts of a frame's block, as ``pz_et_cover`` takes them.
+def beat_info(block, decoded, paired, after_first_out=False):
+    """Model facts of a frame's block, as ``pz_et_cover`` and ``pz_term_cover``
+    take them.
 
     Bits 3:0 I, 7:4 the first iteration whose stopping check passed (0 for
     none), 8 et_enable, 15:12 ET_MIN, 16 a t = 2 code, 17 both codes at
     maximum shortening, 18 back to back with a block of the other kind,
-    31:24 T/32.
+    19 the first block after an abort of bit 3 of the marks, 31:24 T/32.
     """
     cfg = block.cfg
     first = decoded.checks[0] if decoded.checks else 0
@@ -441,7 +463,34 @@ def beat_info(block, decoded, paired):
     max_short = cfg.s1 == cfg.k1 - 1 and cfg.s2 == cfg.k2 - 1
     return (cfg.iterations | first << 4 | int(cfg.et_enable) << 8 | cfg.et_min << 12
             | int(t2) << 16 | int(max_short) << 17 | int(paired) << 18
-            | (cfg.block_time // LANES) << 24)
+            | int(after_first_out) << 19 | (cfg.block_time // LANES) << 24)
+
+
+def first_out_beats(cfg):
+    """Beats after which an abort reaches the engine with the block's first
+    output beat, L_FMT + L_ENG."""
+    return terminal.TERM_L_FMT + cfg.build.l_eng
+
+
+def written_beats(block):
+    """Pass-0 output beats of an aborted block, counting the one in the engine's
+    output register when the abort arrives."""
+    return max(0, len(block.beats) - first_out_beats(block.cfg) + 1)
+
+
+def first_out_aborts(blocks):
+    """Aborts at a block's first engine output beat that follow a block aborted
+    with an odd count of written beats, as {abort cycle: next start or None}."""
+    found = {}
+    for index in range(1, len(blocks)):
+        previous, block = blocks[index - 1], blocks[index]
+        if not (previous.aborted and block.aborted):
+            continue
+        if len(block.beats) != first_out_beats(block.cfg) or written_beats(previous) % 2 != 1:
+            continue
+        following = blocks[index + 1].start if index + 1 < len(blocks) else None
+        found[block.end] = following
+    return found
 
 
 def back_to_back(blocks, decoded):
@@ -648,6 +697,122 @@ def case_abort(bench, spec, rng):
     bench.bare()
     bench.offer(cfg, spec["ebn0_db"])
     bench.drain_queue()
+    return bench.cycle
+
+
+def spec_config(entry, n_max):
+    """A configuration with every field but the codes and I at its reset value."""
+    return TermConfig(row_code=entry["codes"][0], col_code=entry["codes"][1],
+                      iterations=entry["iterations"], n_max=n_max)
+
+
+def abort_pair(bench, cfg, ebn0_db, first_sent, second_after, second_sent, by):
+    """Block X aborted by a gap after ``first_sent`` beats, block Y started
+    ``second_after`` cycles after X and aborted after ``second_sent`` beats by a
+    gap or a start-of-block, then blocks Z and W whole.
+
+    The decoder is idle before X, so that no other block writes the transpose
+    memory between the two aborts.
+    """
+    bench.wait_idle()
+    first = bench.offer(cfg, ebn0_db, sent=first_sent)
+    bench.drain_queue()
+    bench.run_to(first.start + second_after)
+    second = bench.offer(cfg, ebn0_db, sent=second_sent, gap=by == "gap")
+    third = bench.offer(cfg, ebn0_db)
+    fourth = bench.offer(cfg, ebn0_db)
+    bench.drain_queue()
+    planned = [first.start + second_after, second.start + second_sent + 1,
+               third.start + cfg.block_time]
+    for block, start in zip((second, third, fourth), planned):
+        if block.start != start:
+            raise SystemExit(f"block at {block.start} of the abort pair at {first.start} "
+                             f"was planned at {start}")
+    bench.plan.append((first, second, third))
+
+
+def case_abort_first_out(bench, spec, rng):
+    """An abort that reaches the engine with the block's first output beat,
+    after a block aborted past its first writes, swept over both counts."""
+    opening(bench)
+    cfg = spec_config(spec["config"], bench.n_max)
+    if first_out_beats(cfg) != spec["first_out_beats"]:
+        raise SystemExit(f"the model gives L_FMT + L_ENG = {first_out_beats(cfg)}, the case "
+                         f"{spec['first_out_beats']}")
+    bench.run_to(bench.commit(cfg))
+    bench.open_window(cfg, measure=False)
+    ebn0 = spec["ebn0_db"]
+    report = spec["report"]
+    abort_pair(bench, cfg, ebn0, report["first_sent"], report["second_after"],
+               report["second_sent"], report["by"])
+    for first_sent in spec["first_sent"]:
+        for offset in spec["second_offsets"]:
+            for by in ("gap", "start"):
+                abort_pair(bench, cfg, ebn0, first_sent, report["second_after"],
+                           spec["first_out_beats"] + offset, by)
+    bench.close_window()
+    bench.report.append((cfg, 4 * len(bench.plan)))
+    return bench.cycle
+
+
+def check_abort_first_out(bench, result):
+    """Each pair's aborts are the planned ones, and the reported sequence and
+    the sweep reach the condition for both counts of written beats."""
+    aborted = {block.start for block in bench.term.blocks if block.aborted}
+    complete = {block.start for block in bench.term.complete}
+    written = set()
+    for first, second, third in bench.plan:
+        if first.start not in aborted or second.start not in aborted:
+            raise SystemExit(f"the abort pair at {first.start} does not abort both blocks")
+        if third.start not in complete:
+            raise SystemExit(f"block at {third.start} after the pair does not complete")
+        if len(second.beats) == first_out_beats(second.cfg):
+            written.add(written_beats(first) % 2)
+    if written != {0, 1}:
+        raise SystemExit("the sweep does not abort the first block with both an odd and an "
+                         "even count of written beats")
+    if len(result.first_out) < 2:
+        raise SystemExit("the case reaches the abort at the first output beat fewer than twice")
+    check_frames(bench, result)
+
+
+def case_total_read(bench, spec, rng):
+    """ACTIVE_TOTAL read just after a start that applies a commit leaving
+    constant delay, and later.
+
+    A read set up within 5 cycles of that start may return the total before the
+    commit or the value in force after it, and a later one only the latter
+    (Penzance-TPC interface, sections 4.1 and 4.7).
+    """
+    opening(bench)
+    held = spec_config(spec["before"], bench.n_max).with_(const_delay=True,
+                                                         total=spec["before"]["total"])
+    natural = spec_config(spec["after"], bench.n_max)
+    if not held.total_in_range:
+        raise SystemExit("the total before the commit is out of range")
+    ebn0 = spec["ebn0_db"]
+    for offsets in spec["reads"]:
+        bench.run_to(bench.commit(held))
+        bench.offer(held, ebn0)
+        end = bench.commit(natural, total=False)
+        bench.run_to(end)
+        before = bench.term.registers.config()
+        block = bench.offer(natural, ebn0)
+        after = block.cfg
+        if before.latency == after.latency or not before.const_delay or after.const_delay:
+            raise SystemExit(f"the start at {block.start} does not leave constant delay")
+        bench.marks[block.start] = bench.marks.get(block.start, 0) | 16
+        for offset in offsets:
+            cycle = block.start + offset
+            if offset <= TOTAL_SETTLE:
+                bench.apb_read_either(ACTIVE_TOTAL, after.latency, before.latency, 0xFFFFF,
+                                      cycle)
+            else:
+                bench.apb_read(ACTIVE_TOTAL, after.latency, 0xFFFFF, cycle)
+            bench.plan.append((block.start, offset))
+        bench.drain_queue()
+        bench.report.append((held, 1))
+        bench.report.append((natural, 1))
     return bench.cycle
 
 
@@ -1178,7 +1343,8 @@ CASES = {"b2b": case_b2b, "parity": case_parity, "changes": case_changes, "const
          "reset": case_reset, "commit_race": case_commit_race, "drain_cut": case_drain_cut,
          "comb_rules": case_comb_rules, "comb_exhaust": case_comb_exhaust,
          "comb_refused": case_comb_refused, "comb_abort": case_comb_abort,
-         "comb_reset": case_comb_reset, "t2_codes": case_t2_codes, "t2_errors": case_t2_errors}
+         "comb_reset": case_comb_reset, "t2_codes": case_t2_codes, "t2_errors": case_t2_errors,
+         "abort_first_out": case_abort_first_out, "total_read": case_total_read}
 
 
 # -----------------------------------------------------------------------------
@@ -1516,6 +1682,9 @@ def check_case(kind, bench, result, spec=None):
             if not frame.cut and frame.first != frame.block.start + frame.block.cfg.latency:
                 raise SystemExit(f"block at {frame.block.start} leaves at {frame.first}")
         return
+    if kind == "abort_first_out":
+        check_abort_first_out(bench, result)
+        return
     if kind == "drain_cut":
         check_drain_cut(bench, result)
     elif kind == "t2_errors":
@@ -1570,12 +1739,14 @@ def write(bench, result, folder, name):
                 user = int(rng.integers(0, 1 << 63)) << 7 | int(rng.integers(0, 1 << 7))
                 data = int(rng.integers(0, 1 << 62)) << 98 | int(rng.integers(0, 1 << 62))
             op, addr, wdata, rdata, mask = bench.apb.get(cycle, (0, 0, 0, 0, 0))
+            marks = (int(cycle in bypass) | bench.marks.get(cycle, 0)
+                     | int(cycle in result.first_out) << 3)
             fields = [f"{bench.rst.get(cycle, 1):x}", f"{valid:x}", f"{user:018x}",
                       f"{data:040x}", f"{bench.sink.get(cycle, 1):x}", f"{op:x}",
                       f"{addr:03x}", f"{wdata:08x}", f"{rdata:08x}", f"{mask:08x}",
                       f"{bench.irq.get(cycle, 0):x}", f"{term.ready_trace[cycle]:x}",
                       f"{bench.window_of.get(cycle, 0):x}",
-                      f"{int(cycle in bypass) | bench.marks.get(cycle, 0):x}"]
+                      f"{marks:x}"]
             out.write(" ".join(fields) + "\n")
     with open(folder / f"{name}.exp", "w") as out:
         for cycle, data, last, user, info in result.transfers:
