@@ -62,7 +62,8 @@ Checker                Bound to              Observes
 
 ``pz_soft_port_cover`` is placed in the link top testbench instead of being
 bound, and observes ``m_axis`` with its soft sideband. ``pz_et_cover`` is
-placed in the terminal top testbench in the same way (section 2.5). The FILLING state of a
+placed in the terminal top testbench in the same way (section 2.5), and so is
+``pz_term_cover`` (section 2.6). The FILLING state of a
 buffer is not a port of ``pz_comb``, so ``pz_comb_cover`` rebuilds it from the
 take, the final check and the frame report of each buffer.
 
@@ -614,6 +615,73 @@ no cycle out of reset. The testbench prints the checker's cycle count, so
 the cases at I = 2 and I = 8 with terminated blocks (term64_et_b2b_i2,
 term64_et_b2b_i8 and term_et_b2b_t2048) show it running over their bypass
 passes.
+
+2.6 Terminal aborts and total reads
+-----------------------------------
+
+Two cases on the terminal top at N_MAX = 256 test an abort that reaches the
+engine together with the block's first output beat, and the ACTIVE_TOTAL read
+just after a start that applies a commit.
+
+A block aborted after exactly L_FMT + L_ENG beats, 38 at this size
+(Penzance-TPC specification, sections 1 and 13.3), is aborted at the engine
+in the cycle in which its first output beat sits in the engine's output
+register, and that beat is delivered (specification, section 5.4). The
+generator takes L_FMT and L_ENG from the model and stops if their sum is not
+the 38 of the case file. A block aborted after a beats has written
+a - 37 pass-0 output beats, or none below 38. In term_abort_first_out each
+beat of pass 0 is a whole row, because the row code is (32,26).
+
+ACTIVE_TOTAL is the total in force, or LATENCY when constant delay is off,
+and a read set up within 5 cycles of a start that applies a commit may
+return the value before the commit (Penzance-TPC interface, sections 4.1
+and 4.7). Each read of term_active_total set up in the start cycle S up to
+S+5 therefore accepts either 3,604 or 2,796, and every later read accepts
+2,796 alone. The testbench has a read with two accepted values for this,
+and a read of 2,604 fails it.
+
+The cases are listed below. Each frame, its cycle, status word and tag,
+``s_axis_tready`` in every cycle and every register read, the counters and
+the last aborted tag at the end included, are compared with the model.
+
+======================  ============================================================
+Test                    Stimulus
+======================  ============================================================
+term_abort_first_out    (32,26) rows over (64,57) columns at I = 1 (T = 64, K = 2),
+                        every other field at its reset value. Rounds of four blocks
+                        from an idle decoder: X aborted by a gap, Y started 52
+                        cycles after X and aborted by a gap or by a start-of-block,
+                        then Z and W whole. The first round has X cut after 44
+                        beats and Y after 38 by a start-of-block, which is accepted
+                        in the next cycle as Z. Then X cut after 44 and after 45
+                        beats (7 and 8 written beats) meets Y cut after 36 to 40
+                        beats by either kind of abort, 21 rounds in all
+term_active_total       (32,26)^2 at I = 1 in constant-delay mode with TOTAL 3,604,
+                        then a COMMIT of (32,21) rows over (32,26) columns at I = 2
+                        with constant delay off (L_TERM 2,796), applied at the
+                        start S of the next block after the drain. ACTIVE_TOTAL is
+                        read with its setup at S+1, S+3, S+5, S+7 and S+60, and in
+                        a second round at S+2, S+4 and S+6
+======================  ============================================================
+
+``pz_term_cover`` takes from the model the cycles of these aborts, the cycles
+of starts that apply a commit leaving constant delay and the frames of the
+blocks that follow the aborts. It observes the ``s_axis`` handshake, the APB
+request and the transfers of ``m_axis``. Its cover points are listed below.
+
+======================================  ========  ====================  ========================================================
+Cover point                             Build     Test                  Reached when
+======================================  ========  ====================  ========================================================
+pz_term_cover.c_abort_first_out_gap     terminal  term_abort_first_out  a gap aborts a block after L_FMT + L_ENG beats, and the
+                                                                        block before it was aborted with an odd count of
+                                                                        written beats
+pz_term_cover.c_abort_first_out_start   terminal  term_abort_first_out  as above, by a start-of-block with ``s_axis_tready`` low
+pz_term_cover.c_frame_after_first_out   terminal  term_abort_first_out  the frame of the first block started after such an
+                                                                        abort begins
+pz_term_cover.c_total_read_next         terminal  term_active_total     ACTIVE_TOTAL is read with its setup in the cycle after a
+                                                                        start that applies a commit leaving constant delay
+pz_term_cover.c_total_read_settle       terminal  term_active_total     as above, with the setup five cycles after the start
+======================================  ========  ====================  ========================================================
 
 3 Line and branch coverage
 ==========================
