@@ -481,7 +481,7 @@ start-of-block that combines with b, and a change of b's    the start sees b's s
 state (release, kept frame start, combining end) in one
 cycle
 COMB_HELD read in the cycle of a change of a buffer         read returns the state in the APB setup cycle
-LATENCY or ACTIVE_TOTAL read within 5 cycles of a           terminal build: may return the value before the
+LATENCY or ACTIVE_TOTAL read within 5 cycles of a           terminal build: returns the value before the
 start that applies a commit                                 commit
 ==========================================================  ======================================================
 
