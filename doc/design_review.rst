@@ -331,3 +331,60 @@ cover its fix in the built design (specification, section 18).
        decoded lines, with a_bypass_no_select_line,
        a_bypass_no_decoder_line, a_bypass_no_rel_line and the held-input
        assertions); the selector proof, unchanged; make toggles
+
+5 Faults found in the released design
+=====================================
+
+The faults below were found in the released design by working cases
+through it at the ports, and were fixed in the design and its constraints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR25
+     - Link build, (32,26) rows by (64,57) columns. Block X is cut by a gap
+       after 62 beats, so it has written an odd count of lines into T1.
+       Block Y is cut after L_FMT + L_ENG = 34 beats, so its abort reaches
+       E1 in the cycle of its first output beat. E1 delivers that beat, but
+       the sequencer dropped Y's transpose start-of-block, and T1 took the
+       beat as X's next line. Its pair entry missed its write slot and
+       stayed at the head of the pair queue, and the next two blocks were
+       decoded from wrong R and W. The terminal build failed the same way.
+     - serious
+     - Both sequencers raise the transpose start-of-block of every block
+       whose first output beat the engine delivers. The write staging keeps
+       the sequence number of the block it writes, ends that block's framing
+       after the beat of its abort cycle, and drops any beat that follows no
+       start-of-block (specification, sections 5.4, 7.3 and 13.5).
+     - link_abort_first_out and term_abort_first_out (the case, then the
+       second block cut 2 beats either side of its first output beat after
+       odd and even counts, by a gap and by a start-of-block); iter_seq,
+       term_seq and tmem; proof tmem_write (stray beats never written)
+   * - DR26
+     - Terminal build. A start that leaves constant delay moves the active
+       copy at once, while LATENCY follows five cycles later, so ACTIVE_TOTAL
+       read 2,604, the old LATENCY, in those five cycles, a value never in
+       force.
+     - minor
+     - The constant-delay flag and total that select ACTIVE_TOTAL are
+       delayed to switch with LATENCY, so a read within five cycles of the
+       start returns the total before the commit (interface, section 4.7).
+     - term_active_total; regs_term and regs_term64 (leaving, entering and
+       changing constant delay, reads at S+1 to S+8)
+   * - DR27
+     - Every output carried a minimum delay of +50 ps, which any output
+       meets, while every input assumed that its driver held it for 100 ps
+       after the edge. The hold budget at every unit edge was assumed and
+       never checked.
+     - serious
+     - Every output carries a minimum delay of -100 ps, so layout holds each
+       output for the 100 ps that every input assumes (interface, section
+       1.1).
+     - make pnr (every unit meets hold at both corners under the new
+       budget)
