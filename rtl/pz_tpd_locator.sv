@@ -98,7 +98,10 @@ module pz_tpd_locator
       .inv_cube(inv_cube)
   );
 
-  code_t                  st1_code;
+  // Every locator of the pattern decoder registers the same code. Synthesis
+  // would join these registers into one, which then drives the field tables
+  // of all 16 locators and misses the clock on its fan-out.
+  (* keep *)code_t                  st1_code;
   logic                   st1_t_m1;
   logic     [SHORT_W-1:0] st1_short;
   element_t               st1_syn1;
