@@ -1738,6 +1738,9 @@ module tb_regs #(
       rst_n = 1'b1;
       last_change = cycle - 1;
 
+      // ACTIVE_TOTAL back to back while its terminal delay line drains
+      repeat (4) read(ACTIVE_TOTAL, RESET_LATENCY);
+
       // every reset value, and cfg_blk out of reset
       read_all();
       check_cfg_blk(0, "after reset");
