@@ -299,6 +299,54 @@ a known data corruption or a hang.
        ``make formal``. It depends on no logic of the design, only on the
        field polynomial. The same rejection also follows from the m8 task
        and the minimum distance of the code.
+   * - Abort cases at the first engine output beat
+     - link_abort_first_out and term_abort_first_out send rows of one
+       beat only. The first block is cut after 29 or 30 rows in T1 (link)
+       or after 44 or 45 beats (terminal), and the second block within two
+       beats of its first output beat. Rows of several beats, lines partly
+       written when the abort comes and other counts are not tried. Their
+       cover points take the count of written lines from the model, not
+       from the design. tb_link_top prints a measured L_LINK of 4,756 for
+       link_abort_first_out, because it measures from the first
+       start-of-block even when that block is aborted. No script reads
+       that line, and every frame's cycle is checked.
+   * - Sequence numbers in the write staging
+     - The transpose write staging ends an aborted block's framing when an
+       abort names the sequence number of the block it writes. This relies
+       on no two blocks of the same number being in one memory's write path
+       at once, which holds at the present block spacing but is not proved.
+   * - Terminal write shape after an abort
+     - A block aborted in the cycle of its first output beat raises its
+       write start, whose beat and row counts are read from the run
+       configuration when the start fires. If the next block starts in the
+       cycle after the abort with a newly applied configuration, the aborted
+       block's lone beat is staged with the new shape. Its words are never
+       read, and the staging ends its framing at once, but no test makes
+       this case.
+   * - ACTIVE_TOTAL delay
+     - In the terminal build the constant-delay flag and total that select
+       ACTIVE_TOTAL are delayed by five cycles, the latency controller's
+       lag, which the register block states as its own constant. Only the
+       assertion a_total_lag_matches ties the two. STATUS[2] follows the
+       active copy at once, so for five cycles after a start that leaves
+       constant delay it reads 0 while ACTIVE_TOTAL still reads the old
+       total. The register proof covers the link form only, and the top
+       tests read ACTIVE_TOTAL within a few cycles of a start only in
+       term_active_total.
+   * - Coverage exclusion of assertions
+     - The exclusion of assertion sections reads the source text and ends a
+       section at the next ruled title or at the end of the block or
+       generate branch that holds it, counting begin, end, generate and
+       endgenerate. A macro that expands to these words inside a section
+       would mislead it, and none exists. A few assertions stand outside
+       the assertion sections (in ``pz_lat_ctrl`` and ``pz_regs_cfg``) and
+       are counted. The helper logic of the assertions in several units is
+       not kept out of synthesis by a guard, and is left to synthesis to
+       remove because it drives nothing.
+   * - Mutant row 104
+     - The row was drawn on a line of the terminal sequencer's assertion
+       helper logic, so its kill shows that a_write_start fires on a wrong
+       helper, not that a test finds a design fault.
    * - Three-dimensional product codes
      - Not built. The requirements list them as later work, and this
        release does not take them on. Every unit works on a grid of rows
