@@ -1108,10 +1108,10 @@ module tb_regs #(
       set_delay(const_delay, natural(shadow_cfg()) + above);
     endtask
 
-    // A read whose setup cycle falls within 5 cycles of the start may give
-    // the total before the commit. From the sixth cycle on it must give the
-    // one after it. Turning constant delay off sets a TOTAL field unlike
-    // either total, so that a read of a stale field shows.
+    // A read whose setup cycle falls within 5 cycles of the start gives the
+    // total before the commit, and from the sixth cycle on the one after it.
+    // Turning constant delay off sets a TOTAL field unlike either total, so
+    // that a read of a stale field shows.
     task active_total_switch();
       int old_total;
       int new_total;
@@ -1150,13 +1150,30 @@ module tb_regs #(
           apb(0, ACTIVE_TOTAL, 0, 0, rdata, error);
           drained = 1'b0;
           seen = int'(rdata);
-          check(!error && (seen == new_total || (offset <= 5 && seen == old_total)), $sformatf(
+          check(!error && seen == (offset <= 5 ? old_total : new_total), $sformatf(
                 "ACTIVE_TOTAL %0d at S+%0d, totals %0d, %0d", seen, offset, old_total, new_total));
           idle(DUE_DELAY);
         end
       end
       read(LATENCY, natural(active));
       read(ACTIVE_TOTAL, effective(active));
+
+      // A reset in constant delay must clear the whole delay line, so
+      // ACTIVE_TOTAL is read back to back from the first cycle after it, on
+      // even and on odd cycles.
+      for (int phase = 0; phase < 2; phase++) begin
+        set_switch_cfg(0, 1, 1, 1000);
+        term_apply();
+        idle(8);
+        @(negedge clk);
+        rst_n = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+        last_change = cycle - 1;
+        model_reset();
+        if (phase == 1) idle(1);
+        repeat (5) read(ACTIVE_TOTAL, effective(active));
+      end
     endtask
 
     task run_terminal();
