@@ -27,12 +27,14 @@ a known data corruption or a hang.
        eight engines separately, and its hierarchical mode stopped with an
        internal error on the engine.
    * - Hold margin in layout (make pnr)
-     - Every unit meets hold at both corners, but only lat_ctrl keeps the
-       margin that the hold repair aims at (20 ps, 40 ps on out_release).
-       The combining unit has the least hold slack at the fast corner
-       (README, section 3.3), against 10.78 ps in release 1.1. The
-       repair reaches its margin on global route parasitics, and detailed
-       routing takes part of it back (section 3).
+     - Every unit meets hold at both corners, but no unit keeps the margin
+       that the hold repair aims at (20 ps, 40 ps on out_release) at the
+       fast corner, now that every output must also hold for 100 ps after
+       the edge. The combining unit has the least hold slack there (README,
+       section 3.3), against 10.78 ps in release 1.1, and the register
+       block's two forms are next. The repair reaches its margin on global
+       route parasitics, and detailed routing takes part of it back
+       (section 3).
    * - Exact latency proof
      - The property is proved in parts (Penzance-TPC specification,
        section 6.4), at N_MAX = 32 and L_ENG = 29, where every engine
@@ -208,14 +210,15 @@ a known data corruption or a hang.
        split into files of their own.
    * - Synthesis margins
      - Both builds meet 2,083 ps in synthesis, but by little, on the
-       netlist and on the layout estimate (README, section 3.1). The link
-       build's layout estimate fell from that of release 1.2 on the
-       transposes' read address counter, which early termination did not
-       change. Synthesis spends spare slack on area, and unrelated changes
-       have moved the worst path by tens of picoseconds in both builds. The next weakest paths are the link
-       sequencer's open entry, the output FIFO behind ``m_axis_tready``,
-       the combining unit's buffer states behind ``s_axis_tuser`` and, in
-       the terminal build's layout estimate, the engine's copy of the line
+       netlist and on the layout estimate (README, section 3.1), whose
+       margins are about 10 ps in both builds. Synthesis spends spare slack
+       on area, and unrelated changes have moved the worst path by tens of
+       picoseconds in both builds. In one terminal run the
+       pattern decoder's joined code register missed the clock by 89.3 ps
+       until each locator kept its own. The weakest paths are the
+       combining unit's buffer states behind ``s_axis_tuser``, the
+       encoder's block end, the transposes' read address and, in the
+       terminal build's layout estimate, the engine's copy of the line
        buffer for the reliability unit (nets of up to 118 loads).
    * - Early termination proof scope
      - The two-sequencer proof (lat_et) runs at N_MAX = 32, so at T = 32
@@ -380,7 +383,8 @@ pattern decoder's partial syndrome and located position, the release
 buffer's RAM queue, the output FIFO's RAM queue behind the sink
 ready, the input formatter's block end, the terminal latency controller's
 due cycle, the terminal transpose memory's write enable, the engine's
-alpha*W stage and the register block's abort tag.
+alpha*W stage, the register block's abort tag and the pattern decoder's
+code register in each locator.
 
 3 Layout
 ========
