@@ -123,12 +123,14 @@ def judge(test, log, code):
         return "timeout"
     names = {test["name"], test["top"], test["top"].removeprefix("tb_")}
     checks = 0
-    for line in Path(log).read_text(errors="replace").splitlines():
-        if ERROR_LINE.search(line):
-            return f"error in log: {line.strip()[:100]}"
-        match = re.match(r"PASS (\S+) checks=(\d+)\s*$", line)
-        if match and match.group(1) in names:
-            checks = int(match.group(2))
+    # A failing run can write gigabytes, so the log is read a line at a time.
+    with open(log, errors="replace") as text:
+        for line in text:
+            if ERROR_LINE.search(line):
+                return f"error in log: {line.strip()[:100]}"
+            match = re.match(r"PASS (\S+) checks=(\d+)\s*$", line)
+            if match and match.group(1) in names:
+                checks = int(match.group(2))
     if code != 0:
         return f"exit code {code}"
     if checks <= 0:

@@ -304,11 +304,15 @@ module term_seq_bench
   int          terminated;
   int          bypassed;
 
+  // A missed start fails every cycle after it, so only the first errors
+  // are printed.
+  localparam int PRINTED_ERRORS = 20;
+
   task automatic check(bit ok, string what);
     checks++;
     if (!ok) begin
       errors++;
-      $display("ERROR N_MAX=%0d %0t %s", N_MAX, $time, what);
+      if (errors <= PRINTED_ERRORS) $display("ERROR N_MAX=%0d %0t %s", N_MAX, $time, what);
     end
   endtask
 
