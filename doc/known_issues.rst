@@ -16,15 +16,15 @@ a known data corruption or a hang.
    * - Item
      - Reason
    * - CI time on two cores
-     - ``.ci/run`` passed in 1,611 s (26.9 minutes) on two cores of this
-       machine (README, section 4), against an aim of 60 minutes. The
-       test list of release 1.2 took about half the CPU time here that it
-       took on the machine of the release 1.2 run (3,709 to 3,789 s), so
-       on a machine as slow as that one the run would take about 54
-       minutes, and the next features have less room than the figure
-       suggests. The link-top builds take about 530 of the 1,868 CPU s of
-       the test step, because Verilator writes the code of each of the
-       eight engines separately, and its hierarchical mode stopped with an
+     - The last two-core run of ``.ci/run`` took 3,046 s (51
+       minutes) against an aim of 60 minutes, while the other cores of
+       the machine ran synthesis, layout and another ``.ci/run`` (README,
+       section 4). Release 1.3 took 1,611 s on the same machine with its
+       other cores mostly idle. The run on an idle machine was not
+       repeated, so the margin to 60 minutes on a loaded two-core runner
+       is small. The link-top builds take the largest part of the test
+       step, because Verilator writes the code of each of the eight
+       engines separately, and its hierarchical mode stopped with an
        internal error on the engine.
    * - Hold margin in layout (make pnr)
      - Every unit meets hold at both corners, but no unit keeps the margin
